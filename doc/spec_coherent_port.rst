@@ -515,7 +515,9 @@ CreditGrants are counted per home and are not tied to a tracker.
 * A grant goes to the tracker that has waited longest on that home, in the
   order of their RetryAcks.
 * A grant that finds no waiting tracker, because its tracker was freed or
-  reallocated, is kept, and the next request to that home spends it.
+  reallocated, is kept, and the next request to that home that the home may
+  refuse spends it. A WriteBackFull or an Evict never spends a kept grant and
+  is never sent with ``credited`` set.
 * A new request never takes a kept grant while a refused tracker waits on the
   same home. A tracker that is refused while a grant is kept takes that grant
   at once.

@@ -394,12 +394,19 @@ module rim_req
 
   assign req_snp_addr_idx = pick_q.idx;
 
+  // Leave kept grants to refusable requests
+  // A WriteBackFull or an Evict is never refused, so a grant spent on one
+  // would leave a later ReadUnique or MakeUnique to that home without it.
+  function automatic logic refusable(req_opcode_e opcode);
+    return (opcode != REQ_WRITE_BACK_FULL) && (opcode != REQ_EVICT);
+  endfunction
+
   always_comb begin
     for (int unsigned slot = 0; slot < 2; slot++) begin
       slot_line[slot] = snp_req_line_addr[slot];
       slot_line_home[slot] = home_of(slot_line[slot]);
       slot_credited_alone[slot] = kept_any_q[slot_line_home[slot]] &
-          ~home_waiting_q[slot_line_home[slot]];
+          ~home_waiting_q[slot_line_home[slot]] & refusable(trk_req_opcode[pick_q.idx[slot]]);
     end
   end
 

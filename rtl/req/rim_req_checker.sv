@@ -112,6 +112,11 @@ module rim_req_checker
         kept_q[req_link_msg[slot].home] != '0)
     else $error("rim_req: credited request without a kept grant");
 
+    assert property (@(posedge clk) disable iff (!rst_n)
+        req_trk_sent[slot].valid && req_link_msg[slot].credited |->
+        !(req_link_msg[slot].opcode inside {REQ_WRITE_BACK_FULL, REQ_EVICT}))
+    else $error("rim_req: kept grant spent on a request that is never refused");
+
     // Refusals
     assert property (@(posedge clk) disable iff (!rst_n || link_reset)
         trk_req_retry[slot].valid |-> !listed[trk_req_retry[slot].idx])

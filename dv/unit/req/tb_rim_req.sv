@@ -277,9 +277,9 @@ module tb_rim_req;
           home_sent[home] = 1'b1;
           stat_head_credited++;
         end else if (state[trk] == TRACKER_WANT) begin
-          // A new request spends a kept grant only with nobody waiting
+          // A new request the home may refuse spends a kept grant only with nobody waiting
           bit expect_credited;
-          expect_credited = kept_now[home] != 0 && !waiter_start[home];
+          expect_credited = kept_now[home] != 0 && !waiter_start[home] && refusable(opcode[trk]);
           rim_check::check(message.credited == expect_credited, $sformatf(
                            "new request of tracker %0d credited %0b, model %0b",
                            trk,
