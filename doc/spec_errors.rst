@@ -228,7 +228,9 @@ a timeout. The bridge then drops ``rim_mesh_link_req`` and waits in
   and tag generation marks are cleared, and parked trackers return to the free
   list.
 * Every tracker is freed. Every piece that was not yet answered fails, and its
-  burst is answered with SLVERR in the normal per-ID order. The stream of
+  burst is answered with SLVERR in the normal per-ID order. Pieces of such a
+  burst that were not yet split are never performed (see :doc:`spec_ordering`
+  for bursts at the link reset). The stream of
   every write or atomic that fails here is fenced, as during the drain.
 * A committed line whose WriteBack data was not sent is logged as
   ``ERR_LOST_LINE`` and its stream is fenced. This log entry takes the place

@@ -164,6 +164,39 @@ Each R beat carries the response of the piece it comes from. RRESP is SLVERR
 for a beat of a failed piece and OKAY otherwise. RUSER carries the poison bits
 of the beat's 64-bit words.
 
+Bursts at the link reset
+------------------------
+
+Every transaction accepted on AW or AR before a link reset is answered exactly
+once, with one B and, for a read or an atomic that returns data, one R burst of
+ARLEN + 1 beats ending with RLAST. The answers keep the per-ID order given
+above.
+
+The link reset answers every write burst whose B has not been sent, and BRESP
+is SLVERR. Such a burst is finished at the reset, even when some of its pieces
+have not yet been split.
+
+* Its W beats that are still to come are taken and discarded.
+* None of its pieces that were not handed to a tracker before the reset takes a
+  tracker or reaches the mesh afterwards. This includes a piece that was split
+  but still waited for its tracker.
+* B is sent only after the last W beat of the burst has been taken, so a B can
+  follow the reset by as many cycles as the manager takes to send its beats.
+* An atomic that returns data also gets its R beat, with SLVERR, whether or not
+  its W beat had arrived at the reset.
+
+A read burst that the reset finds unfinished is answered the same way. Its
+pieces that had a tracker at the reset return their beats with the response
+they have, and a piece that the reset fails returns SLVERR. Its pieces that
+were not yet handed to a tracker, including a whole burst held aside behind a
+write, return SLVERR beats without taking a tracker. The R burst therefore has
+exactly ARLEN + 1 beats in beat order and RLAST on its last beat.
+
+A burst that the reset answers leaves the per-stream counts of unsplit AWs
+and held ARs at the reset, so an AR accepted after the link is up again is not
+held for it. W beats are still taken in AW order, so the beats of an AW
+accepted after the reset are taken only after those of every earlier AW.
+
 Fences and permission
 ---------------------
 

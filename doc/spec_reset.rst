@@ -97,14 +97,21 @@ loses.
    * - W
      - Beats of accepted AWs are taken throughout.
    * - B, R
-     - Run throughout. Every transaction accepted before the drain is answered
-       exactly once.
+     - Run throughout. Every transaction accepted before the link reset is
+       answered exactly once, as given under bursts at the link reset in
+       :doc:`spec_ordering`.
    * - APB
      - Runs throughout.
    * - Coherent port
      - Nothing is sent after ``rim_mesh_link_req`` falls, and nothing queued
        before the reset is sent afterwards. After the link is up again, the
        credits are given anew.
+
+A burst that is still open at the link reset is finished by it. Its B is
+SLVERR and waits only for the burst's last W beat, its remaining W beats are
+taken and discarded, and its read beats not yet handed to a tracker come back
+as SLVERR. None of its pieces takes a tracker or reaches the mesh after the
+reset.
 
 The first access after the link is up again starts with fresh tags and no
 generation marks. If its stream is still fenced and the access is not relaxed,
