@@ -81,9 +81,10 @@ Design gaps
   assertion in rim_lbuf.
 * The end of a link drain does not wait for a SnpResp still queued in
   rim_snp.
-* Pieces of bursts accepted before a drain can take trackers after the link
-  reset while the link is still down, and wait for it. How rim_order's burst
-  records, already answered at the reset, treat them has not been checked.
+* No top-level test splits a write or a read burst across a link reset. The
+  rule is covered by the unit tests of rim_axi_in, rim_order and rim_rd
+  (test_link_reset_split, test_order_link_reset and the record cut phase of
+  tb_rim_rd).
 * The retry rules rely on the mesh delivering one home's RSP messages in
   order. The count of unanswered requests sent without a credit, which the
   message model needs without that order, is not implemented. The message

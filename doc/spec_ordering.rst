@@ -138,8 +138,10 @@ in use. The record counts the pieces of the burst that are not yet visible or
 failed, and collects their errors. The burst-record table is separate from the
 trackers, so a stalled B channel holds records but not trackers.
 
-B is sent once every piece of the burst is visible or failed. BRESP is SLVERR
-if any piece failed, and OKAY otherwise. B is returned in per-AWID order across
+B is sent once every piece of the burst is visible or failed and the burst's
+last W beat has been taken. The second condition matters only when pieces are
+resolved before all beats have arrived, after a WLAST violation or a link
+reset. BRESP is SLVERR if any piece failed, and OKAY otherwise. B is returned in per-AWID order across
 all streams, that is in the order in which the AWs of one AWID were accepted,
 through a per-ID chain of burst records. B of different AWIDs may be sent in
 any order.
@@ -180,17 +182,19 @@ have not yet been split.
 * None of its pieces that were not handed to a tracker before the reset takes a
   tracker or reaches the mesh afterwards. This includes a piece that was split
   but still waited for its tracker.
-* B is sent only after the last W beat of the burst has been taken, so a B can
-  follow the reset by as many cycles as the manager takes to send its beats.
+* B waits for the last W beat of the burst, as every B does, so it can follow
+  the reset by as many cycles as the manager takes to send its beats.
 * An atomic that returns data also gets its R beat, with SLVERR, whether or not
   its W beat had arrived at the reset.
 
-A read burst that the reset finds unfinished is answered the same way. Its
-pieces that had a tracker at the reset return their beats with the response
-they have, and a piece that the reset fails returns SLVERR. Its pieces that
-were not yet handed to a tracker, including a whole burst held aside behind a
-write, return SLVERR beats without taking a tracker. The R burst therefore has
-exactly ARLEN + 1 beats in beat order and RLAST on its last beat.
+A read burst that the reset finds unfinished is answered the same way. Take
+the first piece of the burst that was not handed to a tracker before the
+reset. Every beat before that piece's first beat comes from its own piece,
+with that piece's response, and a piece that the reset fails returns SLVERR.
+That beat and every later beat are SLVERR with zero data, and no tracker is
+taken for them. This includes the second visit of a WRAP burst's start line
+and a whole burst held aside behind a write. The R burst therefore has exactly
+ARLEN + 1 beats in beat order and RLAST on its last beat.
 
 A burst that the reset answers leaves the per-stream counts of unsplit AWs
 and held ARs at the reset, so an AR accepted after the link is up again is not

@@ -62,11 +62,21 @@ module rim_axi_in
     // Link state
     input logic link_axi_accept,
     input logic link_axi_reject,
+    input logic link_reset,
 
     // Burst cuts after a WLAST violation
     output logic         axi_order_burst_cut_valid,
     output wr_burst_id_t axi_order_burst_cut_id,
     output piece_count_t axi_order_burst_cut_pieces,
+
+    // Last W beat of each write burst
+    output logic         axi_order_burst_wlast_valid,
+    output wr_burst_id_t axi_order_burst_wlast_id,
+
+    // Read records answered from a piece on after a link reset
+    output logic         axi_rd_cut_valid,
+    output rd_burst_id_t axi_rd_cut_rec,
+    output piece_index_t axi_rd_cut_piece,
 
     // Errors
     output err_event_t axi_ras_error
@@ -110,6 +120,8 @@ module rim_axi_in
   wr_burst_entry_t                            queue_head;
   logic                                       queue_pop;
   logic            [     QueueCountWidth-1:0] queue_count;
+  logic            [     QueueCountWidth-1:0] answered_left_q;
+  logic                                       head_answered;
 
   // Per-stream unsplit AWs
   pending_t        [          NumStreams-1:0] stream_pending_q;
@@ -133,6 +145,13 @@ module rim_axi_in
   logic                                       atom_rd_burst_valid;
   rd_burst_t                                  atom_rd_burst;
   logic                                       atom_rd_reserve;
+
+  // Record cuts after a link reset
+  logic                                       atom_cut_valid;
+  rd_burst_id_t                               atom_cut_rec;
+  logic                                       read_cut_valid;
+  rd_burst_id_t                               read_cut_rec;
+  piece_index_t                               read_cut_piece;
 
   // Error events
   err_event_t                                 ar_error;
@@ -256,13 +275,33 @@ module rim_axi_in
     end
   end
 
+  // Clear the counts at the link reset
+  // Every AW still in the queue is answered by the reset and splits no more
+  // pieces, so no read has to wait for it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      stream_pending_q <= '0;
+    end else if (link_reset) begin
       stream_pending_q <= '0;
     end else begin
       stream_pending_q <= stream_pending_next;
     end
   end
+
+  // Count the bursts that the link reset answered
+  // AW is not accepted during the drain and the reset, so these are the
+  // bursts at the front of the queue.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answered_left_q <= '0;
+    end else if (link_reset) begin
+      answered_left_q <= queue_count - QueueCountWidth'(queue_pop);
+    end else if (queue_pop && head_answered) begin
+      answered_left_q <= answered_left_q - QueueCountWidth'(1);
+    end
+  end
+
+  assign head_answered = (answered_left_q != '0);
 
   // Count reads entering and leaving the splitter per stream
   // An AW records how many reads of its stream had entered before it, and is
@@ -285,7 +324,7 @@ module rim_axi_in
 
   // Hold the head AW behind the earlier reads of its stream
   // A burst that sends no piece has nothing to order and goes on.
-  assign head_reads_clear = queue_head.drop | ~queue_head.stream_counted
+  assign head_reads_clear = queue_head.drop | ~queue_head.stream_counted | head_answered
                           | (read_split_q[queue_head.stream] == queue_head.read_mark);
   assign split_burst_valid = queue_valid & head_reads_clear;
 
@@ -294,8 +333,10 @@ module rim_axi_in
       .clk                       (clk),
       .rst_n                     (rst_n),
       .intake_alive              (intake_alive_q),
+      .link_reset                (link_reset),
       .burst_valid               (split_burst_valid),
       .burst                     (queue_head),
+      .burst_answered            (head_answered),
       .burst_pop                 (queue_pop),
       .s_axi_wvalid              (s_axi_wvalid),
       .s_axi_wready              (s_axi_wready),
@@ -308,6 +349,8 @@ module rim_axi_in
       .rd_axi_burst_id           (rd_axi_burst_id),
       .atom_rd_burst             (atom_rd_burst),
       .atom_rd_reserve           (atom_rd_reserve),
+      .atom_cut_valid            (atom_cut_valid),
+      .atom_cut_rec              (atom_cut_rec),
       .axi_trk_wr_valid          (axi_trk_wr_valid),
       .trk_axi_wr_ready          (trk_axi_wr_ready),
       .axi_trk_wr_piece          (axi_trk_wr_piece),
@@ -327,6 +370,7 @@ module rim_axi_in
       .clk                (clk),
       .rst_n              (rst_n),
       .intake_alive       (intake_alive_q),
+      .link_reset         (link_reset),
       .s_axi_arvalid      (s_axi_arvalid),
       .s_axi_arready      (s_axi_arready),
       .s_axi_arid         (s_axi_arid),
@@ -352,10 +396,23 @@ module rim_axi_in
       .axi_trk_rd_piece   (axi_trk_rd_piece),
       .link_axi_accept    (link_axi_accept),
       .link_axi_reject    (link_axi_reject),
+      .read_cut_valid     (read_cut_valid),
+      .read_cut_ready     (~atom_cut_valid),
+      .read_cut_rec       (read_cut_rec),
+      .read_cut_piece     (read_cut_piece),
       .ar_error           (ar_error),
       .ar_error_taken     (event_grant[EventAr]),
       .side_count         (side_count)
   );
+
+  // Report the last W beat of each burst
+  assign axi_order_burst_wlast_valid = queue_pop;
+  assign axi_order_burst_wlast_id = queue_head.wr_burst;
+
+  // Share the record cut port
+  assign axi_rd_cut_valid = atom_cut_valid | read_cut_valid;
+  assign axi_rd_cut_rec = atom_cut_valid ? atom_cut_rec : read_cut_rec;
+  assign axi_rd_cut_piece = atom_cut_valid ? '0 : read_cut_piece;
 
   // Share the read record port
   // An atomic holds its reserve for a cycle before it opens its record, and

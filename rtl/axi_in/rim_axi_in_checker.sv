@@ -17,6 +17,7 @@ module rim_axi_in_checker
     input logic s_axi_arready,
     input logic link_axi_accept,
     input logic link_axi_reject,
+    input logic link_reset,
 
     // Pieces
     input logic          axi_trk_wr_valid,
@@ -44,6 +45,9 @@ module rim_axi_in_checker
     input logic         axi_order_burst_cut_valid,
     input wr_burst_id_t axi_order_burst_cut_id,
     input piece_count_t axi_order_burst_cut_pieces,
+    input logic         axi_rd_cut_valid,
+    input rd_burst_id_t axi_rd_cut_rec,
+    input piece_index_t axi_rd_cut_piece,
     input logic         axi_ras_error_valid,
     input err_code_e    axi_ras_error_code,
 
@@ -89,7 +93,9 @@ module rim_axi_in_checker
       end
     end else begin
       for (int unsigned record = 0; record < NumWriteBursts; record++) begin
-        if (axi_order_burst_valid && (32'(order_axi_burst_id) == record)) begin
+        if (link_reset) begin
+          wr_remaining_q[record] <= '0;
+        end else if (axi_order_burst_valid && (32'(order_axi_burst_id) == record)) begin
           wr_remaining_q[record] <= axi_order_burst_pieces;
         end else begin
           wr_remaining_q[record] <= wr_remaining_q[record]
@@ -102,6 +108,8 @@ module rim_axi_in_checker
         if (axi_rd_burst_valid && (32'(rd_axi_burst_id) == record)) begin
           rd_remaining_q[record] <= axi_rd_burst_pieces;
           rd_sent_q[record] <= '0;
+        end else if (axi_rd_cut_valid && (32'(axi_rd_cut_rec) == record)) begin
+          rd_remaining_q[record] <= '0;
         end else if (rd_take && (32'(axi_trk_rd_piece.burst) == record)) begin
           rd_remaining_q[record] <= rd_remaining_q[record] - piece_count_t'(1);
           rd_sent_q[record] <= rd_sent_q[record] + piece_count_t'(1);
@@ -165,8 +173,9 @@ module rim_axi_in_checker
   else $error("rim_axi_in: atomic read record of more than one beat");
 
   // Piece handshakes
+  // A link reset takes back a stalled piece
   assert property (@(posedge clk) disable iff (!rst_n)
-      axi_trk_wr_valid && !trk_axi_wr_ready |=> axi_trk_wr_valid && $stable(
+      axi_trk_wr_valid && !trk_axi_wr_ready && !link_reset |=> axi_trk_wr_valid && $stable(
       axi_trk_wr_piece
   ) && $stable(
       axi_lbuf_piece_data
@@ -176,7 +185,7 @@ module rim_axi_in_checker
   else $error("rim_axi_in: write piece dropped or changed while stalled");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      axi_trk_rd_valid && !trk_axi_rd_ready |=> axi_trk_rd_valid && $stable(
+      axi_trk_rd_valid && !trk_axi_rd_ready && !link_reset |=> axi_trk_rd_valid && $stable(
       axi_trk_rd_piece
   ))
   else $error("rim_axi_in: read piece dropped or changed while stalled");
@@ -226,6 +235,17 @@ module rim_axi_in_checker
       atom_data_take |-> rd_remaining_q[axi_trk_wr_piece.rd_burst] == piece_count_t'(1))
   else $error("rim_axi_in: atomic piece without its open read record");
 
+  // Link reset
+  // No piece leaves in the reset cycle, and a record cut answers a read from
+  // its first piece not taken, or an atomic whose piece never left.
+  assert property (@(posedge clk) disable iff (!rst_n) link_reset |-> !wr_take && !rd_take)
+  else $error("rim_axi_in: piece taken in the link reset cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axi_rd_cut_valid |-> rd_remaining_q[axi_rd_cut_rec] != '0
+      && piece_count_t'(axi_rd_cut_piece) == rd_sent_q[axi_rd_cut_rec])
+  else $error("rim_axi_in: record cut of a read that owes no piece or at the wrong piece");
+
   // Per-stream counts and the side buffer
   assert property (@(posedge clk) disable iff (!rst_n)
       split_done_valid |-> stream_pending_q[split_done_stream] != '0)
@@ -260,6 +280,7 @@ module rim_axi_in_checker
   cover property (@(posedge clk) disable iff (!rst_n) axi_order_burst_cut_valid);
   cover property (@(posedge clk) disable iff (!rst_n) atom_rd_burst_valid);
   cover property (@(posedge clk) disable iff (!rst_n) s_axi_arvalid && s_axi_arready ##1 rd_take);
+  cover property (@(posedge clk) disable iff (!rst_n) axi_rd_cut_valid && axi_rd_cut_piece != '0);
 
   /* verilator lint_on SYNCASYNCNET */
 
@@ -277,6 +298,7 @@ bind rim_axi_in rim_axi_in_checker u_rim_axi_in_checker (
     .s_axi_arready             (s_axi_arready),
     .link_axi_accept           (link_axi_accept),
     .link_axi_reject           (link_axi_reject),
+    .link_reset                (link_reset),
     .axi_trk_wr_valid          (axi_trk_wr_valid),
     .trk_axi_wr_ready          (trk_axi_wr_ready),
     .axi_trk_wr_piece          (axi_trk_wr_piece),
@@ -300,6 +322,9 @@ bind rim_axi_in rim_axi_in_checker u_rim_axi_in_checker (
     .axi_order_burst_cut_valid (axi_order_burst_cut_valid),
     .axi_order_burst_cut_id    (axi_order_burst_cut_id),
     .axi_order_burst_cut_pieces(axi_order_burst_cut_pieces),
+    .axi_rd_cut_valid          (axi_rd_cut_valid),
+    .axi_rd_cut_rec            (axi_rd_cut_rec),
+    .axi_rd_cut_piece          (axi_rd_cut_piece),
     .axi_ras_error_valid       (axi_ras_error.valid),
     .axi_ras_error_code        (axi_ras_error.code),
     .ar_rd_burst_valid         (ar_rd_burst_valid),

@@ -7,6 +7,7 @@ module rim_axi_in_rsplit
     input logic clk,
     input logic rst_n,
     input logic intake_alive,
+    input logic link_reset,
 
     // AR channel
     input  logic            s_axi_arvalid,
@@ -45,6 +46,12 @@ module rim_axi_in_rsplit
     input logic link_axi_accept,
     input logic link_axi_reject,
 
+    // Read records that a link reset answers from a piece on
+    output logic         read_cut_valid,
+    input  logic         read_cut_ready,
+    output rd_burst_id_t read_cut_rec,
+    output piece_index_t read_cut_piece,
+
     // Error event
     output err_event_t ar_error,
     input  logic       ar_error_taken,
@@ -76,6 +83,11 @@ module rim_axi_in_rsplit
   logic                         piece_valid_q;
 
   err_event_t                   error_q;
+
+  // Reads that a link reset answers
+  logic                         answering_q;
+  logic                         answer_piece;
+  logic                         answer_side;
 
   // Intake signals
   logic                         side_full;
@@ -111,7 +123,7 @@ module rim_axi_in_rsplit
   // cycle, so an unloaded AR leaves as a piece from the next cycle on.
   assign side_full = (side_count_q == side_count_t'(SideDepth));
   assign ar_take = intake_alive & (link_axi_accept | link_axi_reject) & ~side_full & ~error_q.valid
-                 & ~atom_rd_reserve;
+                 & ~atom_rd_reserve & ~answering_q;
   assign s_axi_arready = ar_take & rd_axi_burst_ready;
   assign ar_fire = s_axi_arvalid & s_axi_arready;
 
@@ -190,7 +202,29 @@ module rim_axi_in_rsplit
     end
   end
 
-  assign side_release = piece_free & (|side_eligible);
+  assign side_release = piece_free & (|side_eligible) & ~answering_q;
+
+  // Answer the reads left at a link reset
+  // From the reset on, the piece register and then every held read leave as
+  // record cuts, one per cycle, and take no tracker. The read record port
+  // goes first to the write splitter's atomic cuts.
+  assign answer_piece = answering_q & piece_valid_q & read_cut_ready;
+  assign answer_side = answering_q & ~piece_valid_q & (side_count_q != '0) & read_cut_ready;
+
+  assign read_cut_valid = answer_piece | answer_side;
+  assign read_cut_rec = piece_valid_q ? piece_q.burst : side_q[0].split.burst;
+  assign read_cut_piece = piece_valid_q ? piece_q.piece : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answering_q <= 1'b0;
+    end else if (link_reset) begin
+      answering_q <= 1'b1;
+    end else if (!piece_valid_q && ((side_count_q == '0)
+                                    || ((side_count_q == side_count_t'(1)) && answer_side))) begin
+      answering_q <= 1'b0;
+    end
+  end
 
   // Update the side buffer
   // The released entry leaves and the ones behind it move up. Waits fall as
@@ -198,7 +232,8 @@ module rim_axi_in_rsplit
   // a wait that already counts this cycle's finish.
   always_comb begin
     for (int unsigned entry = 0; entry < SideDepth; entry++) begin
-      if (side_release && (entry >= 32'(side_select)) && (entry + 1 < SideDepth)) begin
+      if ((side_release && (entry >= 32'(side_select)) && (entry + 1 < SideDepth))
+          || (answer_side && (entry + 1 < SideDepth))) begin
         side_next[entry] = side_q[entry+1];
       end else begin
         side_next[entry] = side_q[entry];
@@ -209,7 +244,7 @@ module rim_axi_in_rsplit
       end
     end
 
-    side_count_after = side_count_q - side_count_t'(side_release);
+    side_count_after = side_count_q - side_count_t'(side_release || answer_side);
     if (ar_hold) begin
       side_next[side_count_after[SideIndexWidth-1:0]].split = ar_split;
       side_next[side_count_after[SideIndexWidth-1:0]].wait_count = ar_pending;
@@ -219,7 +254,7 @@ module rim_axi_in_rsplit
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       side_count_q <= '0;
-    end else if (side_release || ar_hold) begin
+    end else if (side_release || answer_side || ar_hold) begin
       side_count_q <= side_count_after + side_count_t'(ar_hold);
     end
   end
@@ -253,7 +288,7 @@ module rim_axi_in_rsplit
   assign side_count = side_count_q;
 
   // Step through the lines of the burst
-  assign piece_take = piece_valid_q & trk_axi_rd_ready;
+  assign piece_take = piece_valid_q & ~answering_q & trk_axi_rd_ready & ~link_reset;
   assign piece_last = (piece_q.left == piece_count_t'(1));
   assign piece_free = ~piece_valid_q | (piece_take & piece_last);
 
@@ -266,7 +301,7 @@ module rim_axi_in_rsplit
       piece_valid_q <= 1'b0;
     end else if (side_release || ar_direct) begin
       piece_valid_q <= 1'b1;
-    end else if (piece_take && piece_last) begin
+    end else if ((piece_take && piece_last) || answer_piece) begin
       piece_valid_q <= 1'b0;
     end
   end
@@ -283,13 +318,13 @@ module rim_axi_in_rsplit
     end
   end
 
-  assign axi_trk_rd_valid  = piece_valid_q;
+  assign axi_trk_rd_valid  = piece_valid_q & ~answering_q;
 
   // Report reads that enter the splitter and reads whose last piece left
   assign read_open_valid   = ar_direct | ar_hold;
   assign read_open_stream  = ar_stream;
-  assign read_split_valid  = piece_take & piece_last;
-  assign read_split_stream = piece_q.stream;
+  assign read_split_valid  = (piece_take & piece_last) | read_cut_valid;
+  assign read_split_stream = piece_valid_q ? piece_q.stream : side_q[0].split.stream;
 
   always_comb begin
     axi_trk_rd_piece.line_addr = piece_q.line_addr;

@@ -7,10 +7,12 @@ module rim_axi_in_wsplit
     input logic clk,
     input logic rst_n,
     input logic intake_alive,
+    input logic link_reset,
 
     // Burst queue head
     input  logic            burst_valid,
     input  wr_burst_entry_t burst,
+    input  logic            burst_answered,
     output logic            burst_pop,
 
     // W channel
@@ -27,6 +29,10 @@ module rim_axi_in_wsplit
     input  rd_burst_id_t rd_axi_burst_id,
     output rd_burst_t    atom_rd_burst,
     output logic         atom_rd_reserve,
+
+    // Atomic read records that a link reset left without a piece
+    output logic         atom_cut_valid,
+    output rd_burst_id_t atom_cut_rec,
 
     // Write and atomic pieces
     output logic          axi_trk_wr_valid,
@@ -69,6 +75,7 @@ module rim_axi_in_wsplit
   // Atomic read record state
   logic                               reserve_q;
   logic                               record_done_q;
+  logic                               record_error_q;
   rd_burst_id_t                       record_id_q;
 
   // Output stage
@@ -76,6 +83,8 @@ module rim_axi_in_wsplit
   logic                               out_valid_q;
   wr_out_t                            skid_q;
   logic                               skid_valid_q;
+  logic                               out_answered_q;
+  logic                               skid_answered_q;
 
   // Events
   logic                               split_done_valid_q;
@@ -104,6 +113,9 @@ module rim_axi_in_wsplit
   logic                               emit;
   logic                               end_without_piece;
   logic                               out_take;
+  logic                               out_drop;
+  logic                               out_move;
+  logic                               discard;
 
   // Beat geometry
   page_offset_t                       size_mask;
@@ -141,14 +153,20 @@ module rim_axi_in_wsplit
   assign record_needed = burst.atomic_data & ~record_done_q;
 
   // Take a beat only with room for a piece and for any event it raises
+  // Pieces that a link reset left in the output stage leave first, so that
+  // the atomic record cuts of this stage never meet.
   assign s_axi_wready = intake_alive & burst_valid & ~record_needed & ~skid_valid_q
-                      & ~done_pending_q & ~cut_valid_q & ~error_q.valid;
+                      & ~done_pending_q & ~cut_valid_q & ~error_q.valid & ~out_answered_q;
   assign step = s_axi_wvalid & s_axi_wready;
+
+  // Discard the beats of a burst that the link reset answered
+  // Its record was closed by the reset, so it gets no piece and no cut.
+  assign discard = burst_answered | link_reset;
 
   // Check WLAST against the beat count
   assign wlast_mismatch = (s_axi_wlast != beat_expected_last);
-  assign cut_now = step & wlast_mismatch & ~burst.drop & ~cut_q;
-  assign drop_done = step & beat_expected_last & burst.drop;
+  assign cut_now = step & wlast_mismatch & ~burst.drop & ~cut_q & ~discard;
+  assign drop_done = step & beat_expected_last & burst.drop & ~discard;
   assign log_now = step & wlast_mismatch & ~burst.violation & ~logged_q;
   assign suppress = burst.drop | cut_q | wlast_mismatch;
 
@@ -270,8 +288,8 @@ module rim_axi_in_wsplit
     end
   end
 
-  assign emit = step & line_end & ~hold_save & ~burst.drop & ~cut_q & ~cut_now;
-  assign end_without_piece = step & beat_expected_last & ~emit;
+  assign emit = step & line_end & ~hold_save & ~burst.drop & ~cut_q & ~cut_now & ~discard;
+  assign end_without_piece = step & beat_expected_last & ~emit & ~discard;
 
   // Next beat address
   assign incremented_addr = aligned_addr + size_bytes;
@@ -340,7 +358,7 @@ module rim_axi_in_wsplit
     end
     atom_rd_burst.burst  = AXI_BURST_INCR;
     atom_rd_burst.atomic = 1'b1;
-    atom_rd_burst.error  = burst.drop | ~s_axi_wlast;
+    atom_rd_burst.error  = burst.drop | burst_answered | ~s_axi_wlast;
     atom_rd_burst.pieces = atom_rd_burst.error ? '0 : piece_count_t'(1);
   end
 
@@ -366,6 +384,7 @@ module rim_axi_in_wsplit
   always_ff @(posedge clk) begin
     if (atom_rd_burst_valid) begin
       record_id_q <= rd_axi_burst_id;
+      record_error_q <= atom_rd_burst.error;
     end
   end
 
@@ -373,19 +392,31 @@ module rim_axi_in_wsplit
   // Both the valid and the payload towards the tracker come from flops. The
   // skid entry keeps W at full rate without a path from the tracker's ready
   // to WREADY.
-  assign out_take = out_valid_q & trk_axi_wr_ready;
+  // A piece that waits here at the link reset belongs to an answered burst.
+  // It is dropped instead of taken, one per cycle, and never reaches a
+  // tracker.
+  assign out_take = out_valid_q & ~out_answered_q & trk_axi_wr_ready & ~link_reset;
+  assign out_drop = out_valid_q & out_answered_q;
+  assign out_move = out_take | out_drop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_valid_q  <= 1'b0;
-      skid_valid_q <= 1'b0;
+      out_valid_q     <= 1'b0;
+      skid_valid_q    <= 1'b0;
+      out_answered_q  <= 1'b0;
+      skid_answered_q <= 1'b0;
+    end else if (link_reset) begin
+      out_answered_q  <= out_valid_q;
+      skid_answered_q <= skid_valid_q;
     end else begin
       if (emit) begin
         out_valid_q  <= 1'b1;
         skid_valid_q <= out_valid_q & ~out_take;
-      end else if (out_take) begin
-        out_valid_q  <= skid_valid_q;
-        skid_valid_q <= 1'b0;
+      end else if (out_move) begin
+        out_valid_q     <= skid_valid_q;
+        out_answered_q  <= skid_answered_q;
+        skid_valid_q    <= 1'b0;
+        skid_answered_q <= 1'b0;
       end
     end
   end
@@ -393,7 +424,7 @@ module rim_axi_in_wsplit
   always_ff @(posedge clk) begin
     if (emit && (!out_valid_q || out_take)) begin
       out_q <= push_entry;
-    end else if (out_take && skid_valid_q) begin
+    end else if (out_move && skid_valid_q) begin
       out_q <= skid_q;
     end
     if (emit && out_valid_q && !out_take) begin
@@ -401,17 +432,26 @@ module rim_axi_in_wsplit
     end
   end
 
-  assign axi_trk_wr_valid = out_valid_q;
+  assign axi_trk_wr_valid = out_valid_q & ~out_answered_q;
   assign axi_trk_wr_piece = out_q.piece;
   assign axi_lbuf_piece_data = out_q.data;
   assign axi_atom_operand = out_q.operand;
   assign burst_pop = step & beat_expected_last;
+
+  // Cut the atomic read records that lost their piece
+  // The record of a dropped piece, or of a beat that the reset turned away
+  // after the record was opened, is answered with SLVERR by rim_rd.
+  assign atom_cut_valid = (out_drop & out_q.piece.returns_data)
+                        | (step & discard & burst.atomic_data & record_done_q & ~record_error_q);
+  assign atom_cut_rec = out_drop ? out_q.piece.rd_burst : record_id_q;
 
   // Report finished bursts in acceptance order
   // A burst that ends without a last piece waits until every piece ahead of
   // it has left, so the per-stream counts fall in the order the AWs came.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      done_pending_q <= 1'b0;
+    end else if (link_reset) begin
       done_pending_q <= 1'b0;
     end else if (end_without_piece && burst.stream_counted) begin
       done_pending_q <= 1'b1;
@@ -434,8 +474,9 @@ module rim_axi_in_wsplit
     if (!rst_n) begin
       split_done_valid_q <= 1'b0;
     end else begin
-      split_done_valid_q <= (out_take & out_q.last)
-                          | (done_pending_q & ~out_valid_q & ~skid_valid_q);
+      split_done_valid_q <= ~link_reset
+                          & ((out_take & out_q.last)
+                             | (done_pending_q & ~out_valid_q & ~skid_valid_q));
     end
   end
 
@@ -451,7 +492,7 @@ module rim_axi_in_wsplit
     if (!rst_n) begin
       cut_valid_q <= 1'b0;
     end else begin
-      cut_valid_q <= cut_now | drop_done;
+      cut_valid_q <= (cut_now | drop_done) & ~link_reset;
     end
   end
 

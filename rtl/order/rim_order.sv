@@ -15,6 +15,8 @@ module rim_order
     input  logic         axi_order_burst_cut_valid,
     input  wr_burst_id_t axi_order_burst_cut_id,
     input  piece_count_t axi_order_burst_cut_pieces,
+    input  logic         axi_order_burst_wlast_valid,
+    input  wr_burst_id_t axi_order_burst_wlast_id,
 
     // Allocation broadcast
     input logic   trk_alloc_valid,
@@ -334,21 +336,23 @@ module rim_order
 
   // Burst records and B
   rim_order_bursts u_bursts (
-      .clk                       (clk),
-      .rst_n                     (rst_n),
-      .link_reset                (link_reset),
-      .axi_order_burst_valid     (axi_order_burst_valid),
-      .order_axi_burst_ready     (order_axi_burst_ready),
-      .order_axi_burst_id        (order_axi_burst_id),
-      .axi_order_burst           (axi_order_burst),
-      .axi_order_burst_cut_valid (axi_order_burst_cut_valid),
-      .axi_order_burst_cut_id    (axi_order_burst_cut_id),
-      .axi_order_burst_cut_pieces(axi_order_burst_cut_pieces),
-      .record_event              (record_event),
-      .s_axi_bvalid              (s_axi_bvalid),
-      .s_axi_bready              (s_axi_bready),
-      .s_axi_bid                 (s_axi_bid),
-      .s_axi_bresp               (s_axi_bresp)
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .link_reset                 (link_reset),
+      .axi_order_burst_valid      (axi_order_burst_valid),
+      .order_axi_burst_ready      (order_axi_burst_ready),
+      .order_axi_burst_id         (order_axi_burst_id),
+      .axi_order_burst            (axi_order_burst),
+      .axi_order_burst_cut_valid  (axi_order_burst_cut_valid),
+      .axi_order_burst_cut_id     (axi_order_burst_cut_id),
+      .axi_order_burst_cut_pieces (axi_order_burst_cut_pieces),
+      .axi_order_burst_wlast_valid(axi_order_burst_wlast_valid),
+      .axi_order_burst_wlast_id   (axi_order_burst_wlast_id),
+      .record_event               (record_event),
+      .s_axi_bvalid               (s_axi_bvalid),
+      .s_axi_bready               (s_axi_bready),
+      .s_axi_bid                  (s_axi_bid),
+      .s_axi_bresp                (s_axi_bresp)
   );
 
   // Busy flags

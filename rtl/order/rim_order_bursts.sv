@@ -14,6 +14,8 @@ module rim_order_bursts
     input  logic                                 axi_order_burst_cut_valid,
     input  wr_burst_id_t                         axi_order_burst_cut_id,
     input  piece_count_t                         axi_order_burst_cut_pieces,
+    input  logic                                 axi_order_burst_wlast_valid,
+    input  wr_burst_id_t                         axi_order_burst_wlast_id,
     input  record_event_t [RecordEventCount-1:0] record_event,
     output logic                                 s_axi_bvalid,
     input  logic                                 s_axi_bready,
@@ -30,6 +32,7 @@ module rim_order_bursts
   record_vec_t  error_q;
   record_vec_t  chain_head_q;
   record_vec_t  chain_tail_q;
+  record_vec_t  writing_q;
   piece_count_t pending_q           [NumWriteBursts];
 
   // Record fields
@@ -104,9 +107,17 @@ module rim_order_bursts
   logic         [1:0] b_resp_q;
   logic               b_load;
 
+  // Hold B until the burst's last W beat is taken
+  // A link reset or a WLAST violation can resolve every piece while W beats
+  // are still coming, and AXI forbids B before the last of them.
+  record_vec_t        wlast_hit;
+
   always_comb begin
     for (int unsigned record = 0; record < NumWriteBursts; record++) begin
-      complete[record] = open_q[record] && chain_head_q[record] && (pending_q[record] == '0);
+      wlast_hit[record] = axi_order_burst_wlast_valid &&
+                          (axi_order_burst_wlast_id == wr_burst_id_t'(record));
+      complete[record] = open_q[record] && chain_head_q[record] && !writing_q[record] &&
+                         (pending_q[record] == '0);
     end
   end
 
@@ -209,6 +220,7 @@ module rim_order_bursts
       error_q <= '0;
       chain_head_q <= '0;
       chain_tail_q <= '0;
+      writing_q <= '0;
       for (int unsigned record = 0; record < NumWriteBursts; record++) begin
         pending_q[record] <= '0;
       end
@@ -221,7 +233,11 @@ module rim_order_bursts
           pending_q[record] <= axi_order_burst.pieces;
           chain_head_q[record] <= open_head;
           chain_tail_q[record] <= 1'b1;
+          writing_q[record] <= 1'b1;
         end else begin
+          if (wlast_hit[record]) begin
+            writing_q[record] <= 1'b0;
+          end
           if (closing[record]) begin
             open_q[record] <= 1'b0;
           end

@@ -29,6 +29,12 @@ module rim_rd_records
     input  trk_idx_t     succ_head_idx_in,
     output trk_ref_t     activate_trk_out,
 
+    // Records answered from a piece on after a link reset
+    input logic         cut_valid_in,
+    input rd_burst_id_t cut_rec_in,
+    input piece_index_t cut_piece_in,
+    input record_vec_t  tail_pending_in,
+
     // Atomic outcomes
     input logic         atom_arrive_valid_in,
     input rd_burst_id_t atom_arrive_rec_in,
@@ -43,6 +49,7 @@ module rim_rd_records
     output rd_shape_t    visit_shape_out,
     output logic         visit_error_out,
     output logic         visit_failed_out,
+    output logic         visit_release_out,
 
     // Final visit of a record picked
     input logic         final_valid_in,
@@ -59,6 +66,7 @@ module rim_rd_records
   record_vec_t  arrived_q;
   record_vec_t  failed_q;
   record_vec_t  succ_valid_q;
+  record_vec_t  release_q;
 
   // Record fields
   // Links and fields are read only while their record is open.
@@ -189,6 +197,56 @@ module rim_rd_records
   assign open_active = open_burst_q.atomic || !(|chain_match) || (|(chain_match & closing));
 
   //--------------------------------------------------------------------------
+  // Record cuts
+  //--------------------------------------------------------------------------
+
+  // Turn the rest of a cut record into an error visit
+  // The record keeps only the beats from the cut piece on, which its record
+  // visit answers with SLVERR once every earlier piece has been picked. A cut
+  // WRAP record whose start piece still owes its second visit ends that
+  // piece's tracker with the record visit instead.
+  logic               cut_valid_q;
+  rd_burst_id_t       cut_rec_q;
+  piece_index_t       cut_piece_q;
+  rd_shape_t          cut_shape;
+  logic         [8:0] cut_size_bytes;
+  line_offset_t       cut_aligned;
+  logic         [8:0] cut_first_beats;
+  logic         [8:0] cut_later_beats;
+  logic         [8:0] cut_beats_before;
+  axi_len_t           cut_len;
+  logic               cut_release;
+  record_vec_t        cut_hit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cut_valid_q <= 1'b0;
+    end else begin
+      cut_valid_q <= cut_valid_in;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cut_valid_in) begin
+      cut_rec_q   <= cut_rec_in;
+      cut_piece_q <= cut_piece_in;
+    end
+  end
+
+  assign cut_shape = shape_q[cut_rec_q];
+  assign cut_size_bytes = 9'(1) << cut_shape.size;
+  assign cut_aligned = cut_shape.offset & ~line_offset_t'(cut_size_bytes - 9'(1));
+  assign cut_first_beats = (9'(LineBytes) - 9'(cut_aligned)) >> cut_shape.size;
+  assign cut_later_beats = 9'(cut_piece_q - piece_index_t'(1))
+                         << (3'(LineOffsetWidth) - cut_shape.size);
+  assign cut_beats_before = (cut_piece_q == '0) ? '0 : (cut_first_beats + cut_later_beats);
+  assign cut_len = axi_len_t'(9'(cut_shape.len) - cut_beats_before);
+  assign cut_release = (cut_piece_q != '0) && shape_revisits(
+      cut_shape.burst, cut_shape.len, cut_shape.size, cut_shape.offset
+  );
+  assign cut_hit = cut_valid_q ? (record_vec_t'(1) << cut_rec_q) : '0;
+
+  //--------------------------------------------------------------------------
   // Record visits
   //--------------------------------------------------------------------------
 
@@ -196,7 +254,8 @@ module rim_rd_records
   record_vec_t pick_grant;
 
   // Offer error records and atomics with their outcome
-  assign pick_request = open_q & active_q & (error_q | (atomic_q & (arrived_q | failed_q)));
+  assign pick_request = open_q & active_q &
+      ((error_q & ~tail_pending_in) | (atomic_q & (arrived_q | failed_q)));
 
   rim_arb_rr #(
       .Width(NumReadBursts)
@@ -213,6 +272,7 @@ module rim_rd_records
   assign visit_shape_out = shape_q[visit_rec_in];
   assign visit_error_out = error_q[visit_rec_in];
   assign visit_failed_out = failed_q[visit_rec_in];
+  assign visit_release_out = release_q[visit_rec_in];
 
   // Shape lookup for a piece allocation
   assign shape_out = shape_q[shape_rec_in];
@@ -258,10 +318,11 @@ module rim_rd_records
       arrived_q    <= '0;
       failed_q     <= '0;
       succ_valid_q <= '0;
+      release_q    <= '0;
     end else begin
       free_q <= (free_q & ~offer_taken) | closing;
       open_q <= (open_q & ~closing) | open_hit;
-      error_q <= (error_q & ~open_hit) | open_error;
+      error_q <= (error_q & ~open_hit) | open_error | cut_hit;
       atomic_q <= (atomic_q & ~open_hit) | open_atomic;
       active_q <= (((active_q & ~picked) | activate_hit) & ~open_hit) | open_lead;
       chain_tail_q <= (chain_tail_q & ~closing & ~chain_match & ~open_hit) |
@@ -269,6 +330,7 @@ module rim_rd_records
       arrived_q <= (arrived_q | arrive_hit) & ~open_hit;
       failed_q <= (failed_q | fail_hit) & ~open_hit;
       succ_valid_q <= (succ_valid_q | succ_hit) & ~open_hit;
+      release_q <= (release_q & ~open_hit) | (cut_hit & {NumReadBursts{cut_release}});
     end
   end
 
@@ -284,6 +346,9 @@ module rim_rd_records
       };
       prev_q[open_rec_q] <= match_id;
     end
+    if (cut_valid_q) begin
+      shape_q[cut_rec_q].len <= cut_len;
+    end
     if (|chain_match) begin
       chain_next_q[match_id] <= open_rec_q;
     end
@@ -292,9 +357,11 @@ module rim_rd_records
     end
   end
 
-  // Only the low address bits place the beats of a line
+  // Only the low address bits place the beats of a line, and a cut needs
+  // neither the ID nor the piece count of its record
   logic unused_burst_addr;
 
-  assign unused_burst_addr = ^open_burst_q.addr[AddrWidth-1:LineOffsetWidth];
+  assign unused_burst_addr = ^{open_burst_q.addr[AddrWidth-1:LineOffsetWidth], cut_shape.id,
+                               cut_shape.pieces};
 
 endmodule

@@ -49,7 +49,12 @@ module rim_rd_trackers
     input  logic         bypass_fire_in,
 
     // Pieces whose last beat went to R
-    input trk_ref_t done_in
+    input trk_ref_t done_in,
+
+    // Piece order of records for their cuts
+    output record_vec_t  tail_pending_out,
+    input  rd_burst_id_t first_rec_in,
+    output trk_idx_t     first_idx_out
 );
 
   // Tracker state
@@ -462,6 +467,9 @@ module rim_rd_trackers
       end
     end
   end
+
+  assign tail_pending_out = tail_pending_q;
+  assign first_idx_out = first_q[first_rec_in];
 
   // Only the record and kind of an allocation matter here
   logic unused_alloc;

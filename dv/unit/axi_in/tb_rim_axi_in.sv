@@ -64,6 +64,12 @@ module tb_rim_axi_in;
     int                    rd_record_id;
     longint                first_piece_cycle;
     longint                last_piece_cycle;
+
+    // Link reset
+    bit                    w_done;
+    bit                    answered;
+    bit                    rd_cut_expected;
+    bit                    rd_cut_seen;
   endclass
 
   // Read burst as the manager sends it
@@ -82,6 +88,10 @@ module tb_rim_axi_in;
     line_addr_t        lines             [$];
     int                received;
     longint            first_piece_cycle;
+    bit                answered;
+    bit                cut_expected;
+    bit                cut_seen;
+    int                cut_piece;
   endclass
 
   // Clock and reset
@@ -140,59 +150,71 @@ module tb_rim_axi_in;
   rd_burst_t           axi_rd_burst;
   logic                link_axi_accept;
   logic                link_axi_reject;
+  logic                link_reset;
+  logic                axi_order_burst_wlast_valid;
+  wr_burst_id_t        axi_order_burst_wlast_id;
+  logic                axi_rd_cut_valid;
+  rd_burst_id_t        axi_rd_cut_rec;
+  piece_index_t        axi_rd_cut_piece;
   logic                axi_order_burst_cut_valid;
   wr_burst_id_t        axi_order_burst_cut_id;
   piece_count_t        axi_order_burst_cut_pieces;
   err_event_t          axi_ras_error;
 
   rim_axi_in u_dut (
-      .clk                       (clk),
-      .rst_n                     (rst_n),
-      .s_axi_awvalid             (s_axi_awvalid),
-      .s_axi_awready             (s_axi_awready),
-      .s_axi_awid                (s_axi_awid),
-      .s_axi_awaddr              (s_axi_awaddr),
-      .s_axi_awlen               (s_axi_awlen),
-      .s_axi_awsize              (s_axi_awsize),
-      .s_axi_awburst             (s_axi_awburst),
-      .s_axi_awatop              (s_axi_awatop),
-      .s_axi_awuser              (s_axi_awuser),
-      .s_axi_wvalid              (s_axi_wvalid),
-      .s_axi_wready              (s_axi_wready),
-      .s_axi_wdata               (s_axi_wdata),
-      .s_axi_wstrb               (s_axi_wstrb),
-      .s_axi_wlast               (s_axi_wlast),
-      .s_axi_wuser               (s_axi_wuser),
-      .s_axi_arvalid             (s_axi_arvalid),
-      .s_axi_arready             (s_axi_arready),
-      .s_axi_arid                (s_axi_arid),
-      .s_axi_araddr              (s_axi_araddr),
-      .s_axi_arlen               (s_axi_arlen),
-      .s_axi_arsize              (s_axi_arsize),
-      .s_axi_arburst             (s_axi_arburst),
-      .s_axi_aruser              (s_axi_aruser),
-      .axi_trk_wr_valid          (axi_trk_wr_valid),
-      .trk_axi_wr_ready          (trk_axi_wr_ready),
-      .axi_trk_wr_piece          (axi_trk_wr_piece),
-      .axi_lbuf_piece_data       (axi_lbuf_piece_data),
-      .axi_atom_operand          (axi_atom_operand),
-      .axi_trk_rd_valid          (axi_trk_rd_valid),
-      .trk_axi_rd_ready          (trk_axi_rd_ready),
-      .axi_trk_rd_piece          (axi_trk_rd_piece),
-      .axi_order_burst_valid     (axi_order_burst_valid),
-      .order_axi_burst_ready     (order_axi_burst_ready),
-      .order_axi_burst_id        (order_axi_burst_id),
-      .axi_order_burst           (axi_order_burst),
-      .axi_rd_burst_valid        (axi_rd_burst_valid),
-      .rd_axi_burst_ready        (rd_axi_burst_ready),
-      .rd_axi_burst_id           (rd_axi_burst_id),
-      .axi_rd_burst              (axi_rd_burst),
-      .link_axi_accept           (link_axi_accept),
-      .link_axi_reject           (link_axi_reject),
-      .axi_order_burst_cut_valid (axi_order_burst_cut_valid),
-      .axi_order_burst_cut_id    (axi_order_burst_cut_id),
-      .axi_order_burst_cut_pieces(axi_order_burst_cut_pieces),
-      .axi_ras_error             (axi_ras_error)
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .s_axi_awvalid              (s_axi_awvalid),
+      .s_axi_awready              (s_axi_awready),
+      .s_axi_awid                 (s_axi_awid),
+      .s_axi_awaddr               (s_axi_awaddr),
+      .s_axi_awlen                (s_axi_awlen),
+      .s_axi_awsize               (s_axi_awsize),
+      .s_axi_awburst              (s_axi_awburst),
+      .s_axi_awatop               (s_axi_awatop),
+      .s_axi_awuser               (s_axi_awuser),
+      .s_axi_wvalid               (s_axi_wvalid),
+      .s_axi_wready               (s_axi_wready),
+      .s_axi_wdata                (s_axi_wdata),
+      .s_axi_wstrb                (s_axi_wstrb),
+      .s_axi_wlast                (s_axi_wlast),
+      .s_axi_wuser                (s_axi_wuser),
+      .s_axi_arvalid              (s_axi_arvalid),
+      .s_axi_arready              (s_axi_arready),
+      .s_axi_arid                 (s_axi_arid),
+      .s_axi_araddr               (s_axi_araddr),
+      .s_axi_arlen                (s_axi_arlen),
+      .s_axi_arsize               (s_axi_arsize),
+      .s_axi_arburst              (s_axi_arburst),
+      .s_axi_aruser               (s_axi_aruser),
+      .axi_trk_wr_valid           (axi_trk_wr_valid),
+      .trk_axi_wr_ready           (trk_axi_wr_ready),
+      .axi_trk_wr_piece           (axi_trk_wr_piece),
+      .axi_lbuf_piece_data        (axi_lbuf_piece_data),
+      .axi_atom_operand           (axi_atom_operand),
+      .axi_trk_rd_valid           (axi_trk_rd_valid),
+      .trk_axi_rd_ready           (trk_axi_rd_ready),
+      .axi_trk_rd_piece           (axi_trk_rd_piece),
+      .axi_order_burst_valid      (axi_order_burst_valid),
+      .order_axi_burst_ready      (order_axi_burst_ready),
+      .order_axi_burst_id         (order_axi_burst_id),
+      .axi_order_burst            (axi_order_burst),
+      .axi_rd_burst_valid         (axi_rd_burst_valid),
+      .rd_axi_burst_ready         (rd_axi_burst_ready),
+      .rd_axi_burst_id            (rd_axi_burst_id),
+      .axi_rd_burst               (axi_rd_burst),
+      .link_axi_accept            (link_axi_accept),
+      .link_axi_reject            (link_axi_reject),
+      .link_reset                 (link_reset),
+      .axi_order_burst_cut_valid  (axi_order_burst_cut_valid),
+      .axi_order_burst_cut_id     (axi_order_burst_cut_id),
+      .axi_order_burst_cut_pieces (axi_order_burst_cut_pieces),
+      .axi_order_burst_wlast_valid(axi_order_burst_wlast_valid),
+      .axi_order_burst_wlast_id   (axi_order_burst_wlast_id),
+      .axi_rd_cut_valid           (axi_rd_cut_valid),
+      .axi_rd_cut_rec             (axi_rd_cut_rec),
+      .axi_rd_cut_piece           (axi_rd_cut_piece),
+      .axi_ras_error              (axi_ras_error)
   );
 
   // Stimulus knobs
@@ -209,6 +231,7 @@ module tb_rim_axi_in;
   int unsigned     stray_rate;
   bit              w_paused;
   bit              in_reset;
+  bit              link_reset_request;
 
   // Manager queues
   write_txn        aw_queue                 [             $];
@@ -236,6 +259,7 @@ module tb_rim_axi_in;
   longint          rd_record_free_at        [ NumReadBursts];
 
   // Link state of the current cycle
+  longint          reset_cycle;
   bit              link_accept_now;
   bit              link_reject_now;
 
@@ -251,6 +275,8 @@ module tb_rim_axi_in;
   int unsigned     seen_rejected;
   int unsigned     seen_atomic_record_error;
   int unsigned     seen_held_read;
+  int unsigned     seen_read_cut;
+  int unsigned     seen_atomic_cut;
   longint          wr_piece_cycles          [             $];
   longint          rd_first_latency         [             $];
   int unsigned     serial_count;
@@ -776,9 +802,12 @@ module tb_rim_axi_in;
   endfunction
 
   // Release records whose pieces have all left
+  // A record is freed only after the burst's last W beat, as rim_order frees
+  // it only after B.
   function automatic void release_write_record(write_txn t);
     if (t.received == t.pieces.size() && (t.cut == 0 || t.cut_seen)
-        && (!t.atomic_data || t.rd_record_seen)) begin
+        && (!t.atomic_data || t.rd_record_seen) && t.w_done
+        && (!t.rd_cut_expected || t.rd_cut_seen)) begin
       wr_record_free_at[t.record_id] = cycle + longint'(rng.below(20));
     end
   endfunction
@@ -800,6 +829,10 @@ module tb_rim_axi_in;
     end
     link_axi_accept <= link_accept_now;
     link_axi_reject <= link_reject_now;
+
+    // Link reset pulse
+    // The tracker takes no piece in the reset cycle.
+    link_reset <= link_reset_request;
 
     // AW
     if (!aw_presenting && aw_queue.size() > 0 && rng.chance(aw_rate)) begin
@@ -843,8 +876,9 @@ module tb_rim_axi_in;
     s_axi_arvalid <= ar_presenting;
 
     // Tracker
-    trk_axi_wr_ready <= rng.chance(trk_wr_rate);
-    trk_axi_rd_ready <= rng.chance(trk_rd_rate);
+    trk_axi_wr_ready <= rng.chance(trk_wr_rate) && !link_reset_request;
+    trk_axi_rd_ready <= rng.chance(trk_rd_rate) && !link_reset_request;
+    link_reset_request = 0;
 
     // Records
     for (int index = 0; index < NumWriteBursts; index++) begin
@@ -916,13 +950,24 @@ module tb_rim_axi_in;
     end
 
     // W beats
+    // The last beat of every burst is reported to its write record
     if (s_axi_wvalid && s_axi_wready) begin
       w_presenting = 0;
       w_beat++;
       if (w_beat == int'(w_queue[0].len) + 1) begin
-        void'(w_queue.pop_front());
+        write_txn t;
+        t = w_queue.pop_front();
         w_beat = 0;
+        rim_check::check(
+            axi_order_burst_wlast_valid && int'(axi_order_burst_wlast_id) == t.record_id, $sformatf(
+            "AW %0d: last W beat not reported to record %0d", t.serial, t.record_id));
+        t.w_done = 1;
+        release_write_record(t);
+      end else begin
+        rim_check::check(!axi_order_burst_wlast_valid, "last-beat report on another beat");
       end
+    end else begin
+      rim_check::check(!axi_order_burst_wlast_valid, "last-beat report without a W beat");
     end
 
     // AR and read records
@@ -965,7 +1010,7 @@ module tb_rim_axi_in;
       end else begin
         bit error;
         t = atomic_rd_pending.pop_front();
-        error = t.drop || (t.wlast_beat == 0);
+        error = t.drop || (t.wlast_beat == 0) || t.answered;
         rim_check::check(
             axi_rd_burst.id == t.id && axi_rd_burst.addr == t.addr
                          && axi_rd_burst.len == 0
@@ -1033,12 +1078,30 @@ module tb_rim_axi_in;
       end else begin
         write_txn t;
         t = write_by_record[int'(axi_order_burst_cut_id)];
+        rim_check::check(!t.answered, $sformatf(
+                         "AW %0d cut after the link reset answered it", t.serial));
         rim_check::check(
             !t.cut_seen && t.cut == int'(axi_order_burst_cut_pieces), $sformatf(
             "AW %0d cut %0d pieces, expected %0d", t.serial, axi_order_burst_cut_pieces, t.cut));
         t.cut_seen = 1;
         seen_cut++;
         release_write_record(t);
+      end
+    end
+
+    // Link reset
+    if (link_reset) begin
+      answer_at_link_reset();
+    end
+
+    // Read record cuts
+    if (axi_rd_cut_valid) begin
+      read_record_cut();
+    end else begin
+      foreach (reads[index]) begin
+        rim_check::check(
+            !reads[index].cut_expected || reads[index].cut_seen || cycle < reset_cycle + 64,
+            $sformatf("AR %0d: no record cut after the link reset", reads[index].serial));
       end
     end
 
@@ -1063,6 +1126,83 @@ module tb_rim_axi_in;
                        ));
     end
   endtask
+
+  // Apply the link reset to the expectations
+  // Every burst that is not finished is answered by the reset. Its pieces
+  // that have not left stay out, its reads come back as one record cut from
+  // the first piece not taken, and an atomic that returns data and lost its
+  // piece gets a cut of its read record.
+  function automatic void answer_at_link_reset();
+    reset_cycle = cycle;
+    foreach (writes[index]) begin
+      write_txn t;
+      t = writes[index];
+      if (t.w_done && t.received == t.pieces.size() && (t.cut == 0 || t.cut_seen)) continue;
+      t.answered = 1;
+      while (t.pieces.size() > t.received) begin
+        void'(t.pieces.pop_back());
+      end
+      if (!t.cut_seen) begin
+        t.cut = 0;
+      end
+      if (t.atomic_data && t.rd_record_seen && t.received == 0
+          && !(t.drop || (t.wlast_beat == 0))) begin
+        t.rd_cut_expected = 1;
+      end
+    end
+    foreach (reads[index]) begin
+      read_txn t;
+      int key;
+      t = reads[index];
+      if (t.received == t.lines.size()) continue;
+      t.answered = 1;
+      t.cut_expected = 1;
+      t.cut_piece = t.received;
+      while (t.lines.size() > t.received) begin
+        void'(t.lines.pop_back());
+      end
+      key = int'(t.id);
+      for (int position = 0; position < read_order_by_id[key].size(); position++) begin
+        if (read_order_by_id[key][position] == t) begin
+          read_order_by_id[key].delete(position);
+          break;
+        end
+      end
+    end
+  endfunction
+
+  // Match a read record cut with its expectation
+  function automatic void read_record_cut();
+    int record;
+    record = int'(axi_rd_cut_rec);
+    foreach (reads[index]) begin
+      read_txn t;
+      t = reads[index];
+      if (t.record_id == record && t.cut_expected && !t.cut_seen) begin
+        rim_check::check(
+            int'(axi_rd_cut_piece) == t.cut_piece, $sformatf(
+            "AR %0d cut at piece %0d, expected %0d", t.serial, axi_rd_cut_piece, t.cut_piece));
+        t.cut_seen = 1;
+        seen_read_cut++;
+        rd_record_free_at[t.record_id] = cycle + longint'(rng.below(20));
+        return;
+      end
+    end
+    foreach (writes[index]) begin
+      write_txn t;
+      t = writes[index];
+      if (t.rd_record_id == record && t.rd_cut_expected && !t.rd_cut_seen) begin
+        rim_check::check(axi_rd_cut_piece == '0, $sformatf(
+                         "atomic AW %0d cut at piece %0d", t.serial, axi_rd_cut_piece));
+        t.rd_cut_seen = 1;
+        seen_atomic_cut++;
+        rd_record_free_at[t.rd_record_id] = cycle + longint'(rng.below(20));
+        release_write_record(t);
+        return;
+      end
+    end
+    rim_check::check(0, $sformatf("unexpected cut of read record %0d", record));
+  endfunction
 
   // Check the order rules at the first piece of a read
   function automatic void read_first_piece(read_txn t, longint edge_cycle);
@@ -1246,9 +1386,11 @@ module tb_rim_axi_in;
       if (t.received < t.pieces.size()) return 0;
       if (t.cut != 0 && !t.cut_seen) return 0;
       if (t.atomic_data && !t.rd_record_seen) return 0;
+      if (t.rd_cut_expected && !t.rd_cut_seen) return 0;
     end
     foreach (reads[index]) begin
       if (reads[index].received < reads[index].lines.size()) return 0;
+      if (reads[index].cut_expected && !reads[index].cut_seen) return 0;
     end
     return 1;
   endfunction
@@ -1330,6 +1472,8 @@ module tb_rim_axi_in;
     rd_axi_burst_ready <= 1'b0;
     link_axi_accept <= 1'b1;
     link_axi_reject <= 1'b0;
+    link_reset <= 1'b0;
+    link_reset_request = 0;
     clear_environment();
     repeat (length) begin
       @(negedge clk);
@@ -1680,6 +1824,145 @@ module tb_rim_axi_in;
     drain("test_reset_mid_traffic");
   endtask
 
+  // Full-line write of one stream over several lines
+  function automatic write_txn make_line_write(int stream, int lines);
+    write_txn t;
+    t = new();
+    t.serial = serial_count++;
+    t.id = axi_id_t'(stream % 4);
+    t.user = '0;
+    t.user.stream = 6'(stream);
+    t.atop = '0;
+    t.size = axi_size_t'(BusSizeLog);
+    t.burst = AXI_BURST_INCR;
+    t.addr = pick_page();
+    t.len = axi_len_t'(lines * BeatsPerLine - 1);
+    fill_beats(t, 0);
+    return t;
+  endfunction
+
+  // Full-line read of one stream over several lines
+  function automatic read_txn make_line_read(int stream, int lines);
+    read_txn t;
+    t = new();
+    t.serial = serial_count++;
+    t.id = axi_id_t'(4 + stream % 2);
+    t.user = '0;
+    t.user.stream = 6'(stream);
+    t.size = axi_size_t'(BusSizeLog);
+    t.burst = AXI_BURST_INCR;
+    t.addr = pick_page();
+    t.len = axi_len_t'(lines * BeatsPerLine - 1);
+    return t;
+  endfunction
+
+  // AtomicLoad of eight bytes
+  function automatic write_txn make_atomic_load(int stream);
+    write_txn t;
+    t = make_write(4, 0);
+    t.atop = 6'b100000;
+    t.size = axi_size_t'(3);
+    t.addr = (t.addr >> 3) << 3;
+    t.burst = AXI_BURST_INCR;
+    t.len = '0;
+    t.user.stream = 6'(stream);
+    t.data.delete();
+    t.strb.delete();
+    t.last.delete();
+    t.poison.delete();
+    fill_beats(t, 0);
+    return t;
+  endfunction
+
+  // Write and read bursts split across a link reset
+  // The write stops part way with pieces waiting for the tracker, the read
+  // stops part way for lack of trackers, a second read waits behind the
+  // write, and an AtomicLoad waits for its W beat. After the reset the link
+  // is up again while the write's W beats are still held back.
+  task automatic test_link_reset_split();
+    write_txn write_burst;
+    write_txn atomic_load;
+    read_txn  read_burst;
+    read_txn  held_read;
+    read_txn  later_read;
+    longint   start;
+
+    set_rates(100, 100);
+    write_burst = make_line_write(4, 16);
+    atomic_load = make_atomic_load(5);
+    read_burst  = make_line_read(6, 16);
+    held_read   = make_line_read(4, 2);
+
+    // Start the write and stop it half way
+    send_write(write_burst);
+    send_write(atomic_load);
+    start = cycle;
+    while (w_beat < 6 * BeatsPerLine && cycle - start < 200) step_cycle();
+    trk_wr_rate = 0;
+    w_paused = 1;
+    repeat (6) step_cycle();
+    $display("test_link_reset_split: write has %0d of %0d pieces out, beat %0d",
+             write_burst.received, write_burst.pieces.size(), w_beat);
+
+    // Start the read and stop it for lack of trackers
+    trk_rd_rate = 100;
+    send_read(read_burst);
+    start = cycle;
+    while (read_burst.received < 3 && cycle - start < 200) step_cycle();
+    trk_rd_rate = 0;
+    send_read(held_read);
+    repeat (6) step_cycle();
+    $display("test_link_reset_split: read has %0d of %0d pieces out", read_burst.received,
+             read_burst.lines.size());
+
+    // Drain, reset and bring the link up again
+    closed_rate = 100;
+    repeat (4) step_cycle();
+    link_reset_request = 1;
+    step_cycle();
+    $display("test_link_reset_split: link reset at cycle %0d", cycle);
+    repeat (4) step_cycle();
+    closed_rate = 0;
+    trk_wr_rate = 100;
+    trk_rd_rate = 100;
+
+    // A read of the write's stream is not held for the answered write
+    later_read  = make_line_read(4, 1);
+    send_read(later_read);
+    start = cycle;
+    while (later_read.received == 0 && cycle - start < 100) step_cycle();
+    rim_check::check(later_read.received == 1 && !write_burst.w_done,
+                     "test_link_reset_split: read after the reset waited for the answered write");
+    rim_check::check(
+        write_burst.answered && read_burst.cut_seen && held_read.cut_seen
+                     && held_read.cut_piece == 0 && read_burst.cut_piece == read_burst.received,
+        "test_link_reset_split: bursts not answered at the reset");
+
+    // Let the rest of the W beats go, and new traffic after them
+    w_paused = 0;
+    send_write(make_line_write(4, 2));
+    send_read(make_line_read(6, 2));
+    drain("test_link_reset_split");
+    rim_check::check(atomic_load.rd_record_seen, "test_link_reset_split: atomic read record lost");
+
+    // An AtomicLoad whose piece waits for its tracker at the reset
+    trk_wr_rate = 0;
+    atomic_load = make_atomic_load(7);
+    send_write(atomic_load);
+    start = cycle;
+    while (!atomic_load.w_done && cycle - start < 100) step_cycle();
+    repeat (4) step_cycle();
+    closed_rate = 100;
+    link_reset_request = 1;
+    step_cycle();
+    repeat (4) step_cycle();
+    closed_rate = 0;
+    trk_wr_rate = 100;
+    rim_check::check(atomic_load.rd_cut_expected && atomic_load.rd_cut_seen,
+                     "test_link_reset_split: stalled atomic's read record not cut");
+    drain("test_link_reset_split atomic");
+  endtask
+
   // Test sequence
   initial begin
     int unsigned seed;
@@ -1703,7 +1986,12 @@ module tb_rim_axi_in;
     rd_axi_burst_id = '0;
     link_axi_accept = 1'b1;
     link_axi_reject = 1'b0;
+    link_reset = 1'b0;
+    link_reset_request = 0;
+    reset_cycle = -1000;
     clear_environment();
+    seen_read_cut = 0;
+    seen_atomic_cut = 0;
     seen_full = 0;
     seen_partial = 0;
     seen_atomic = 0;
@@ -1728,6 +2016,7 @@ module tb_rim_axi_in;
     test_violations();
     test_link_states();
     test_reset_mid_traffic();
+    test_link_reset_split();
     set_rates(70, 70);
     random_traffic("test_random_busy", 400, 6);
     set_rates(40, 40);
@@ -1742,6 +2031,9 @@ module tb_rim_axi_in;
              seen_revisit, seen_fixed_merge, seen_events);
     $display("tb_rim_axi_in: rejected AWs %0d, failed atomic read records %0d, held reads %0d",
              seen_rejected, seen_atomic_record_error, seen_held_read);
+    $display("tb_rim_axi_in: records cut at a link reset, reads %0d, atomics %0d", seen_read_cut,
+             seen_atomic_cut);
+    rim_check::check(seen_read_cut >= 2 && seen_atomic_cut >= 1, "too few record cuts");
     rim_check::check(seen_full > 100 && seen_partial > 100 && seen_atomic > 10 && seen_poison > 10,
                      "too few pieces of some kind");
     rim_check::check(seen_cut > 5 && seen_revisit > 5 && seen_fixed_merge > 5 && seen_events > 20,

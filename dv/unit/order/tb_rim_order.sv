@@ -34,32 +34,34 @@ module tb_rim_order;
   end
 
   rim_order u_dut (
-      .clk                       (clk),
-      .rst_n                     (rst_n),
-      .axi_order_burst_valid     (drive_q.burst_valid),
-      .order_axi_burst_ready     (order_axi_burst_ready),
-      .order_axi_burst_id        (order_axi_burst_id),
-      .axi_order_burst           (drive_q.burst),
-      .axi_order_burst_cut_valid (1'b0),
-      .axi_order_burst_cut_id    ('0),
-      .axi_order_burst_cut_pieces('0),
-      .trk_alloc_valid           (drive_q.alloc_valid),
-      .trk_alloc                 (alloc),
-      .trk_order_commit_ready    (drive_q.commit_ready),
-      .trk_order_start_ready     (drive_q.start_ready),
-      .order_trk_grant           (order_trk_grant),
-      .trk_order_done            (drive_q.done),
-      .trk_order_fail            (drive_q.fail),
-      .order_trk_unlisted_pulse  (order_trk_unlisted_pulse),
-      .order_trk_stream_busy     (order_trk_stream_busy),
-      .s_axi_bvalid              (s_axi_bvalid),
-      .s_axi_bready              (drive_q.bready),
-      .s_axi_bid                 (s_axi_bid),
-      .s_axi_bresp               (s_axi_bresp),
-      .order_ras_fenced          (order_ras_fenced),
-      .ras_order_fence_clear     (drive_q.fence_clear),
-      .ras_order_fence_set       (drive_q.fence_set),
-      .link_reset                (drive_q.link_reset)
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .axi_order_burst_valid      (drive_q.burst_valid),
+      .order_axi_burst_ready      (order_axi_burst_ready),
+      .order_axi_burst_id         (order_axi_burst_id),
+      .axi_order_burst            (drive_q.burst),
+      .axi_order_burst_cut_valid  (1'b0),
+      .axi_order_burst_cut_id     ('0),
+      .axi_order_burst_cut_pieces ('0),
+      .axi_order_burst_wlast_valid(drive_q.wlast_valid),
+      .axi_order_burst_wlast_id   (drive_q.wlast_id),
+      .trk_alloc_valid            (drive_q.alloc_valid),
+      .trk_alloc                  (alloc),
+      .trk_order_commit_ready     (drive_q.commit_ready),
+      .trk_order_start_ready      (drive_q.start_ready),
+      .order_trk_grant            (order_trk_grant),
+      .trk_order_done             (drive_q.done),
+      .trk_order_fail             (drive_q.fail),
+      .order_trk_unlisted_pulse   (order_trk_unlisted_pulse),
+      .order_trk_stream_busy      (order_trk_stream_busy),
+      .s_axi_bvalid               (s_axi_bvalid),
+      .s_axi_bready               (drive_q.bready),
+      .s_axi_bid                  (s_axi_bid),
+      .s_axi_bresp                (s_axi_bresp),
+      .order_ras_fenced           (order_ras_fenced),
+      .ras_order_fence_clear      (drive_q.fence_clear),
+      .ras_order_fence_set        (drive_q.fence_set),
+      .link_reset                 (drive_q.link_reset)
   );
 
   order_env    env;
@@ -541,6 +543,9 @@ module tb_rim_order;
     run_cycles(1);
     wait fork;
     run_until_idle("link_reset second", 100000);
+    rim_check::check(env.held_wlast_count > 0, "link_reset: no burst had its last W beat held back");
+    $display("[%0d] link_reset: %0d bursts answered before their last W beat", env.now,
+             env.held_wlast_count);
     finish_checks("link_reset");
   endtask
 

@@ -9,18 +9,20 @@ package tb_rim_order_pkg;
 
   // Inputs driven into the unit for one cycle
   typedef struct {
-    logic        burst_valid;
-    wr_burst_t   burst;
-    logic        alloc_valid;
-    alloc_t      alloc;
-    trk_vec_t    commit_ready;
-    trk_vec_t    start_ready;
-    trk_event_t  done;
-    trk_event_t  fail;
-    logic        bready;
-    stream_vec_t fence_clear;
-    stream_vec_t fence_set;
-    logic        link_reset;
+    logic         burst_valid;
+    wr_burst_t    burst;
+    logic         wlast_valid;
+    wr_burst_id_t wlast_id;
+    logic         alloc_valid;
+    alloc_t       alloc;
+    trk_vec_t     commit_ready;
+    trk_vec_t     start_ready;
+    trk_event_t   done;
+    trk_event_t   fail;
+    logic         bready;
+    stream_vec_t  fence_clear;
+    stream_vec_t  fence_set;
+    logic         link_reset;
   } order_drive_t;
 
   // Outputs seen in one cycle
@@ -122,6 +124,7 @@ package tb_rim_order_pkg;
     bit      reset_hit;
     bit      reset_maybe;
     bit      answered;
+    bit      wlast_due;
     int      transfer_number;
     int      response;
   endclass
@@ -233,6 +236,7 @@ package tb_rim_order_pkg;
       item = new();
       item.key = record_count++;
       item.id = id;
+      item.wlast_due = 1'b1;
       item.pieces = pieces;
       item.allocated = 0;
       item.resolved = 0;
@@ -461,6 +465,8 @@ package tb_rim_order_pkg;
         return;
       end
       item = id_queue[id].pop_front();
+      rim_check::check(!item.wlast_due, $sformatf(
+                       "B for BID %0d before the last W beat of its burst", id));
       rim_check::check(
           item.reset_hit || ((item.allocated == item.pieces) && (item.resolved == item.pieces)),
           $sformatf("B for BID %0d with %0d of %0d pieces resolved", id, item.resolved, item.pieces
@@ -505,6 +511,17 @@ package tb_rim_order_pkg;
           item.reset_hit = 1'b1;
         end
       end
+    endfunction
+
+    // Last W beat of a burst
+    function void wlast(wr_burst_id_t record);
+      if (record_of[record] == null) begin
+        rim_check::check(1'b0, $sformatf("last W beat of record %0d, which is not open", record));
+        return;
+      end
+      rim_check::check(record_of[record].wlast_due, $sformatf(
+                       "second last W beat of record %0d", record));
+      record_of[record].wlast_due = 1'b0;
     endfunction
 
     // Busy flags
@@ -586,6 +603,12 @@ package tb_rim_order_pkg;
     trk_event_t    done_queue        [          $];
     trk_event_t    fail_queue        [          $];
 
+    // Last W beats still to report, and those held back after a link reset
+    wr_burst_id_t  wlast_queue       [          $];
+    wr_burst_id_t  wlast_held        [          $];
+    int            wlast_hold_until;
+    int            held_wlast_count;
+
     // Knobs
     int            bready_percent;
     int            loss_percent;
@@ -623,6 +646,8 @@ package tb_rim_order_pkg;
       auto_clear = 1'b1;
       last_progress = 0;
       active_trackers = 0;
+      wlast_hold_until = 0;
+      held_wlast_count = 0;
       foreach (state[idx]) begin
         state[idx] = TRACK_FREE;
         piece_of[idx] = null;
@@ -697,6 +722,7 @@ package tb_rim_order_pkg;
     function bit idle();
       if (transfers.size() != 0) return 1'b0;
       if (done_queue.size() != 0 || fail_queue.size() != 0) return 1'b0;
+      if (wlast_queue.size() != 0 || wlast_held.size() != 0) return 1'b0;
       foreach (state[idx]) begin
         if (state[idx] != TRACK_FREE) return 1'b0;
       end
@@ -729,12 +755,18 @@ package tb_rim_order_pkg;
         fail_queue.delete();
         active_trackers = 0;
         // Pieces of bursts accepted before the reset are never allocated
+        // The last W beats of those bursts are held back for a while, and
+        // their B must wait for them.
         for (int position = transfers.size() - 1; position >= 0; position--) begin
           if (transfers[position].opened ||
               (!transfers[position].is_write && (transfers[position].next_piece != 0))) begin
+            if (transfers[position].opened) begin
+              wlast_held.push_front(transfers[position].record);
+            end
             transfers.delete(position);
           end
         end
+        wlast_hold_until = now + 200;
         last_progress = now;
       end
 
@@ -789,6 +821,7 @@ package tb_rim_order_pkg;
       end
 
       // B
+      if (applied.wlast_valid) model.wlast(applied.wlast_id);
       if (sample.bvalid && applied.bready) begin
         model.b_response(sample.bid, sample.bresp);
         last_progress = now;
@@ -941,7 +974,18 @@ package tb_rim_order_pkg;
 
     // Choose the inputs of the next cycle
     function void plan();
-      drive.link_reset = 1'b0;
+      drive.link_reset  = 1'b0;
+      drive.wlast_valid = 1'b0;
+
+      // Last W beats, one per cycle, after the record is open
+      if (wlast_queue.size() != 0) begin
+        drive.wlast_valid = 1'b1;
+        drive.wlast_id = wlast_queue.pop_front();
+      end else if ((wlast_held.size() != 0) && (now >= wlast_hold_until)) begin
+        drive.wlast_valid = 1'b1;
+        drive.wlast_id = wlast_held.pop_front();
+        held_wlast_count++;
+      end
       drive.alloc_valid = 1'b0;
       drive.done = '0;
       drive.fail = '0;
@@ -998,6 +1042,7 @@ package tb_rim_order_pkg;
       // Drop answered bursts that carry no pieces
       while ((transfers.size() != 0) && transfers[0].is_write && transfers[0].opened &&
              (transfers[0].pieces.size() == 0)) begin
+        wlast_queue.push_back(transfers[0].record);
         void'(transfers.pop_front());
       end
 
@@ -1031,7 +1076,10 @@ package tb_rim_order_pkg;
         drive.alloc.wr_burst = transfer.record;
         drive.alloc.piece = piece_index_t'(transfer.next_piece);
         transfer.next_piece++;
-        if (transfer.next_piece == transfer.pieces.size()) void'(transfers.pop_front());
+        if (transfer.next_piece == transfer.pieces.size()) begin
+          if (transfer.is_write) wlast_queue.push_back(transfer.record);
+          void'(transfers.pop_front());
+        end
       end
 
       // Clear fences that have stood long enough

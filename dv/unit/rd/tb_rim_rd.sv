@@ -46,6 +46,10 @@ module tb_rim_rd;
     int           record;
     longint       open_cycle;
 
+    // First beat that a record cut answers with SLVERR
+    bit           cut;
+    int unsigned  cut_beat;
+
     // Beats in order, as byte addresses within the page
     int unsigned  beat_addr        [$];
     int unsigned  beat_piece       [$];
@@ -79,6 +83,9 @@ module tb_rim_rd;
   logic               rd_axi_burst_ready;
   rd_burst_id_t       rd_axi_burst_id;
   rd_burst_t          axi_rd_burst;
+  logic               axi_rd_cut_valid;
+  rd_burst_id_t       axi_rd_cut_rec;
+  piece_index_t       axi_rd_cut_piece;
   logic               trk_alloc_valid;
   alloc_t             trk_alloc;
   logic               link_rx_dat_valid;
@@ -108,6 +115,9 @@ module tb_rim_rd;
       .rd_axi_burst_ready(rd_axi_burst_ready),
       .rd_axi_burst_id   (rd_axi_burst_id),
       .axi_rd_burst      (axi_rd_burst),
+      .axi_rd_cut_valid  (axi_rd_cut_valid),
+      .axi_rd_cut_rec    (axi_rd_cut_rec),
+      .axi_rd_cut_piece  (axi_rd_cut_piece),
       .trk_alloc_valid   (trk_alloc_valid),
       .trk_alloc         (trk_alloc),
       .link_rx_dat_valid (link_rx_dat_valid),
@@ -218,7 +228,7 @@ module tb_rim_rd;
     bytes   = 1 << txn.size;
     upper   = (address & ~(bytes - 1)) + bytes;
     window  = address & ~(BusBytes - 1);
-    if (txn.error) begin
+    if (txn.error || (txn.cut && (beat >= txn.cut_beat))) begin
       slverr = 1'b1;
     end else if (txn.atomic) begin
       slverr = txn.atomic_failed;
@@ -286,6 +296,7 @@ module tb_rim_rd;
   int unsigned  slverr_percent;
   int unsigned  poison_percent;
   int unsigned  noise_percent;
+  int unsigned  cut_percent;
   int unsigned  max_data_delay;
   bit           forced_poison;
 
@@ -301,6 +312,10 @@ module tb_rim_rd;
   int unsigned  revisit_bursts;
   int unsigned  error_bursts;
   int unsigned  atomic_returns;
+  int unsigned  cut_whole;
+  int unsigned  cut_tail;
+  int unsigned  cut_revisit;
+  int unsigned  cut_atomic;
   int unsigned  slverr_pieces;
   int unsigned  rready_stalls;
   int unsigned  open_count;
@@ -431,6 +446,35 @@ module tb_rim_rd;
     return -1;
   endfunction
 
+  // Cut a record at its next piece, as a link reset does
+  // Every beat from the first beat of that piece on is answered with SLVERR,
+  // and an atomic that loses its piece answers its one beat with SLVERR.
+  function automatic void cut_record(rd_txn txn);
+    axi_rd_cut_valid = 1'b1;
+    axi_rd_cut_rec   = rd_burst_id_t'(txn.record);
+    axi_rd_cut_piece = txn.atomic ? '0 : piece_index_t'(txn.pieces_allocated);
+    if (txn.atomic) begin
+      txn.atomic_failed = 1'b1;
+      cut_atomic++;
+      return;
+    end
+    txn.cut = 1'b1;
+    foreach (txn.beat_piece[beat]) begin
+      if (txn.beat_piece[beat] >= txn.pieces_allocated) begin
+        txn.cut_beat = beat;
+        break;
+      end
+    end
+    if (txn.pieces_allocated == 0) begin
+      cut_whole++;
+    end else begin
+      cut_tail++;
+      if (txn.beat_piece[txn.beat_piece.size()-1] == 0 && txn.piece_line.size() > 1) begin
+        cut_revisit++;
+      end
+    end
+  endfunction
+
   // Queue a burst for its record
   task automatic queue_txn(rd_txn txn);
     to_open.push_back(txn);
@@ -454,6 +498,7 @@ module tb_rim_rd;
     cycle++;
 
     axi_rd_burst_valid = 1'b0;
+    axi_rd_cut_valid = 1'b0;
     trk_alloc_valid = 1'b0;
     // Fill the idle allocation bus with noise, which must be ignored
     trk_alloc = alloc_t'(random_line());
@@ -474,7 +519,7 @@ module tb_rim_rd;
         if (txn.atomic) begin
           rim_check::check(txn.atomic_arrived || txn.atomic_failed || txn.error, $sformatf(
                            "atomic R beat of ID %0h before its value", s_axi_rid));
-        end else if (!txn.error) begin
+        end else if (!txn.error && !(txn.cut && (txn.beats_seen >= txn.cut_beat))) begin
           rim_check::check(
               txn.piece_state[txn.beat_piece[txn.beats_seen]] inside {PIECE_ARRIVED, PIECE_DONE},
               $sformatf(
@@ -710,7 +755,10 @@ module tb_rim_rd;
       pick = eligible[rng.below(eligible.size())];
       txn  = opened[pick];
       idx  = find_free_trk();
-      if (idx >= 0 && cycle > txn.open_cycle) begin
+      if (cycle > txn.open_cycle && rng.chance(cut_percent)) begin
+        cut_record(txn);
+        opened.delete(pick);
+      end else if (idx >= 0 && cycle > txn.open_cycle) begin
         trk_alloc_valid = 1'b1;
         trk_alloc.idx = trk_idx_t'(idx);
         trk_alloc.rd_burst = rd_burst_id_t'(txn.record);
@@ -803,6 +851,7 @@ module tb_rim_rd;
     foreach (by_id[id]) lost += by_id[id].size();
     $display("tb_rim_rd: reset at cycle %0d with %0d bursts outstanding", cycle, lost);
     axi_rd_burst_valid = 1'b0;
+    axi_rd_cut_valid = 1'b0;
     trk_alloc_valid = 1'b0;
     link_rx_dat_valid = 1'b0;
     trk_rd_data = '0;
@@ -1094,6 +1143,31 @@ module tb_rim_rd;
       queue_txn(random_read(axi_id_t'(rng.below(ReadIds))));
     end
     drain("traffic after a reset");
+
+    // Records cut at their next piece, as a link reset cuts them
+    rready_percent = 60;
+    lbuf_ready_percent = 60;
+    open_percent = 80;
+    alloc_percent = 60;
+    slverr_percent = 5;
+    noise_percent = 10;
+    cut_percent = 15;
+    max_data_delay = 30;
+    for (int unsigned count = 0; count < 300; count++) begin
+      if (rng.chance(10)) begin
+        queue_txn(make_atomic(axi_id_t'(AtomicIdBase + atomic_serial % AtomicIds)));
+        atomic_serial++;
+      end else begin
+        queue_txn(random_read(axi_id_t'(rng.below(ReadIds))));
+      end
+    end
+    drain("record cuts");
+    cut_percent = 0;
+    $display(
+        "tb_rim_rd: records cut whole %0d, after a piece %0d, before a WRAP return %0d, atomic %0d",
+        cut_whole, cut_tail, cut_revisit, cut_atomic);
+    rim_check::check(cut_whole > 0 && cut_tail > 0 && cut_revisit > 0 && cut_atomic > 0,
+                     "record cuts did not reach every case");
 
     // Full-size 4 KB bursts on one ID, to measure the sustained rate
     rready_percent = 100;
