@@ -42,10 +42,6 @@ Open questions
 * The order in which rim_req places new reads and new writes in its REQ
   slots is not specified, so test_read_flood_write_progress allows four
   cycles of slack in its bound.
-* The protocol models chapter lets snoop data pass between the two WriteBack
-  flits of a Small line, while the coherent-port chapter forbids any DAT flit
-  between them. The design and the link model follow the coherent-port
-  chapter.
 
 Missed or unmeasured targets
 ----------------------------
@@ -61,7 +57,12 @@ Missed or unmeasured targets
   that it is not inferred as one array.
 * rim_order meets the clock alone, with 343 ps to spare, but its commit grant
   is combinational from rim_trk's ``trk_order_commit_ready`` over 31 cells.
-  That path through both units is timed only in part by the unit runs.
+  That path through both units is timed only in part by the unit runs. A
+  register at the unit boundary keeps two commits per cycle, because rim_order
+  marks an entry resolved at its grant, but it moves the commit one cycle
+  after the snoop decision of the same cycle. The rule that a commit and a
+  snoop on one tracker in one cycle are decided for the commit would then
+  have to become a rule for the snoop, so no register is placed yet.
 * rim_order in the Large build reached technology mapping after 9 minutes
   with 2.2 GB of memory and was stopped unfinished after 18 minutes, so it
   has no figures. The other units of the Large build and rim_top as a whole
@@ -81,20 +82,16 @@ Design gaps
   assertion in rim_lbuf.
 * The end of a link drain does not wait for a SnpResp still queued in
   rim_snp.
+* The retry rules rely on the mesh delivering one home's RSP messages in
+  order, and the message model checks them with that order. rim_link does not
+  yet report a CreditGrant from a home with no open refusal as a link protocol
+  violation, so a mesh that breaks the order is not detected. A copy of the
+  message model without the order shows that such a grant is the first sign
+  of the break.
 * No top-level test splits a write or a read burst across a link reset. The
   rule is covered by the unit tests of rim_axi_in, rim_order and rim_rd
   (test_link_reset_split, test_order_link_reset and the record cut phase of
   tb_rim_rd).
-* The retry rules rely on the mesh delivering one home's RSP messages in
-  order. The count of unanswered requests sent without a credit, which the
-  message model needs without that order, is not implemented. The message
-  model was not run again with the order rule in its place, and the two
-  grant tests keep to the in-order rule, so the case of a CreditGrant that
-  overtakes its RetryAck is not run.
-* The pipeline model still completes WriteBack data as valid when a snoop
-  meets its first flit. It has not been changed to the load point that the
-  coherent-port chapter gives for a snoop crossing a write-back, and it has
-  not been run again.
 * ERR_PARKED is logged for every parked tracker, since no threshold register
   exists.
 * rim_lbuf sends line poison OR an uncorrectable error with WritePtl data,

@@ -41,14 +41,14 @@ model fails. You can run one model with ``make -C model rim_messages`` or
      - Time on two threads
      - Result
    * - rim_messages
-     - 1,345,157
-     - 5,046,218
-     - 2 min 1 s
+     - 1,194,036
+     - 4,454,818
+     - 2 min 58 s
      - pass
    * - rim_pipeline
-     - 3,537,670
-     - 9,127,808
-     - 3 min 29 s
+     - 2,886,472
+     - 7,160,464
+     - 3 min 56 s
      - pass
 
 The times were taken while other jobs loaded the machine, and they include
@@ -106,14 +106,22 @@ is chained behind the other.
 A line holds two bytes with three values each. The CPU takes a line by asking
 the home for it, stores to the high byte of line 0 and loads both lines. Every
 snoop invalidates. Messages travel in one slot per tracker or per line in each
-direction and are delivered in any order, so every overtaking between channels
-is explored.
+direction and are delivered in any order, with one exception. A RetryAck and
+a CreditGrant arrive in the order in which the home sent them, because the
+mesh must deliver one home's RSP messages in order (see
+:doc:`spec_coherent_port`). Each RetryAck in flight counts the grants sent
+ahead of it, and neither passes the other. The other RSP messages may still
+pass each other and the RetryAcks, which is more freedom than the mesh has,
+so the model explores every order that the mesh can deliver and some that it
+cannot.
 
 The home serves one transaction per line at a time. Before it grants
 MakeUnique or ReadUnique, it takes the line back from the CPU and keeps the
 CPU's data, so every grant is clean. It may refuse any request without a
 credit except WriteBackFull and Evict, while fewer than two CreditGrants are
-owed or outstanding. It may answer one request per run with NDERR, either a
+owed or outstanding. The bridge gives a grant to the tracker that was refused
+first, keeps a grant that finds no refused tracker, and lets a new request
+spend a kept grant only while no refused tracker waits. It may answer one request per run with NDERR, either a
 grant or the Comp of a WritePtl. The bridge escalates after two losses instead
 of four, which reaches the same escalation paths in a smaller state space.
 
@@ -140,6 +148,9 @@ of four, which reaches the same escalation paths in a smaller state space.
      - invariant
    * - A grant is kept only while no tracker waits for one
      - invariant
+   * - A CreditGrant finds an open refusal, that is more RetryAcks received
+       than CreditGrants received
+     - assertion in the grant rule
    * - An escalated piece never loses its line
      - assertion in the snoop answer
    * - Every message meets a state that expects it
@@ -192,9 +203,14 @@ to a modelled line.
      - Row read in the cycle after the decision at the highest read
        priority, correction, a data buffer of four entries, then DAT.
    * - write-back
-     - WriteBackFull on REQ, which may stall for lack of a credit. After
-       CompDBIDResp, row read at the write-back priority, correction, then
-       DAT flits behind any snoop data.
+     - WriteBackFull on REQ, which may stall for lack of a credit. In the
+       cycle after CompDBIDResp the tracker loads its WriteBack data request,
+       one tracker per cycle, and the load fixes whether the data is
+       cancelled. Then row read at the write-back priority, correction, and
+       the DAT flits.
+   * - DAT
+     - One flit per cycle. The second flit of a write-back follows its first
+       at once. Otherwise snoop data goes ahead of write-back data.
    * - RSP
      - Two messages per flit, snoop responses ahead of CompAck.
 
@@ -203,17 +219,24 @@ equals the last committed value of the line, that the CPU's copy does too, and
 that no committed result is missing from the home once both trackers are done.
 It also checks ownership, the stream order at every commit, that an atomic's
 ALU operand and a partial write's merged bytes are current, that the flits of
-one DAT message agree on whether it is cancelled, and that every cycle with
-work in it changes the bridge's state. For the snoop bound, the home may mark
-any snoop to a modelled line as observed. The model counts the cycles from
-its arrival to the cycle in which its SnpResp or last data flit is sent, and
-fails if the count passes 16. The longest answer it reaches is 8 cycles. A run
-with a second background snoop, so that three snoops queue ahead, reached 9
-cycles in about four times the run time.
+one DAT message agree on whether it is cancelled, that the home never gets
+valid WriteBack data from a bridge that has given the line away, and that
+every cycle with work in it changes the bridge's state.
+
+For the snoop bound, the home may mark any snoop to a modelled line as
+observed. The model counts the cycles from its arrival to the cycle in which
+its SnpResp or last data flit is sent, and fails if the count passes 16. The
+longest answer it reaches is 8 cycles, also now that the second flit of a
+write-back goes ahead of waiting snoop data. A copy of the model that fails
+at 9 cycles explores every state without failing. A run of an earlier
+version with a second background snoop, so that three snoops queue ahead,
+reached 9 cycles in about four times the run time. It has not been repeated.
 
 The model leaves out the stream list beyond two entries, reads, full-line
 writes, retries and grants, errors, poison and ECC, tracker reuse, and credit
-stalls other than on REQ. An escalated tracker sends ReadUnique once it has
+stalls other than on REQ. A WriteBack data request waits for its load only
+while the other tracker loads, so a longer wait for the request register is
+not explored. An escalated tracker sends ReadUnique once it has
 commit permission and commits at its grant, which stands in for WritePtl.
 After one loss a tracker escalates.
 
@@ -265,9 +288,20 @@ rule is now part of the specification, and the model passes with it.
        SnpResp, and the data is sent valid.
      - test_small_snoop_at_first_writeback_flit
 
-The rule of case 4 was changed after the model runs. The pipeline model
-still completes the WriteBack data as valid when a snoop meets its first flit,
-and it has not been run with the rule given here.
+The pipeline model now orders a snoop against the WriteBack data at the load
+of the data request, and passes with the rule of case 4. With that rule a
+snoop after the load is answered with SnpResp, and the home takes the line
+from the valid data. The case in which the home dropped valid WriteBack data
+after a SnpRespData can no longer happen, and the model now asserts that it
+does not.
+
+Cases 1 and 2 need a mesh that lets a CreditGrant pass the RetryAck it
+answers. The coherent port chapter forbids that, and the bridge counts on it
+instead of counting its unanswered requests. The message model now delivers a
+home's RetryAcks and CreditGrants in order and passes without the count. Run
+with a mesh that lets the grant pass, it fails the assertion that every
+CreditGrant finds an open refusal, which is the check the bridge makes on the
+link. The current versions of both models found no new counterexample.
 
 Two more directed tests follow from the models. test_snoop_after_compdbidresp
 snoops a line between the home's CompDBIDResp and the WriteBack data, once
@@ -281,7 +315,9 @@ requester that no longer owns the line. A pipeline model in which the bridge
 never cancels its data passes every check. Both rules stay, and the message
 model checks that the bridge cancels.
 
-Each check was seen to fail on a fault put into a copy of the model.
+Each check was seen to fail on a fault put into a copy of the model. The
+first five rows were run on earlier versions of the models and have not been
+run again. The last row was run on the current message model.
 
 .. list-table::
    :header-rows: 1
@@ -299,6 +335,8 @@ Each check was seen to fail on a fault put into a copy of the model.
      - the CPU sees the last committed value
    * - The rule of counterexample 3 or 4 is removed
      - the unexpected CompDBIDResp, or the DAT flits of one message disagree
+   * - A CreditGrant may pass the RetryAck it answers
+     - a CreditGrant finds an open refusal
 
 Rules for the specification
 ---------------------------
@@ -308,14 +346,14 @@ specification states and the RTL follows.
 
 Coherent port:
 
-#. The mesh may deliver the RSP messages of one home in any order, so a
-   CreditGrant can arrive before the RetryAck that it answers. The bridge keeps
-   per home a count of its requests that were sent without a credit and are
-   not yet answered.
+#. The mesh delivers the RSP messages of one home in order, so a CreditGrant
+   never arrives before the RetryAck that it answers. The bridge counts per
+   home the RetryAcks that no CreditGrant has answered yet, and a CreditGrant
+   from a home whose count is zero is a link protocol violation.
 #. A tracker that is refused while a grant is kept takes that grant at once
    and resends its request with ``credited`` set.
 #. A new request spends a kept grant only when no refused tracker waits on
-   that home and its count of unanswered requests without a credit is zero.
+   that home.
 #. A Comp or CompData with NDERR grants nothing. The bridge sends no CompAck
    for it, and the home does not wait for one.
 #. A piece that fails while its ownership request is outstanding waits for the
@@ -367,8 +405,9 @@ Tracker and snoop pipeline:
    after the load gets SnpResp, so no snoop meets a flit of valid data.
 #. The decision stage takes the snoop at the queue head in every cycle. Data
    answers wait in a buffer with one entry per SNP credit, so it never
-   overflows. Snoop data flits go ahead of WriteBack data flits and may pass
-   between the two flits of a write-back.
+   overflows. Snoop data flits go ahead of WriteBack data flits, but never
+   between the two flits of one message, so the second flit of a write-back
+   goes before any snoop data that waits.
 #. CompAck waits behind snoop responses on RSP. A WriteBackFull or an
    ownership request may wait for a REQ credit, and nothing in the snoop path
    waits for it.

@@ -48,7 +48,6 @@ type
     failed: boolean;
     popped: boolean;
     released: boolean;
-    uncredited: boolean;
     row: line_value_t;
   end;
 
@@ -68,10 +67,13 @@ type
 
   response_kind_t: enum { RSP_NONE, Comp, CompData, RetryAck, CompDBIDResp };
 
+  -- A RetryAck counts the CreditGrants sent ahead of it, because the mesh
+  -- delivers one home's RSP messages in order.
   response_t: record
     kind: response_kind_t;
     nonderr: boolean;
     data: line_value_t;
+    grants_ahead: credit_t;
   end;
 
   data_kind_t: enum {
@@ -119,6 +121,7 @@ var
   refused_queue: array [queue_index_t] of piece_t;
   refused_count: queue_count_t;
   kept_grants: credit_t;
+  open_refusals: credit_t;
   fence_position: array [stream_t] of position_t;
 
   -- channels
@@ -335,27 +338,17 @@ end;
 
 -- Bridge request issue
 
-function uncredited_outstanding(): boolean;
-begin
-  return exists piece: piece_t do
-    trackers[piece].uncredited
-  endexists;
-end;
-
--- A kept grant may still answer a RetryAck in flight. Spend it on a new
--- request only when no refused tracker waits and no request sent without
--- a credit is still unanswered.
+-- A new request spends a kept grant only when no refused tracker waits.
 procedure send_request(piece: piece_t; kind: request_kind_t);
 begin
   assert bridge_home_request[piece].kind = REQ_NONE "request slot busy";
   bridge_home_request[piece].kind := kind;
-  if kept_grants > 0 & refused_count = 0 & !uncredited_outstanding() then
+  if kept_grants > 0 & refused_count = 0 then
     cover "new request spends a kept grant" true;
     kept_grants := kept_grants - 1;
     bridge_home_request[piece].credited := true;
   else
     bridge_home_request[piece].credited := false;
-    trackers[piece].uncredited := true;
   endif;
 end;
 
@@ -373,8 +366,9 @@ begin
   trackers[piece].state := TRK_ACQUIRE_SENT;
 end;
 
--- A grant may overtake the RetryAck it answers and be kept. The refused
--- tracker then takes the kept grant at once, since no new request may.
+-- A request sent before a grant was kept can be refused after it. The
+-- refused tracker then takes the kept grant at once, since no new request
+-- may.
 procedure refuse_request(piece: piece_t);
 begin
   if kept_grants > 0 then
@@ -472,11 +466,11 @@ begin
   response := home_bridge_response[piece];
   undefine home_bridge_response[piece];
   home_bridge_response[piece].kind := RSP_NONE;
-  trackers[piece].uncredited := false;
 
   switch response.kind
   case RetryAck:
     assert trackers[piece].state = TRK_ACQUIRE_SENT "unexpected RetryAck";
+    open_refusals := open_refusals + 1;
     if trackers[piece].failed then
       trackers[piece].state := TRK_DONE;
     else
@@ -634,6 +628,9 @@ begin
   assert home_bridge_response[piece].kind = RSP_NONE "response slot busy";
   home_bridge_response[piece].kind := kind;
   home_bridge_response[piece].nonderr := nonderr;
+  if kind = RetryAck then
+    home_bridge_response[piece].grants_ahead := home_bridge_grants;
+  endif;
 end;
 
 procedure home_wait(line: line_t; state: home_state_t; piece: piece_t);
@@ -652,7 +649,6 @@ begin
   for piece: piece_t do
     undefine trackers[piece];
     trackers[piece].losses := 0;
-    trackers[piece].uncredited := false;
     trackers[piece].failed := false;
     trackers[piece].popped := false;
 
@@ -684,6 +680,7 @@ begin
   undefine refused_queue;
   refused_count := 0;
   kept_grants := 0;
+  open_refusals := 0;
   undefine fence_position;
   home_bridge_grants := 0;
 
@@ -737,6 +734,8 @@ ruleset piece: piece_t do
 
   rule "receive response"
     home_bridge_response[piece].kind != RSP_NONE
+    & !(home_bridge_response[piece].kind = RetryAck
+        & home_bridge_response[piece].grants_ahead > 0)
   ==>
   begin
     receive_response(piece);
@@ -1003,13 +1002,28 @@ begin
 end;
 
 -- Give a grant to the oldest refused tracker, or keep it for the next request.
+-- The grant goes only after every RetryAck sent ahead of it. The bridge
+-- counts the RetryAcks that no grant has answered yet, and a grant without
+-- one is a link protocol violation.
 rule "receive CreditGrant"
   home_bridge_grants > 0
+  & !exists other: piece_t do
+       home_bridge_response[other].kind = RetryAck
+       & home_bridge_response[other].grants_ahead = 0
+     endexists
 ==>
 var
   piece: piece_t;
 begin
   home_bridge_grants := home_bridge_grants - 1;
+  for other: piece_t do
+    if home_bridge_response[other].kind = RetryAck then
+      home_bridge_response[other].grants_ahead := home_bridge_response[other].grants_ahead - 1;
+    endif;
+  endfor;
+
+  assert open_refusals > 0 "CreditGrant without an open refusal";
+  open_refusals := open_refusals - 1;
 
   if refused_count > 0 then
     cover "grant goes to the older of two refused trackers" refused_count = 2;

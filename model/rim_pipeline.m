@@ -54,6 +54,7 @@ type
     TRK_COMMITTED,
     TRK_WRITEBACK_SENT,
     TRK_WRITEBACK_READ,
+    TRK_WRITEBACK_LOADED,
     TRK_WRITEBACK_DATA,
     TRK_DONE
   };
@@ -208,10 +209,8 @@ begin
     return false;
   case TRK_WRITEBACK_SENT, TRK_WRITEBACK_READ:
     return !bridge.trackers[tracker].released;
-  case TRK_WRITEBACK_DATA:
-    return !bridge.trackers[tracker].released
-         & ((bridge.writeback_correct_valid & bridge.writeback_correct_tracker = tracker)
-            | bridge.writeback_out[tracker].flits = FLITS_PER_LINE);
+  case TRK_WRITEBACK_LOADED, TRK_WRITEBACK_DATA:
+    return false;
   else
     return true;
   endswitch;
@@ -293,6 +292,32 @@ begin
   next.trackers[tracker].popped := true;
 end;
 
+-- Send one flit of a tracker's write-back data
+
+procedure send_writeback_flit(var next: bridge_t; index: tracker_index_t);
+begin
+  next.writeback_out[index].flits := bridge.writeback_out[index].flits - 1;
+  if bridge.writeback_out[index].flits = FLITS_PER_LINE then
+    next.writeback_out[index].first_cancelled := bridge.writeback_out[index].cancelled;
+  else
+    assert bridge.writeback_out[index].cancelled = bridge.writeback_out[index].first_cancelled "write-back flits of one message disagree";
+  endif;
+  if next.writeback_out[index].flits = 0 then
+    assert home_writeback[index].kind = WB_NONE "write-back slot busy";
+    if bridge.writeback_out[index].cancelled then
+      home_writeback[index].kind := WriteBackCancelled;
+    else
+      home_writeback[index].kind := WriteBackData;
+      home_writeback[index].data := bridge.writeback_out[index].data;
+    endif;
+    undefine next.writeback_out[index];
+    next.writeback_out[index].flits := 0;
+    undefine next.trackers[index].row;
+    undefine next.trackers[index].released;
+    next.trackers[index].state := TRK_DONE;
+  endif;
+end;
+
 -- Clock
 
 procedure clock(request_stall: boolean);
@@ -304,7 +329,7 @@ var
   write_tracker: tracker_index_t;
   committed_now: array [tracker_index_t] of boolean;
   issued_now: array [tracker_index_t] of boolean;
-  first_flit_now: array [tracker_index_t] of boolean;
+  loaded: boolean;
   rsp_slots: 0..2;
   dat_sent: boolean;
   head: snoop_t;
@@ -326,7 +351,7 @@ begin
     read_user := READ_SNOOP;
   else
     for index: tracker_index_t do
-      if read_user = READ_NONE & bridge.trackers[index].state = TRK_WRITEBACK_READ then
+      if read_user = READ_NONE & bridge.trackers[index].state = TRK_WRITEBACK_LOADED then
         read_user := READ_WRITEBACK;
         read_tracker := index;
       endif;
@@ -360,9 +385,20 @@ begin
     endfor;
   endif;
 
-  -- Send one DAT flit, snoop data first
+  -- Send one DAT flit
+  -- The second flit of a write-back goes right after its first, since no
+  -- DAT flit may pass between the two flits of one message. Otherwise snoop
+  -- data goes first.
   dat_sent := false;
-  if bridge.snoop_fifo_count > 0 then
+  for index: tracker_index_t do
+    if bridge.writeback_out[index].flits > 0 & bridge.writeback_out[index].flits < FLITS_PER_LINE then
+      cover "second write-back flit ahead of snoop data" bridge.snoop_fifo_count > 0;
+      dat_sent := true;
+      send_writeback_flit(next, index);
+    endif;
+  endfor;
+
+  if !dat_sent & bridge.snoop_fifo_count > 0 then
     dat_sent := true;
     next.snoop_fifo[0].flits := bridge.snoop_fifo[0].flits - 1;
     if next.snoop_fifo[0].flits = 0 then
@@ -385,30 +421,9 @@ begin
   endif;
 
   for index: tracker_index_t do
-    first_flit_now[index] := false;
     if !dat_sent & bridge.writeback_out[index].flits > 0 then
       dat_sent := true;
-      next.writeback_out[index].flits := bridge.writeback_out[index].flits - 1;
-      if bridge.writeback_out[index].flits = FLITS_PER_LINE then
-        first_flit_now[index] := true;
-        next.writeback_out[index].first_cancelled := bridge.writeback_out[index].cancelled;
-      else
-        assert bridge.writeback_out[index].cancelled = bridge.writeback_out[index].first_cancelled "write-back flits of one message disagree";
-      endif;
-      if next.writeback_out[index].flits = 0 then
-        assert home_writeback[index].kind = WB_NONE "write-back slot busy";
-        if bridge.writeback_out[index].cancelled then
-          home_writeback[index].kind := WriteBackCancelled;
-        else
-          home_writeback[index].kind := WriteBackData;
-          home_writeback[index].data := bridge.writeback_out[index].data;
-        endif;
-        undefine next.writeback_out[index];
-        next.writeback_out[index].flits := 0;
-        undefine next.trackers[index].row;
-        undefine next.trackers[index].released;
-        next.trackers[index].state := TRK_DONE;
-      endif;
+      send_writeback_flit(next, index);
     endif;
   endfor;
 
@@ -623,42 +638,30 @@ begin
             next.trackers[tracker].state := TRK_DONE;
           endif;
 
+        -- Up to the load of the WriteBack data request, and in the cycle of
+        -- the load, the snoop takes the line and the data goes as cancelled.
         case TRK_WRITEBACK_SENT, TRK_WRITEBACK_READ:
           assert !bridge.trackers[tracker].released "second snoop after a write-back";
           if bridge.trackers[tracker].state = TRK_WRITEBACK_SENT then
             cover "snoop crosses a WriteBackFull" true;
           else
-            cover "snoop after CompDBIDResp takes the line" true;
+            cover "snoop meets the write-back load" true;
           endif;
           next.snoop_read_valid := true;
           next.snoop_read := head;
           next.trackers[tracker].released := true;
 
-        -- Until its first flit has left, the write-back data can still be
-        -- sent as cancelled. When the first flit leaves in this cycle, the
-        -- data stays valid and the home drops it, since the snoop response
-        -- carries the same line.
-        case TRK_WRITEBACK_DATA:
+        -- After the load the valid data brings the line to the home
+        case TRK_WRITEBACK_LOADED, TRK_WRITEBACK_DATA:
           assert !bridge.trackers[tracker].released "second snoop after a write-back";
-          if bridge.writeback_out[tracker].flits = FLITS_PER_LINE
-             | (bridge.writeback_correct_valid & bridge.writeback_correct_tracker = tracker) then
-            next.snoop_read_valid := true;
-            next.snoop_read := head;
-            next.trackers[tracker].released := true;
-            if first_flit_now[tracker] then
-              cover "snoop meets the first write-back flit" true;
-            else
-              cover "snoop takes the line from queued write-back data" true;
-              if next.writeback_out[tracker].flits > 0 then
-                next.writeback_out[tracker].cancelled := true;
-              endif;
-            endif;
-          else
-            cover "snoop after the first write-back flit" true;
-            assert !next.snoop_nodata[tracker].valid "two snoop responses for one line";
-            next.snoop_nodata[tracker].valid := true;
-            next.snoop_nodata[tracker].observed := head.observed;
+          if bridge.writeback_out[tracker].flits = FLITS_PER_LINE then
+            cover "snoop after the load with no flit sent" true;
+          elsif bridge.writeback_out[tracker].flits > 0 then
+            cover "snoop between the two write-back flits" true;
           endif;
+          assert !next.snoop_nodata[tracker].valid "two snoop responses for one line";
+          next.snoop_nodata[tracker].valid := true;
+          next.snoop_nodata[tracker].observed := head.observed;
 
         case TRK_OWNED, TRK_ALU_READ, TRK_ALU_FIRST, TRK_ALU_SECOND, TRK_ALU_WRITE:
           assert bridge.trackers[tracker].acked "snoop before CompAck";
@@ -688,6 +691,17 @@ begin
       endif;
     endif;
   endif;
+
+  -- Load one WriteBack data request
+  -- The request takes the cancel of a snoop decided before it or in its own
+  -- cycle, and the line buffer reads the row only after the load.
+  loaded := false;
+  for index: tracker_index_t do
+    if !loaded & bridge.trackers[index].state = TRK_WRITEBACK_READ then
+      loaded := true;
+      next.trackers[index].state := TRK_WRITEBACK_LOADED;
+    endif;
+  endfor;
 
   -- Take the RX registers
   if bridge.rx_snoop_valid then
@@ -911,8 +925,8 @@ ruleset tracker: tracker_index_t do
         assert home_writeback[tracker].data = latest_value[line] "stale write-back data reached the home";
         home_memory[line] := home_writeback[tracker].data;
         home_owner[line] := OWNER_NONE;
-      elsif valid then
-        cover "home drops valid write-back data after a snoop" true;
+      else
+        assert !valid "valid write-back data from a bridge that gave the line away";
       endif;
       home_state[line] := HOME_IDLE;
 
