@@ -13,6 +13,8 @@ module rim_rd_checker
     input rd_burst_id_t       rd_axi_burst_id,
     input logic               axi_rd_burst_error,
     input piece_count_t       axi_rd_burst_pieces,
+    input logic               axi_rd_cut_valid,
+    input rd_burst_id_t       axi_rd_cut_rec,
     input logic               trk_alloc_valid,
     input piece_kind_e        trk_alloc_kind,
     input trk_idx_t           trk_alloc_idx,
@@ -169,6 +171,14 @@ module rim_rd_checker
   else $error("rim_rd: SLVERR beat with data");
 
   // Interesting cases
+  // Record cuts
+  // A cut names a record that is open, or opens in this cycle, and that is
+  // not an error record already.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axi_rd_cut_valid |-> (open_q[axi_rd_cut_rec] && !error_q[axi_rd_cut_rec])
+      || (open_valid_q && (open_rec_q == axi_rd_cut_rec)))
+  else $error("rim_rd: cut of record %0d, which is not open or already failed", axi_rd_cut_rec);
+
   cover property (@(posedge clk) disable iff (!rst_n) bypass_fire);
   cover property (@(posedge clk) disable iff (!rst_n) trk_pick_fire && second_visit);
   cover property (@(posedge clk) disable iff (!rst_n) rec_pick_fire);
@@ -197,6 +207,8 @@ bind rim_rd rim_rd_checker u_rim_rd_checker (
     .trk_rd_data_idx    (trk_rd_data.idx),
     .trk_rd_data_status (trk_rd_data.status),
     .rd_lbuf_read       (rd_lbuf_read),
+    .axi_rd_cut_valid   (axi_rd_cut_valid),
+    .axi_rd_cut_rec     (axi_rd_cut_rec),
     .lbuf_rd_read_ready (lbuf_rd_read_ready),
     .lbuf_rd_data_valid (lbuf_rd_data_valid),
     .lbuf_rd_data_idx   (lbuf_rd_data_idx),
