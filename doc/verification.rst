@@ -49,8 +49,9 @@ Unit testbenches
        double-bit errors of a sample), FIFO, both arbiters, the reset
        synchronizer, the RAM wrapper in both modes, the linked lists
    * - ``test-axi_in``
-     - burst splitting, strobe merge, protocol checks, held reads, against a
-       model of AXI burst addressing
+     - burst splitting, strobe merge, protocol checks, held reads, and write,
+       read and atomic bursts cut by a link reset, against a model of AXI
+       burst addressing
    * - ``test-trk_snp``
      - rim_trk with rim_snp: the life of every kind of piece, chains, the
        CompAck rule, grants refused with an error, snoop decisions, retry
@@ -59,13 +60,15 @@ Unit testbenches
      - the line CAM and snoop flow, and the oldest-first and kept-grant rules
    * - ``test-order``
      - stream and pair lists, relaxed writes, reads, fences, burst records and
-       per-ID B order, and the catch-up rate after a stall
+       per-ID B order, B held for the burst's last W beat, also after a link
+       reset, and the catch-up rate after a stall
    * - ``test-lbuf``
      - row writes and fills, every read kind, ECC errors injected into the
        array, poison rules, both builds with and without the macro models
    * - ``test-atom``, ``test-rd``
      - every atomic operation, size, byte order and alignment, and R order,
-       lanes and responses
+       lanes and responses, also for read records cut part way by a link
+       reset
    * - ``test-link``
      - flit packing of both message slots and of both DAT flits of a Small
        line, parity on every channel, link credits both ways with the snoop
