@@ -267,9 +267,9 @@ rule is now part of the specification, and the model passes with it.
      - The same overtaking, but a new request to that home spends the kept
        grant before the RetryAck arrives. The refused tracker then waits for a
        grant that the home has sent and seen used. Deadlock (message model).
-     - A new request spends a kept grant only when no refused tracker waits
-       on that home and no request sent to that home without a credit is still
-       unanswered.
+     - The mesh delivers one home's RSP messages in order, so the grant cannot
+       pass its RetryAck. A new request spends a kept grant only when no
+       refused tracker waits on that home.
      - test_grant_before_retry_spent
    * - 3
      - A snoop takes a committed line and frees its tracker in the cycle in
@@ -300,8 +300,9 @@ answers. The coherent port chapter forbids that, and the bridge counts on it
 instead of counting its unanswered requests. The message model now delivers a
 home's RetryAcks and CreditGrants in order and passes without the count. Run
 with a mesh that lets the grant pass, it fails the assertion that every
-CreditGrant finds an open refusal, which is the check the bridge makes on the
-link. The current versions of both models found no new counterexample.
+CreditGrant finds an open refusal, which is the check that the bridge is to
+make on the link (see :doc:`known_issues`). The current versions of both
+models found no new counterexample.
 
 Two more directed tests follow from the models. test_snoop_after_compdbidresp
 snoops a line between the home's CompDBIDResp and the WriteBack data, once
@@ -309,11 +310,12 @@ before and once after the first data flit has left. test_escalated_write_order
 lets a data write escalate and checks that the following flag write of its
 stream commits only after the WritePtl's Comp.
 
-The models also showed that marking WriteBack data as cancelled is not needed
-for the data to stay correct, because the home drops write-back data from a
-requester that no longer owns the line. A pipeline model in which the bridge
-never cancels its data passes every check. Both rules stay, and the message
-model checks that the bridge cancels.
+An earlier pipeline model showed that marking WriteBack data as cancelled was
+not needed for the data to stay correct, because the home drops write-back
+data from a requester that no longer owns the line, and a version in which
+the bridge never cancelled its data passed every check. Both rules stay. The
+message model checks that the bridge cancels, and the current pipeline model
+fails on valid data from a bridge that has given the line away.
 
 Each check was seen to fail on a fault put into a copy of the model. The
 first five rows were run on earlier versions of the models and have not been
