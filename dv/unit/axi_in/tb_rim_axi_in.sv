@@ -1137,6 +1137,7 @@ module tb_rim_axi_in;
     foreach (writes[index]) begin
       write_txn t;
       t = writes[index];
+      if (t.answered) continue;
       if (t.w_done && t.received == t.pieces.size() && (t.cut == 0 || t.cut_seen)) continue;
       t.answered = 1;
       while (t.pieces.size() > t.received) begin
@@ -1963,6 +1964,68 @@ module tb_rim_axi_in;
     drain("test_link_reset_split atomic");
   endtask
 
+  // Name what is still unanswered
+  function automatic void dump_unanswered(string name);
+    if (all_done()) return;
+    $display("%s: queues aw %0d w %0d ar %0d, W beat %0d", name, aw_queue.size(), w_queue.size(),
+             ar_queue.size(), w_beat);
+    foreach (writes[index]) begin
+      write_txn t;
+      t = writes[index];
+      if (t.received < t.pieces.size() || (t.cut != 0 && !t.cut_seen)
+          || (t.atomic_data && !t.rd_record_seen) || (t.rd_cut_expected && !t.rd_cut_seen)) begin
+        $display("%s: AW %0d pieces %0d of %0d, cut %0d seen %0d, atomic %0d record %0d cut %0d %0d",
+                 name, t.serial, t.received, t.pieces.size(), t.cut, t.cut_seen, t.atomic_data,
+                 t.rd_record_seen, t.rd_cut_expected, t.rd_cut_seen);
+      end
+    end
+    foreach (reads[index]) begin
+      read_txn t;
+      t = reads[index];
+      if (t.received < t.lines.size() || (t.cut_expected && !t.cut_seen)) begin
+        $display("%s: AR %0d stream %0d id %0d pieces %0d of %0d, cut %0d seen %0d", name,
+                 t.serial, t.user.stream, t.id, t.received, t.lines.size(), t.cut_expected,
+                 t.cut_seen);
+      end
+    end
+  endfunction
+
+  // Random traffic with link resets at random points
+  // The link takes no AW or AR for a few cycles around each reset, as it does
+  // during a drain.
+  task automatic test_random_link_resets(int unsigned count);
+    longint start;
+    int unsigned resets;
+    $display("test_random_link_resets: %0d transactions", count);
+    set_rates(70, 50);
+    for (int index = 0; index < count; index++) begin
+      if (rng.chance(35)) begin
+        send_read(make_read(int'(rng.below(4))));
+      end else begin
+        send_write(make_write(int'(rng.below(6)), 0));
+      end
+    end
+    resets = 0;
+    start  = cycle;
+    while (!all_done() && cycle - start < DoneTimeout) begin
+      if (rng.chance(2)) begin
+        closed_rate = 100;
+        repeat (1 + rng.below(4)) step_cycle();
+        link_reset_request = 1;
+        step_cycle();
+        resets++;
+        repeat (1 + rng.below(4)) step_cycle();
+        closed_rate = 0;
+      end
+      step_cycle();
+    end
+    $display("test_random_link_resets: %0d link resets, %0d read and %0d atomic record cuts",
+             resets, seen_read_cut, seen_atomic_cut);
+    rim_check::check(resets > 10, "test_random_link_resets: too few link resets");
+    dump_unanswered("test_random_link_resets");
+    drain("test_random_link_resets");
+  endtask
+
   // Test sequence
   initial begin
     int unsigned seed;
@@ -2017,6 +2080,7 @@ module tb_rim_axi_in;
     test_link_states();
     test_reset_mid_traffic();
     test_link_reset_split();
+    test_random_link_resets(300);
     set_rates(70, 70);
     random_traffic("test_random_busy", 400, 6);
     set_rates(40, 40);
