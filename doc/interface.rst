@@ -604,6 +604,15 @@ cycle.
    * - An AW accepted in the cycle in which a drain starts
      - Treated as accepted before the drain, so its pieces fail and B is
        SLVERR.
+   * - A link reset and a write burst whose W beats are still coming
+     - The burst is answered with SLVERR. Its remaining beats are taken and
+       discarded, none of its unsplit pieces reaches the mesh, and B follows
+       its last W beat (see bursts at the link reset in
+       :doc:`spec_ordering`).
+   * - A link reset and a read burst that is part way split
+     - Beats of pieces handed to a tracker before the reset keep their
+       piece's response. Every beat from the first piece not handed over is
+       SLVERR, and the burst ends with RLAST after ARLEN + 1 beats.
    * - A write fenced by a link reset and a new write of the same stream
      - The new write cannot be accepted before the link is up again, and the
        fence is set by then, so a new write that is not relaxed fails until
