@@ -399,6 +399,7 @@ class rim_tb_axi;
     w_beats++;
     last_w_cycle = rim_tb_log::now;
     t.beats_done++;
+    t.w_next_beat = rim_tb_log::now + t.w_beat_gap;
     w_beat++;
     if (w_beat == t.beats()) begin
       void'(w_q.pop_front());
@@ -650,7 +651,8 @@ class rim_tb_axi;
 
     // Write data, never retracted once shown
     if (!w_presenting) begin
-      if (w_q.size() != 0 && rim_tb_log::now >= w_q[0].w_start_cycle && !rng.chance(
+      if (w_q.size() != 0 && rim_tb_log::now >= w_q[0].w_start_cycle &&
+          rim_tb_log::now >= w_q[0].w_next_beat && !rng.chance(
               cfg.pct_w_bubble
           )) begin
         w_presenting = 1'b1;

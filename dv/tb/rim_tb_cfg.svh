@@ -68,6 +68,7 @@ class rim_tb_cfg;
   bit check_snoop_bound = 1'b1;
   bit allow_failures = 1'b0;
   bit check_tag_reuse = 1'b0;
+  bit check_snoops_at_link_reset = 1'b1;
   int unsigned kept_grant_slack = 16;
 
   // Read the seed, the test name and knob overrides from plusargs
@@ -90,6 +91,7 @@ class rim_tb_cfg;
     void'($value$plusargs("PCT_RREADY=%d", pct_rready));
     void'($value$plusargs("MESH_CREDIT_DELAY=%d", mesh_credit_delay));
     void'($value$plusargs("PARITY_ERROR_FLIT=%d", parity_error_flit));
+    void'($value$plusargs("CHECK_SNOOPS_AT_LINK_RESET=%d", check_snoops_at_link_reset));
   endfunction
 
   function string describe();

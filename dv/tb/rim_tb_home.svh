@@ -87,6 +87,11 @@ class rim_tb_hline;
   bit poison_on_release_set;
   rim_pkg::line_poison_t poison_on_release;
   int unsigned failed_grants;
+
+  // Protocol faults of this line's home and what it received
+  int unsigned evict_retries;
+  int unsigned write_ptls_seen;
+  rim_pkg::line_poison_t write_ptl_poison;
 endclass
 
 // An outstanding snoop to the bridge
@@ -94,6 +99,7 @@ class rim_tb_snoop;
   int unsigned home;
   int unsigned id;
   rim_pkg::line_addr_t line_addr;
+  bit probe;
   bit delivered;
   cycle_t arrival;
   int unsigned no_rsp_credit;
@@ -119,6 +125,7 @@ class rim_tb_port;
   int unsigned grant_delay_override;
   bit hold_grants;
   int unsigned held_grants;
+  int unsigned grant_before_retry;
   int unsigned retries;
   int unsigned credited;
 endclass
@@ -171,6 +178,8 @@ class rim_tb_home;
   int unsigned credit_grants_sent;
   int unsigned link_resets;
   cycle_t last_activity;
+  int unsigned probes_answered;
+  int unsigned unanswered_at_link_reset;
   int unsigned error_grants;
   int unsigned error_grants_delivered;
   cycle_t error_grant_delivered_at;
@@ -533,6 +542,34 @@ class rim_tb_home;
     snoops_sent++;
   endfunction
 
+  // Snoop a line for the test alone, with no CPU operation behind it
+  function void send_probe_snoop(rim_pkg::line_addr_t line_addr);
+    rim_tb_snp_out o;
+    rim_tb_snoop   s;
+    int unsigned   h;
+    h = rim_pkg::home_of(line_addr);
+    s = new();
+    s.home = h;
+    s.probe = 1'b1;
+    do begin
+      s.id = ports[h].next_snoop_id;
+      ports[h].next_snoop_id = (ports[h].next_snoop_id + 1) % (1 << rim_pkg::TxnIdWidth);
+    end while (snoops.exists(
+        int'(h * 1024 + s.id)
+    ));
+    s.line_addr = line_addr;
+    snoops[int'(h*1024+s.id)] = s;
+    o = new();
+    o.msg = '0;
+    o.msg.valid = 1'b1;
+    o.msg.opcode = rim_pkg::SNP_CLEAN_INVALID;
+    o.msg.home = rim_pkg::home_t'(h);
+    o.msg.txn_id = rim_pkg::txn_id_t'(s.id);
+    o.msg.line_addr = line_addr;
+    link.snp_q.push_back(o);
+    snoops_sent++;
+  endfunction
+
   // Finish a CPU load or store at the home
   local function void perform_cpu(rim_tb_hline ln, rim_tb_op op);
     bit [15:0] value;
@@ -730,6 +767,18 @@ class rim_tb_home;
           ln.bridge_owned = 1'b0;
           refm.release_without_data(tags[tag].piece, "Evict");
         end
+
+        // Refuse the Evict, which a home never does
+        if (ln.evict_retries > 0) begin
+          ln.evict_retries--;
+          rim_tb_log::info(
+              $sformatf(
+              "home: RetryAck to the Evict of tag 0x%0h for %s", tag, rim_tb_line_name(m.line_addr)
+              ));
+          send_rsp_at(rim_tb_log::now + cfg.retry_latency, make_rsp(
+                      rim_pkg::RSP_RETRY_ACK, m.home, tag, OUT_PLAIN));
+          return;
+        end
         send_rsp_at(rim_tb_log::now + cfg.comp_latency, make_rsp(
                     rim_pkg::RSP_COMP, m.home, tag, OUT_FINAL_COMP));
       end
@@ -803,6 +852,26 @@ class rim_tb_home;
           r.tag = tag;
           r.piece = p;
           ports[m.home].retried.push_back(r);
+
+          // Let the CreditGrant overtake its RetryAck, which the mesh must never do
+          if (ports[m.home].grant_before_retry > 0) begin
+            ports[m.home].grant_before_retry--;
+            begin
+              rim_tb_event ev;
+              ev = new();
+              ev.kind = EV_CREDIT_GRANT;
+              ev.home = m.home;
+              schedule(rim_tb_log::now + cfg.retry_latency, ev);
+            end
+            send_rsp_at(rim_tb_log::now + cfg.retry_latency + 2, make_rsp(
+                        rim_pkg::RSP_RETRY_ACK, m.home, tag, OUT_RETRY));
+            rim_tb_log::info($sformatf(
+                             "mesh: CreditGrant of home %0d queued ahead of the RetryAck of tag 0x%0h",
+                             m.home,
+                             tag
+                             ));
+            return;
+          end
           send_rsp_at(rim_tb_log::now + cfg.retry_latency, make_rsp(
                       rim_pkg::RSP_RETRY_ACK, m.home, tag, OUT_RETRY));
           grant_delay = ports[m.home].grant_delay_override != 0 ?
@@ -969,6 +1038,10 @@ class rim_tb_home;
         if (s == null) begin
           return;
         end
+        if (s.probe) begin
+          probes_answered++;
+          return;
+        end
         ln = get_line(s.line_addr);
         release_snoops++;
         if (ln.bridge_owned) begin
@@ -1040,6 +1113,15 @@ class rim_tb_home;
       rim_pkg::DAT_SNP_RESP_DATA: begin
         s = snoop_answer(h.home, h.txn_id, 1'b1);
         if (s == null) begin
+          return;
+        end
+        if (s.probe) begin
+          rim_tb_log::error("snoop", $sformatf(
+                            "SnpRespData for a probe of %s, which the bridge never requested",
+                            rim_tb_line_name(
+                                s.line_addr
+                            )
+                            ));
           return;
         end
         ln = get_line(s.line_addr);
@@ -1141,6 +1223,8 @@ class rim_tb_home;
         t  = tags[tag];
         ln = get_line(t.line_addr);
         write_ptls++;
+        ln.write_ptls_seen++;
+        ln.write_ptl_poison = poison;
         rim_tb_log::check(
             mask == t.piece.mask, "data", $sformatf(
             "WritePtl of %s: byte mask 0x%0h, expected 0x%0h", t.piece.name(), mask, t.piece.mask));
@@ -1281,13 +1365,33 @@ class rim_tb_home;
   endfunction
 
   // The bridge dropped its link request: forget every bridge transaction
-  function void link_reset();
+  function void link_reset(bit hardware = 1'b0);
     cycle_t k;
     rim_tb_event q[$];
     rim_tb_event keep[cycle_t][$];
     if (link.activations != 0) begin
       link_resets++;
       rim_tb_log::info("mesh: link down, homes abandon every transaction with the bridge");
+    end
+
+    // Every snoop whose flit reached the bridge must be answered before the link goes down
+    // A flit in the cycle in which the request is already low is ignored by the bridge.
+    if (!hardware) begin
+      foreach (snoops[key]) begin
+        if (snoops[key].delivered && snoops[key].arrival < link.req_fall_cycle) begin
+          unanswered_at_link_reset++;
+          if (cfg.check_snoops_at_link_reset) begin
+            rim_tb_log::error("snoop", $sformatf(
+                              "snoop of %s arrived at %0d and was not answered before the link went down at %0d",
+                              rim_tb_line_name(
+                                  snoops[key].line_addr
+                              ),
+                              snoops[key].arrival,
+                              link.req_fall_cycle
+                              ));
+          end
+        end
+      end
     end
     foreach (lines[a]) begin
       rim_tb_hline ln;
@@ -1334,7 +1438,7 @@ class rim_tb_home;
 
   // Hardware reset of the whole system
   function void reset();
-    link_reset();
+    link_reset(1'b1);
     events.delete();
     foreach (lines[a]) begin
       lines[a].ops.delete();

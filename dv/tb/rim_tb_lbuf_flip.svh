@@ -25,6 +25,31 @@ class rim_tb_lbuf_inject;
   static rim_tb_lbuf_flip pending[$];
   static int unsigned applied;
 
+  // Row watch, copied from the RAM by rim_tb_top every cycle
+  static int unsigned watch_bank;
+  static int unsigned watch_address;
+  static lbuf_row_bits_t watched_row;
+
+  // Watch the row of one tracker from the next cycle on
+  static function void watch_tracker(int unsigned tracker);
+    watch_bank = tracker % rim_pkg::NumBanks;
+    watch_address = tracker / rim_pkg::NumBanks;
+  endfunction
+
+  // Whether the watched row holds a piece's bytes and its byte mask
+  // Only the data bits of each code word are compared, so the row matches
+  // once the piece's row write has landed, whatever its check bits.
+  static function bit row_holds(rim_pkg::line_data_t data, rim_pkg::line_mask_t mask);
+    int unsigned base;
+    for (int unsigned b = 0; b < rim_pkg::LineBytes; b++) begin
+      base = (b / 8) * rim_pkg::CodeWidth + (b % 8) * 8;
+      if (mask[b] && watched_row[base+:8] !== data[8*b+:8]) begin
+        return 1'b0;
+      end
+    end
+    return watched_row[rim_pkg::WordsPerLine*rim_pkg::CodeWidth+:rim_pkg::LineBytes] === mask;
+  endfunction
+
   // Queue flips of chosen code bits of one data word of a tracker row
   // Bits 0 to 63 are data bits and 64 to 71 check bits.
   static function void flip_word(int unsigned tracker, int unsigned word, int unsigned bits[$]);

@@ -23,10 +23,13 @@ class rim_tb_rsp_out;
   rim_tb_out_kind_e kind;
   int unsigned tag;
   bit corrupt;
+  cycle_t sent_at;
 endclass
 
 class rim_tb_snp_out;
   rim_pkg::snp_msg_t msg;
+  bit corrupt;
+  cycle_t sent_at;
 endclass
 
 class rim_tb_dat_out;
@@ -96,6 +99,8 @@ class rim_tb_link;
   int unsigned flits_in[NumOutChannels];
   int unsigned flits_to_bridge;
   bit parity_injected;
+  int unsigned req_falls;
+  cycle_t req_fall_cycle;
   int unsigned req_msgs;
   int unsigned two_slot_req_flits;
 
@@ -274,6 +279,10 @@ class rim_tb_link;
       end
     end else if (!link_req) begin
       down_count++;
+    end
+    if (req_seen && !link_req) begin
+      req_falls++;
+      req_fall_cycle = rim_tb_log::now;
     end
     req_seen = link_req;
   endfunction
@@ -512,6 +521,7 @@ class rim_tb_link;
     first = (count == 1 && rng.chance(cfg.pct_single_slot / 2)) ? 1 : 0;
     for (int s = 0; s < count; s++) begin
       rsp_sent.push_back(rsp_q.pop_front());
+      rsp_sent[s].sent_at = rim_tb_log::now + 1;
       flit.payload.slot[first+s] = rsp_sent[s].msg;
     end
     flit.parity = rim_tb_rsp_parity(flit.payload);
@@ -530,10 +540,11 @@ class rim_tb_link;
       return;
     end
     snp_sent = snp_q.pop_front();
+    snp_sent.sent_at = rim_tb_log::now + 1;
     flit = '0;
     flit.payload.msg = snp_sent.msg;
     flit.parity = rim_tb_snp_parity(flit.payload);
-    if (corrupt_next()) begin
+    if (corrupt_next() || snp_sent.corrupt) begin
       flit.parity[0] = ~flit.parity[0];
     end
     held_snp--;

@@ -114,6 +114,27 @@ module rim_tb_top;
     end
   end
 
+  // Line buffer row watch
+  // A test watches one tracker row to see when a write to it has landed.
+  lbuf_row_bits_t watch_row;
+
+  if (NumBanks == 1) begin : gen_watch_one_bank
+    always @(negedge clk) begin
+      watch_row = dut.u_lbuf.gen_bank[0].u_bank.u_ram.gen_array.memory_q[
+          rim_tb_lbuf_inject::watch_address];
+    end
+  end else begin : gen_watch_two_banks
+    always @(negedge clk) begin
+      if (rim_tb_lbuf_inject::watch_bank == 0) begin
+        watch_row = dut.u_lbuf.gen_bank[0].u_bank.u_ram.gen_array.memory_q[
+            rim_tb_lbuf_inject::watch_address];
+      end else begin
+        watch_row = dut.u_lbuf.gen_bank[1].u_bank.u_ram.gen_array.memory_q[
+            rim_tb_lbuf_inject::watch_address];
+      end
+    end
+  end
+
   // Apply one queued flip
   function automatic void apply_line_buffer_flip();
     rim_tb_lbuf_flip flip;
@@ -165,6 +186,7 @@ module rim_tb_top;
       end
       #1;
       env.sample(rst_n);
+      rim_tb_lbuf_inject::watched_row = watch_row;
       test.step();
       apply_line_buffer_flip();
       if (env.finished()) begin

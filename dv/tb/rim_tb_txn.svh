@@ -153,6 +153,8 @@ class rim_tb_axi_txn;
   cycle_t accept_cycle;
   cycle_t w_start_cycle;
   int unsigned w_delay;
+  int unsigned w_beat_gap;
+  cycle_t w_next_beat;
   cycle_t first_r_cycle;
   cycle_t answer_cycle;
   int unsigned beats_done;
