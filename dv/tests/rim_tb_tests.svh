@@ -1102,8 +1102,14 @@ endclass
 class test_link_parity extends rim_tb_test;
   localparam logic [31:0] DrainTimeoutSteps = 32'd4;
 
-  int unsigned  count;
+  int unsigned count;
   rim_tb_apb_op status;
+  rim_tb_apb_op fence_reads[2];
+  rim_tb_apb_op fence_clears[2];
+  cycle_t cleared_at;
+  int unsigned errors_before;
+  int unsigned answered_before;
+  int unsigned fenced_streams;
 
   function new(rim_tb_env env);
     super.new(env);
@@ -1138,13 +1144,39 @@ class test_link_parity extends rim_tb_test;
         next_phase("link went down");
       end
       2:
-      if (env.link_up()) begin
-        env.axi.region = 1;
-        for (int unsigned i = 0; i < count / 2; i++) begin
-          env.axi.push_write(env.axi.random_write());
+      if (env.link_up() && env.axi.idle() && env.apb.idle()) begin
+        fence_reads[0] = env.apb.read(RegFenceLow, "RegFenceLow after the restart");
+        fence_reads[1] = env.apb.read(RegFenceHigh, "RegFenceHigh after the restart");
+        next_phase("link up again and every earlier transaction answered, reading the fences");
+      end
+      3:
+      if (fence_reads[1].done) begin
+        fenced_streams = $countones(fence_reads[0].rdata) + $countones(fence_reads[1].rdata);
+        fence_clears[0] = env.apb.write(RegFenceClearLow, fence_reads[0].rdata, "RegFenceClearLow");
+        fence_clears[1] =
+            env.apb.write(RegFenceClearHigh, fence_reads[1].rdata, "RegFenceClearHigh");
+        next_phase($sformatf("clearing the fences of %0d streams", fenced_streams));
+      end
+      4:
+      if (fence_clears[1].done) begin
+        if (cleared_at == 0) begin
+          cleared_at = env.now;
         end
-        status = env.apb.read(RegIrqStatus, "RegIrqStatus");
-        next_phase("link up again, more traffic");
+
+        // Permissions see the clear from two cycles after its access phase
+        if (env.now >= cleared_at + 2) begin
+          void'(env.apb.read_check(RegFenceLow, 32'd0, '1, "RegFenceLow after the clear"));
+          void'(env.apb.read_check(RegFenceHigh, 32'd0, '1, "RegFenceHigh after the clear"));
+          cfg.allow_failures = 1'b0;
+          errors_before = env.axi.errors_answered;
+          answered_before = env.axi.writes_answered;
+          env.axi.region = 1;
+          for (int unsigned i = 0; i < count / 2; i++) begin
+            env.axi.push_write(env.axi.random_write());
+          end
+          status = env.apb.read(RegIrqStatus, "RegIrqStatus");
+          next_phase("fences cleared, traffic that must complete without failures");
+        end
       end
       default: super.advance();
     endcase
@@ -1154,6 +1186,19 @@ class test_link_parity extends rim_tb_test;
     expect_true(env.link.parity_injected, "the parity error was never injected");
     expect_true(status != null && status.done && status.rdata[ERR_LINK_PARITY],
                 "RegIrqStatus does not show ERR_LINK_PARITY");
+    expect_true(env.axi.writes_answered >= answered_before + count / 2, $sformatf(
+                "%0d writes answered after the fence clear, expected %0d",
+                env.axi.writes_answered - answered_before,
+                count / 2
+                ));
+    expect_true(
+        env.axi.errors_answered == errors_before, $sformatf(
+        "%0d transactions failed after the fence clear", env.axi.errors_answered - errors_before));
+    rim_tb_log::info($sformatf(
+                     "link parity: %0d streams fenced by the drain, %0d writes after the clear",
+                     fenced_streams,
+                     count / 2
+                     ));
   endfunction
 endclass
 
