@@ -159,7 +159,9 @@ them, and every other transaction must be answered with OKAY.
        the design through a simulation-only hook. It flips two stored bits of
        a partially written word in the write's row while the home holds back
        the grant, writing the RAM wrapper's array by hierarchical reference
-       (``dv/tb/rim_tb_lbuf_flip.svh`` and ``rim_tb_top``). The fill must
+       (``dv/tb/rim_tb_lbuf_flip.svh`` and ``rim_tb_top``). The same hook
+       copies the write's row out every cycle, and the bits are flipped as
+       soon as the row holds the W piece's bytes and byte mask. The fill must
        find the uncorrectable error and set the word's W poison. A CPU load
        takes the uncommitted line and a clean second fill follows, and the
        word must still be poisoned in the WriteBack data, at the home and in

@@ -739,7 +739,7 @@ endclass
 // simulation-only hook of the testbench, since no port can cause one.
 class test_fill_uncorrectable_poison extends rim_tb_error_test;
   localparam int unsigned BadWord = 2;
-  localparam int unsigned RowSettleCycles = 30;
+  localparam int unsigned RowWriteLimit = 100;
 
   line_addr_t slow_line;
   line_addr_t line;
@@ -815,14 +815,25 @@ class test_fill_uncorrectable_poison extends rim_tb_error_test;
       if (write.pieces[0].bound) begin
         tracker  = tracker_of(write);
         bound_at = env.now;
-        next_phase("request seen at the home, waiting for the row write");
+        rim_tb_lbuf_inject::watch_tracker(tracker);
+        next_phase("request seen at the home, watching the row for the W piece");
       end
       2:
-      if (env.now >= bound_at + RowSettleCycles) begin
+      if (rim_tb_lbuf_inject::row_holds(write.pieces[0].data, write.pieces[0].mask)) begin
+        rim_tb_log::info(
+            $sformatf(
+            "row %0d holds the W piece %0d cycles after the request", tracker, env.now - bound_at));
         expect_true(env.home.get_line(line).grants == 0,
                     "the line was granted before the bit flips, so the fill missed them");
         inject();
         next_phase("two bits flipped in the row, waiting for the fills and the loss");
+      end else if (env.now > bound_at + RowWriteLimit) begin
+        rim_tb_log::error("test", $sformatf(
+                          "row %0d never held the W piece within %0d cycles of the request",
+                          tracker,
+                          RowWriteLimit
+                          ));
+        env.finish();
       end
       3:
       if (write.answered) begin
