@@ -141,6 +141,15 @@ permission decided in the cycle between may see it either way. An error that
 sets the fence in the cycle in which the clear reaches rim_order leaves it
 set.
 
+After the clear, the stream must return to full throughput within the bound
+given under performance targets in :doc:`overview`. In the Large build full
+throughput is the rate target for one stream of ordered full-line writes. The
+Small build has no rate target, so there full throughput is at least 0.9 of
+the rate that the same writes reach on the same stream without a fence. The
+rate is taken over the second half of the bound after the traffic starts,
+and test_fence_target measures the rate without a fence and the rate after
+the clear in one run.
+
 Tag generations and late responses
 ----------------------------------
 

@@ -135,12 +135,14 @@ them, and every other transaction must be answered with OKAY.
        reaches its home, an ID-ordered write of another pair permitted before
        the error completes, and a later ordered write fails.
    * - ``test_fence_target``
-     - The fence bit is polled over APB and must be set within 32 cycles of
-       the NDERR, and a later write that owned its line before the error
-       fails. ``rim_irq`` rises after the error and falls when the status bit
-       is cleared. After the fence clear the Large build must write at least
-       0.9 lines per cycle between 1,000 and 2,000 cycles after the clear.
-       Other streams lose nothing.
+     - The same pages are first written to the stream with no fence, and
+       their rate is measured. Then the fence bit is polled over APB and must
+       be set within 32 cycles of the NDERR, and a later write that owned its
+       line before the error fails. ``rim_irq`` rises after the error and
+       falls when the status bit is cleared. After the fence clear the pages
+       are written again, and their rate between 1,000 and 2,000 cycles after
+       the clear must reach full throughput as the errors chapter defines it
+       for each build. Other streams lose nothing.
    * - ``test_timeout_generations``
      - A refused read times out while it waits for its CreditGrant. Then more
        reads time out with their ReadOnce outstanding than three per

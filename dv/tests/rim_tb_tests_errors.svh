@@ -334,6 +334,8 @@ class test_fence_target extends rim_tb_error_test;
   localparam int unsigned Stream = 3;
   localparam int unsigned FenceBound = 32;
   localparam int unsigned ClearBound = 2000;
+  localparam int unsigned Window = 1000;
+  localparam real RecoveredShare = 0.9;
   rim_tb_axi_txn error_write;
   rim_tb_axi_txn waiting;
   rim_tb_axi_txn others[$];
@@ -344,7 +346,8 @@ class test_fence_target extends rim_tb_error_test;
   cycle_t status_clear_at;
   rim_tb_apb_op status_clear;
   cycle_t cleared_at;
-  int unsigned window_lines;
+  cycle_t reference_at;
+  real reference_rate;
 
   function new(rim_tb_env env);
     super.new(env);
@@ -358,10 +361,32 @@ class test_fence_target extends rim_tb_error_test;
     cfg.w_lag_max = 0;
     cfg.pct_w_bubble = 0;
     cfg.max_outstanding_writes = 64;
-    cfg.max_cycles = 30000;
+    cfg.max_cycles = 40000;
   endfunction
 
+  // Lines made visible per cycle in the window that ends a given time after a start
+  function real window_rate(cycle_t from);
+    int unsigned lines;
+    lines = 0;
+    foreach (env.refm.visible_at[k]) begin
+      if (env.refm.visible_at[k] >= from + ClearBound - Window &&
+          env.refm.visible_at[k] < from + ClearBound) begin
+        lines++;
+      end
+    end
+    return real'(lines) / real'(Window);
+  endfunction
+
+  // The same pages on the same stream with no fence, for the rate to recover
   virtual function void start();
+    reference_at = env.now;
+    for (int unsigned p = 0; p < pages; p++) begin
+      push(page_write(Stream, 1, 1 + p, 0));
+    end
+    next_phase($sformatf("%0d pages of stream %0d without a fence", pages, Stream));
+  endfunction
+
+  function void start_error();
     rim_tb_hline ln;
     line_addr_t  error_line;
     error_line = line_on_home(Stream, 0, 1, 0);
@@ -399,18 +424,29 @@ class test_fence_target extends rim_tb_error_test;
     end
     case (phase)
       1:
+      if (settled()) begin
+        reference_rate = window_rate(reference_at);
+        rim_tb_log::info($sformatf(
+                         "throughput: %0.3f lines per cycle without a fence, %0d to %0d cycles after the start",
+                         reference_rate,
+                         ClearBound - Window,
+                         ClearBound
+                         ));
+        start_error();
+      end
+      2:
       if (settled() && fence_seen) begin
         ras.first_tracker = tracker_of(error_write);
         ras.check(env.apb, "after the NDERR");
         void'(env.apb.read_check(RegStatus, 32'h18, 32'h18, "RegStatus irq and fenced"));
         next_phase("registers read, clearing the status bit");
       end
-      2:
+      3:
       if (env.apb.idle()) begin
         status_clear = env.apb.write(RegIrqStatus, 32'(1) << ERR_NDERR, "RegIrqStatus clear");
         next_phase("status bit cleared");
       end
-      3:
+      4:
       if (status_clear.done) begin
         if (status_clear_at == 0) begin
           status_clear_at = env.now;
@@ -423,7 +459,7 @@ class test_fence_target extends rim_tb_error_test;
           next_phase("fence clear written");
         end
       end
-      4:
+      5:
       if (clear_done()) begin
         cleared_at = clear_op_cycle;
         for (int unsigned p = 0; p < pages; p++) begin
@@ -459,24 +495,28 @@ class test_fence_target extends rim_tb_error_test;
                 "rim_irq seen %0b, before the error %0b", irq_seen, irq_early));
 
     // Rate in the last 1,000 cycles before the 2,000-cycle bound
-    window_lines = 0;
-    foreach (env.refm.visible_at[k]) begin
-      if (env.refm.visible_at[k] >= cleared_at + ClearBound - 1000 &&
-          env.refm.visible_at[k] < cleared_at + ClearBound) begin
-        window_lines++;
-      end
-    end
-    rate = real'(window_lines) / 1000.0;
+    rate = window_rate(cleared_at);
     rim_tb_log::info($sformatf(
-                     "throughput: %0.3f lines per cycle from %0d to %0d cycles after the clear",
+                     "throughput: %0.3f lines per cycle from %0d to %0d cycles after the clear, %0.3f of the rate without a fence",
                      rate,
-                     ClearBound - 1000,
-                     ClearBound
+                     ClearBound - Window,
+                     ClearBound,
+                     reference_rate > 0.0 ? rate / reference_rate : 0.0
                      ));
+
+    // The Large build has a rate target, the Small build only its own unfenced rate
     if (IsLarge) begin
       expect_true(
           rate >= 0.9, $sformatf(
           "rate %0.3f below 0.9 lines per cycle %0d cycles after the clear", rate, ClearBound));
+    end else begin
+      expect_true(reference_rate > 0.0, "the traffic without a fence made no line visible");
+      expect_true(rate >= RecoveredShare * reference_rate, $sformatf(
+                  "rate %0.3f after the clear is below %0.2f of the %0.3f lines per cycle without a fence",
+                  rate,
+                  RecoveredShare,
+                  reference_rate
+                  ));
     end
   endfunction
 endclass
