@@ -199,5 +199,15 @@ The test suite measures these targets.
      - at most 4 cycles
    * - Stream fenced after a fabric error on that stream
      - within 32 cycles
-   * - Full throughput after software clears a fence
+   * - Full throughput after software clears a fence (defined per build in
+       :doc:`spec_errors`)
      - within 2,000 cycles
+
+The Small build has no rate target. test_throughput_ordered measures its rate
+for one stream of 4 KB ordered full-line writes, and the README gives the
+figure. Two limits bound it. Each line takes two W beats, so the AXI port
+delivers at most one line every two cycles. A write holds its tracker for
+about 100 cycles in the test conditions (intake, the build's ownership
+latency, commit, the write-back handshake and the data flits), and only the
+48 trackers that are not reserved for reads can hold writes, which allows
+about 0.48 lines per cycle. The tracker limit binds first.

@@ -563,9 +563,6 @@ class test_throughput_ordered extends rim_tb_test;
   endfunction
 
   virtual function void start();
-    if (!IsLarge) begin
-      rim_tb_log::error("test", "the throughput targets are defined for the Large build");
-    end
     for (int unsigned p = 0; p < pages; p++) begin
       env.axi.push_write(page_write(0, 0, p, 0));
     end
@@ -574,6 +571,21 @@ class test_throughput_ordered extends rim_tb_test;
   virtual function void check_end();
     real rate;
     rate = visible_rate();
+
+    // The Small build's rate is measured and reported, with no target
+    if (!IsLarge) begin
+      rim_tb_log::info($sformatf(
+                       "throughput: %0.3f lines per cycle in the Small build (no target), %0d lines",
+                       rate,
+                       env.refm.visible_at.size()
+                       ));
+      expect_true(
+          env.refm.visible_at.size() == pages * PagePieces, $sformatf(
+          "%0d lines became visible, expected %0d", env.refm.visible_at.size(), pages * PagePieces
+          ));
+      expect_true(rate > 0.0, "no rate could be measured");
+      return;
+    end
     rim_tb_log::info($sformatf(
                      "throughput: %0.3f lines per cycle (target %0.2f), %0d lines, %0d snoops for %0d grants",
                      rate,
@@ -601,6 +613,10 @@ class test_throughput_snooped extends test_throughput_ordered;
   endfunction
 
   virtual function void check_end();
+    if (!IsLarge) begin
+      rim_tb_log::error("test", "the snooped throughput target is defined for the Large build");
+      return;
+    end
     super.check_end();
     expect_true(env.refm.ordering_errors == 0, "ordering violations under snoops");
     expect_true(env.home.snoops_sent > 0, "no held line was snooped");
