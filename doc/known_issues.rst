@@ -8,10 +8,47 @@ design. Each line gives the reason.
 Failing tests
 -------------
 
-No test of the lists that ``make test`` runs fails. A test that fails is
-named in ``dv/cases/known_failures.txt`` with its reason and described here,
-and ``make test`` then reports it as a known failure without failing. That
-file holds no test today.
+A test that fails is named in ``dv/cases/known_failures.txt`` with its reason
+and described here, and ``make test`` then reports it as a known failure
+without failing. Six design-gap tests fail today in both builds, each on one
+of the design gaps listed below. Every other test of both lists passes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 8 60
+
+   * - Test
+     - Seed
+     - What fails
+   * - ``test_drain_snoop_at_end``
+     - 61
+     - A snoop that arrives 1 to 6 cycles before ``rim_mesh_link_req`` falls
+       gets no SnpResp, because the end of the drain does not wait for a
+       SnpResp still queued in rim_snp.
+   * - ``test_burst_across_link_reset``
+     - 62
+     - B of the page write failed by the link reset comes after 30 of its 64
+       W beats (Large) or 49 of its 128 (Small), and the rim_axi_in checker
+       then reports a write record reused while pieces are owed. The pieces
+       of bursts accepted before the drain are not finished at the reset.
+   * - ``test_grant_overtakes_retry``
+     - 63
+     - The CreditGrant that overtakes its RetryAck is kept and spent by the
+       refused write, which completes with OKAY. No protocol violation is
+       logged and the link is not reset.
+   * - ``test_evict_retry_ack``
+     - 64
+     - The RetryAck to an Evict makes the tracker send the Evict again, so no
+       protocol violation is logged and the link is not reset.
+   * - ``test_write_ptl_poison``
+     - 65
+     - The WritePtl data carries the line poison 0x6f instead of the W poison
+       0x09.
+   * - ``test_link_two_errors``
+     - 66
+     - When the bad SNP parity and the RSP violation arrive in one cycle, only
+       ``ERR_LINK_PARITY`` is logged and ``RegErrorOverflow`` stays clear. One
+       or two cycles apart, both are logged.
 
 Failures at seeds outside the lists
 -----------------------------------
@@ -33,9 +70,15 @@ atomic and R reads, are exercised only by the unit testbench of rim_lbuf.
 Open questions
 --------------
 
-* The 2,000-cycle recovery target after a fence clear gives no rate for the
-  Small build. test_fence_target measures the Small rate (0.391 lines per
-  cycle) and reports it without a limit.
+* The specification chapters do not yet state four rules that the
+  design-gap tests check: a CreditGrant from a home with no refusal
+  outstanding is an unexpected message (the errors chapter still says a
+  CreditGrant is never unexpected), a RetryAck to an Evict is an unexpected
+  message, every snoop that arrives before the link is taken down is answered
+  before it goes down, and the pieces of a burst failed by the link reset
+  never reach the mesh.
+* Which of a parity error and a protocol violation found in one cycle fills
+  the first-error log is not specified. test_link_two_errors accepts either.
 * No register shows how many trackers are parked. test_timeout_generations
   forces parking by marking more than three generations per tracker and
   checks ``ERR_PARKED``, but cannot check a parked count.
@@ -109,12 +152,15 @@ Design gaps
 Testbench weaknesses
 --------------------
 
-* test_link_parity runs with failures allowed and never clears the fence
-  that the lost line sets, so it cannot catch wrongly failed traffic after the
-  restart. The fence itself is checked by test_drain_fences_stream.
-* test_fill_uncorrectable_poison waits a fixed 30 cycles for the write's row
-  to be written before it flips the bits. If the row write came later, the
-  poison checks would fail rather than pass wrongly.
+* test_fill_snoop_bank_conflict passes in both builds, so it does not show
+  the gap of a fill that rim_trk counts as done while rim_lbuf still queues
+  it. Its fills reach CompAck 6 to 15 cycles after the CompData in the Large
+  build and 5 to 7 in the Small build, so the banks do delay the fills, but
+  no snoop or write-back read met a queued fill, or the rim_lbuf assertion
+  would have failed the run. The gap stays covered by that assertion alone.
+* Every test checks that each snoop is answered before the link goes down,
+  but of the tests that reset the link only test_drain_snoop_at_end sends
+  snoops, so the check is exercised there alone.
 * test_grant_errors in the tracker testbench runs without the snoop decision
   check, because its late grants leave lines recalled at the home.
 

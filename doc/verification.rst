@@ -265,6 +265,81 @@ after the first WriteBack data flit must get SnpResp.
        and four cycles, and get their B while the reads go on. The test
        fails if the reads did not take at least 0.9 allocations per cycle.
 
+Design-gap tests
+~~~~~~~~~~~~~~~~
+
+These directed tests in ``dv/tests/rim_tb_tests_gaps.svh`` show the rules
+that close the design gaps in :doc:`known_issues`. They use the holds and
+knobs of the error and protocol tests, and a few more of the mesh and home
+models: a home can send a CreditGrant ahead of the RetryAck that it answers,
+answer an Evict with RetryAck, or send a snoop with no CPU operation behind
+it, and the mesh can send a SNP flit with bad parity or any RSP message. The
+AXI agent can space the W beats of one burst. A test that fails on the
+current design is named in ``dv/cases/known_failures.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 12 56
+
+   * - Test
+     - Builds
+     - What it shows
+   * - ``test_fill_snoop_bank_conflict``
+     - Large, Small
+     - Page writes, page reads and CPU snoops keep the line buffer banks
+       busy while partial writes receive their CompData. Relaxed partial
+       writes are snooped 0 to 6 cycles after their CompAck, and ordered
+       partial writes get their grant from 4 cycles before to 3 cycles after
+       the head of their stream. Every SnpRespData and WriteBack line must
+       equal the granted line merged with the piece. The test reports the
+       cycles from each fill to its CompAck.
+   * - ``test_drain_snoop_at_end``
+     - Large, Small
+     - A software drain waits for the Evict of one failed write, and a snoop
+       is sent 1 to 16 cycles after the Evict, one cycle later in each of 16
+       trials. Every snoop that arrives while ``rim_mesh_link_req`` is high
+       must get its SnpResp before the request falls, and at least one must
+       arrive in the last 3 cycles of a drain.
+   * - ``test_burst_across_link_reset``
+     - Large, Small
+     - A 4 KB write with one W beat every 12 cycles and a 4 KB read of the
+       same stream held behind it are cut by a software drain. Both get
+       SLVERR once, B only after every W beat is taken and R with all beats
+       and RLAST, and no request for their lines reaches the mesh after the
+       link reset. Traffic after the restart and after the fence clear
+       completes.
+   * - ``test_grant_overtakes_retry``
+     - Large, Small
+     - A home sends its CreditGrant two cycles ahead of the RetryAck that it
+       answers. The grant must be logged as ``ERR_LINK_PROTOCOL`` and start
+       the drain and reset, no credited request may spend it, and the refused
+       write and a write waiting for its grant fail once.
+   * - ``test_evict_retry_ack``
+     - Large, Small
+     - An NDERR on the stream head fails the owned write behind it, whose
+       Evict the home answers with RetryAck. The bridge must not send the
+       Evict again, must log ``ERR_LINK_PROTOCOL`` after the first error
+       ``ERR_NDERR`` and must drain and reset the link.
+   * - ``test_write_ptl_poison``
+     - Large, Small
+     - A partial write with W poison in two whole words is lost four times
+       on a line whose fills are poisoned in other words. Its WritePtl data
+       must carry the W poison, not the line poison, and the home and a read
+       back must show the line poison of the fill rule.
+   * - ``test_link_two_errors``
+     - Large, Small
+     - A SNP flit with bad parity and an RSP flit holding a CompAck reach the
+       bridge from 2 cycles apart one way to 2 the other, in one trial per
+       offset. Each time both events must be in ``RegIrqStatus``, the
+       first-error log must hold one of them with ``RegErrorOverflow`` set,
+       and the link is drained and reset once.
+
+In every test the homes also check that each snoop whose flit arrived while
+``rim_mesh_link_req`` was high is answered before the request falls, and
+``+CHECK_SNOOPS_AT_LINK_RESET=0`` turns the check off. A flit that the mesh
+sends in the cycle in which the request is already low is ignored by the
+bridge, and is not counted.
+
 Mutants
 -------
 

@@ -42,7 +42,8 @@ simulation models of the ASAP7 register-file macros.
   every unit to the mesh model and back to B and R, with snoops, retries,
   credit grants, escalation, NDERR fences, timeouts, poison, ECC errors and
   the link drain and reset (`make test-top-large`, `make test-top-small`).
-  Every test in both builds' top-level lists passes.
+  Every test in both builds' top-level lists passes, apart from six
+  design-gap tests that fail on gaps named in the known-issues list.
 - 28 of the 30 mutants in the table are killed or proved equivalent
   (`make mutants`). Two survive and are listed.
 - The two rumur protocol models pass (`make model`, outside CI).
