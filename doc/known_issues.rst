@@ -154,8 +154,8 @@ Testbench weaknesses
 
 * test_fill_snoop_bank_conflict passes in both builds, so it does not show
   the gap of a fill that rim_trk counts as done while rim_lbuf still queues
-  it. Its fills reach CompAck 6 to 15 cycles after the CompData in the Large
-  build and 5 to 7 in the Small build, so the banks do delay the fills, but
+  it. Its fills reach CompAck 6 to 32 cycles after the CompData in the Large
+  build and 5 to 8 in the Small build, so the banks do delay the fills, but
   no snoop or write-back read met a queued fill, or the rim_lbuf assertion
   would have failed the run. The gap stays covered by that assertion alone.
 * Every test checks that each snoop is answered before the link goes down,

@@ -287,7 +287,9 @@ current design is named in ``dv/cases/known_failures.txt``.
    * - ``test_fill_snoop_bank_conflict``
      - Large, Small
      - Page writes, page reads and CPU snoops keep the line buffer banks
-       busy while partial writes receive their CompData. Relaxed partial
+       busy while partial writes receive their CompData. The first page
+       writes wait behind a slow head and then commit at the catch-up rate
+       as the first fills arrive. Relaxed partial
        writes are snooped 0 to 6 cycles after their CompAck, and ordered
        partial writes get their grant from 4 cycles before to 3 cycles after
        the head of their stream. Every SnpRespData and WriteBack line must

@@ -71,7 +71,9 @@ endclass
 // Snoops and write-backs around partial-write fills under line buffer bank conflicts
 // Full-line page writes, page reads and CPU snoops keep the banks busy with W
 // pieces, fabric data, write-back, snoop and R reads while partial writes
-// get their CompData. Relaxed partial writes commit at their fill and are
+// get their CompData. The page writes first pile up behind a slow head, so
+// that they commit at the catch-up rate and their write-back reads crowd the
+// banks just when the first partial writes are filled. Relaxed partial writes commit at their fill and are
 // snooped 0 to 2 cycles after their CompAck, and a home answers every
 // WriteBackFull after 4 cycles, so that both row reads come soon after the
 // fill. Ordered partial writes get
@@ -84,6 +86,8 @@ class test_fill_snoop_bank_conflict extends rim_tb_gap_test;
   localparam int unsigned PartialsPerRound = 4;
   localparam int unsigned PairLatency = 200;
   localparam int unsigned SnoopDelays = 3;
+  localparam int unsigned StallLatency = 500;
+  localparam int unsigned RoundGap = 12;
 
   rim_tb_axi_txn relaxed[$];
   rim_tb_axi_txn pair_heads[$];
@@ -139,7 +143,15 @@ class test_fill_snoop_bank_conflict extends rim_tb_gap_test;
         env.axi.push_read(reads[$]);
       end
     end
-    next_phase("page reads issued, write rounds follow");
+
+    // Hold the first pages behind a slow head, and time the rounds to its grant
+    set_latency(page_line(0, 15, 0), StallLatency);
+    push(line_write(0, 1, page_line(0, 15, 0), 0, '1));
+    for (int unsigned p = 0; p < (IsLarge ? 2 : 1); p++) begin
+      push(page_write(0, 1, 8 + p, 0));
+    end
+    next_round_at = env.now + StallLatency - cfg.own_latency - 20;
+    next_phase("page reads and a stalled stream issued, write rounds follow");
   endfunction
 
   // One page write, relaxed partial writes snooped after their CompAck, one ordered pair
@@ -182,7 +194,7 @@ class test_fill_snoop_bank_conflict extends rim_tb_gap_test;
       if (env.now >= next_round_at) begin
         push_round(round);
         round++;
-        next_round_at = env.now + 40;
+        next_round_at = env.now + RoundGap;
         if (round == Rounds) begin
           next_phase($sformatf("%0d rounds of writes queued", Rounds));
         end
