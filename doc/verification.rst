@@ -138,12 +138,14 @@ them, and every other transaction must be answered with OKAY.
        reaches its home, an ID-ordered write of another pair permitted before
        the error completes, and a later ordered write fails.
    * - ``test_fence_target``
-     - The fence bit is polled over APB and must be set within 32 cycles of
-       the NDERR, and a later write that owned its line before the error
-       fails. ``rim_irq`` rises after the error and falls when the status bit
-       is cleared. After the fence clear the Large build must write at least
-       0.9 lines per cycle between 1,000 and 2,000 cycles after the clear.
-       Other streams lose nothing.
+     - The same pages are first written to the stream with no fence, and
+       their rate is measured. Then the fence bit is polled over APB and must
+       be set within 32 cycles of the NDERR, and a later write that owned its
+       line before the error fails. ``rim_irq`` rises after the error and
+       falls when the status bit is cleared. After the fence clear the pages
+       are written again, and their rate between 1,000 and 2,000 cycles after
+       the clear must reach full throughput as the errors chapter defines it
+       for each build. Other streams lose nothing.
    * - ``test_timeout_generations``
      - A refused read times out while it waits for its CreditGrant. Then more
        reads time out with their ReadOnce outstanding than three per
@@ -162,7 +164,9 @@ them, and every other transaction must be answered with OKAY.
        the design through a simulation-only hook. It flips two stored bits of
        a partially written word in the write's row while the home holds back
        the grant, writing the RAM wrapper's array by hierarchical reference
-       (``dv/tb/rim_tb_lbuf_flip.svh`` and ``rim_tb_top``). The fill must
+       (``dv/tb/rim_tb_lbuf_flip.svh`` and ``rim_tb_top``). The same hook
+       copies the write's row out every cycle, and the bits are flipped as
+       soon as the row holds the W piece's bytes and byte mask. The fill must
        find the uncorrectable error and set the word's W poison. A CPU load
        takes the uncommitted line and a clean second fill follows, and the
        word must still be poisoned in the WriteBack data, at the home and in
@@ -263,6 +267,83 @@ after the first WriteBack data flit must get SnpResp.
        reach MakeUnique within the unloaded time plus the starvation limit
        and four cycles, and get their B while the reads go on. The test
        fails if the reads did not take at least 0.9 allocations per cycle.
+
+Design-gap tests
+~~~~~~~~~~~~~~~~
+
+These directed tests in ``dv/tests/rim_tb_tests_gaps.svh`` show the rules
+that close the design gaps in :doc:`known_issues`. They use the holds and
+knobs of the error and protocol tests, and a few more of the mesh and home
+models: a home can send a CreditGrant ahead of the RetryAck that it answers,
+answer an Evict with RetryAck, or send a snoop with no CPU operation behind
+it, and the mesh can send a SNP flit with bad parity or any RSP message. The
+AXI agent can space the W beats of one burst. A test that fails on the
+current design is named in ``dv/cases/known_failures.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 12 56
+
+   * - Test
+     - Builds
+     - What it shows
+   * - ``test_fill_snoop_bank_conflict``
+     - Large, Small
+     - Page writes, page reads and CPU snoops keep the line buffer banks
+       busy while partial writes receive their CompData. The first page
+       writes wait behind a slow head and then commit at the catch-up rate
+       as the first fills arrive. Relaxed partial
+       writes are snooped 0 to 6 cycles after their CompAck, and ordered
+       partial writes get their grant from 4 cycles before to 3 cycles after
+       the head of their stream. Every SnpRespData and WriteBack line must
+       equal the granted line merged with the piece. The test reports the
+       cycles from each fill to its CompAck.
+   * - ``test_drain_snoop_at_end``
+     - Large, Small
+     - A software drain waits for the Evict of one failed write, and a snoop
+       is sent 1 to 16 cycles after the Evict, one cycle later in each of 16
+       trials. Every snoop that arrives while ``rim_mesh_link_req`` is high
+       must get its SnpResp before the request falls, and at least one must
+       arrive in the last 3 cycles of a drain.
+   * - ``test_burst_across_link_reset``
+     - Large, Small
+     - A 4 KB write with one W beat every 12 cycles and a 4 KB read of the
+       same stream held behind it are cut by a software drain. Both get
+       SLVERR once, B only after every W beat is taken and R with all beats
+       and RLAST, and no request for their lines reaches the mesh after the
+       link reset. Traffic after the restart and after the fence clear
+       completes.
+   * - ``test_grant_overtakes_retry``
+     - Large, Small
+     - A home sends its CreditGrant two cycles ahead of the RetryAck that it
+       answers. The grant must be logged as ``ERR_LINK_PROTOCOL`` and start
+       the drain and reset, no credited request may spend it, and the refused
+       write and a write waiting for its grant fail once.
+   * - ``test_evict_retry_ack``
+     - Large, Small
+     - An NDERR on the stream head fails the owned write behind it, whose
+       Evict the home answers with RetryAck. The bridge must not send the
+       Evict again, must log ``ERR_LINK_PROTOCOL`` after the first error
+       ``ERR_NDERR`` and must drain and reset the link.
+   * - ``test_write_ptl_poison``
+     - Large, Small
+     - A partial write with W poison in two whole words is lost four times
+       on a line whose fills are poisoned in other words. Its WritePtl data
+       must carry the W poison, not the line poison, and the home and a read
+       back must show the line poison of the fill rule.
+   * - ``test_link_two_errors``
+     - Large, Small
+     - A SNP flit with bad parity and an RSP flit holding a CompAck reach the
+       bridge from 2 cycles apart one way to 2 the other, in one trial per
+       offset. Each time both events must be in ``RegIrqStatus``, the
+       first-error log must hold one of them with ``RegErrorOverflow`` set,
+       and the link is drained and reset once.
+
+In every test the homes also check that each snoop whose flit arrived while
+``rim_mesh_link_req`` was high is answered before the request falls, and
+``+CHECK_SNOOPS_AT_LINK_RESET=0`` turns the check off. A flit that the mesh
+sends in the cycle in which the request is already low is ignored by the
+bridge, and is not counted.
 
 Mutants
 -------

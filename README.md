@@ -42,7 +42,8 @@ simulation models of the ASAP7 register-file macros.
   every unit to the mesh model and back to B and R, with snoops, retries,
   credit grants, escalation, NDERR fences, timeouts, poison, ECC errors and
   the link drain and reset (`make test-top-large`, `make test-top-small`).
-  Every test in both builds' top-level lists passes.
+  Every test in both builds' top-level lists passes, apart from six
+  design-gap tests that fail on gaps named in the known-issues list.
 - 28 of the 30 mutants in the table are killed or proved equivalent
   (`make mutants`). Two survive and are listed.
 - The two rumur protocol models pass (`make model`, outside CI).
@@ -61,7 +62,9 @@ known-issues list in `doc/known_issues.rst`.
 | Large, AR to REQ flit under full write load | none | 8 | `make test-top-large` (test_read_latency_loaded) |
 | Large, NDERR to the stream's fence, polled over APB | 32 cycles | at most 5 | `make test-top-large` (test_fence_target) |
 | Small, NDERR to the stream's fence, polled over APB | 32 cycles | at most 6 | `make test-top-small` (test_fence_target) |
-| Large, rate 1,000 to 2,000 cycles after a fence clear | 0.9 lines per cycle | 0.997 | `make test-top-large` (test_fence_target) |
+| Large, rate 1,000 to 2,000 cycles after a fence clear | 0.9 lines per cycle | 0.998 | `make test-top-large` (test_fence_target) |
+| Small, rate 1,000 to 2,000 cycles after a fence clear, as a share of the same traffic's rate without a fence | 0.9 | 1.005 (0.391 against 0.389 lines per cycle) | `make test-top-small` (test_fence_target) |
+| Small, one stream of 4 KB ordered full-line writes | none | 0.424 lines per cycle | `make test-top-small` (test_throughput_ordered) |
 | Small, unloaded AR to REQ flit | 4 cycles | 4 | `make test-top-small` (test_read_latency) |
 | Small, unloaded DAT flit to first R beat | 4 cycles | 4 | `make test-top-small` (test_read_latency) |
 
