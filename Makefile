@@ -70,6 +70,8 @@ mutants:
 	@python3 dv/mutants/run_mutants.py --units $(MUTANT_UNITS) --test-of $(MUTANT_TESTS) \
 	  --jobs $(MUTANT_JOBS)
 
+include dv/formal/formal.mk
+
 # Protocol models, outside CI
 model:
 	@$(MAKE) --no-print-directory -C model
