@@ -9,6 +9,7 @@ module rim_fifo_checker #(
     input logic                  rst_n,
     input logic                  push_valid_in,
     input logic                  push_ready_out,
+    input logic [ DataWidth-1:0] push_data_in,
     input logic                  pop_valid_out,
     input logic                  pop_ready_in,
     input logic [ DataWidth-1:0] pop_data_out,
@@ -59,6 +60,40 @@ module rim_fifo_checker #(
   ))
   else $error("rim_fifo: head entry dropped or changed while stalled");
 
+  // Nothing lost or duplicated
+  // A shadow queue of the pushed data gives the item each pop must return.
+  localparam int unsigned ShadowPointerWidth = (Depth > 1) ? $clog2(Depth) : 1;
+
+  typedef logic [ShadowPointerWidth-1:0] shadow_pointer_t;
+
+  logic            [DataWidth-1:0] shadow_q       [Depth];
+  shadow_pointer_t                 shadow_write_q;
+  shadow_pointer_t                 shadow_read_q;
+
+  always_ff @(posedge clk) begin
+    if (push_fire) begin
+      shadow_q[shadow_write_q] <= push_data_in;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_write_q <= '0;
+      shadow_read_q  <= '0;
+    end else begin
+      if (push_fire) begin
+        shadow_write_q <= (32'(shadow_write_q) == Depth - 1) ? '0 : shadow_write_q + 1'b1;
+      end
+      if (pop_fire) begin
+        shadow_read_q <= (32'(shadow_read_q) == Depth - 1) ? '0 : shadow_read_q + 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop_fire |-> pop_data_out == shadow_q[shadow_read_q])
+  else $error("rim_fifo: popped item differs from the oldest pushed item");
+
   // Full-rate case
   cover property (@(posedge clk) disable iff (!rst_n) push_fire && pop_fire);
 
@@ -74,6 +109,7 @@ bind rim_fifo rim_fifo_checker #(
     .rst_n(rst_n),
     .push_valid_in(push_valid_in),
     .push_ready_out(push_ready_out),
+    .push_data_in(push_data_in),
     .pop_valid_out(pop_valid_out),
     .pop_ready_in(pop_ready_in),
     .pop_data_out(pop_data_out),

@@ -115,6 +115,49 @@ module rim_list_checker #(
     else $error("rim_list: head of list %0d is not a member", list);
   end
 
+  // Lists keep push order
+  // Every push gets a sequence number, and no member of a list may be older
+  // than its head, so no node is skipped or overtaken.
+  localparam int unsigned SequenceWidth = 32;
+
+  typedef logic [SequenceWidth-1:0] sequence_t;
+
+  sequence_t                push_count_q;
+  sequence_t                node_sequence_q [NumNodes];
+  logic      [NumLists-1:0] older_than_head;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_count_q <= '0;
+    end else if (push_fire) begin
+      push_count_q <= push_count_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push_fire) begin
+      node_sequence_q[push_node_in] <= push_count_q;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned list = 0; list < NumLists; list++) begin
+      older_than_head[list] = 1'b0;
+      for (int unsigned node = 0; node < NumNodes; node++) begin
+        if (node_listed_out[node] && (node_list_q[node] == ListWidth'(list)) &&
+            (node_sequence_q[node] < node_sequence_q[head_node_out[list]])) begin
+          older_than_head[list] = 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar list = 0; list < NumLists; list++) begin : gen_order
+    assert property (@(posedge clk) disable iff (!rst_n)
+        head_valid_out[list] |-> !older_than_head[list])
+    else $error("rim_list: list %0d has a member older than its head", list);
+  end
+
   // Same-cycle cases
   cover property (@(posedge clk) disable iff (!rst_n) pop_fire && remove_valid_in && remove_same);
   cover property (@(posedge clk) disable iff (!rst_n) pop_fire && remove_fire && push_fire &&
