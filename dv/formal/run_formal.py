@@ -22,6 +22,7 @@ PROOFS = [
     ("lbuf_queue_depth4", "rim_formal_lbuf_queue.sby", "depth4"),
     ("lbuf_queue_depth8", "rim_formal_lbuf_queue.sby", "depth8"),
     ("list_nodes4", "rim_formal_list.sby", "nodes4"),
+    ("trk_alloc", "rim_formal_trk_alloc.sby", ""),
 ]
 
 DONE_PATTERN = re.compile(r"DONE \((\w+), rc=\d+\)")

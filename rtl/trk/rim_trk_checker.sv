@@ -66,7 +66,13 @@ module rim_trk_checker
     input entry_t         entry     [NumTrackers],
     input trk_vec_t       pool,
     input logic     [1:0] slot_valid,
-    input trk_idx_t [1:0] slot_idx
+    input trk_idx_t [1:0] slot_idx,
+
+    // Allocator free port
+    input trk_vec_t free_request,
+    input trk_vec_t free_grant,
+    input trk_vec_t free_park,
+    input trk_vec_t free_unpark
 );
 
   /* verilator lint_on UNUSEDSIGNAL */
@@ -501,6 +507,93 @@ module rim_trk_checker
 
   cover property (@(posedge clk) disable iff (!rst_n) (held_vec != '0) && link_reset);
 
+  // Allocator service as its ports show it
+  // These mirror the formal harness of rim_trk_alloc, so the same port
+  // properties run in every test.
+  localparam int unsigned FreeWaitWidth = $clog2(NumTrackers + 1);
+  localparam int unsigned IdleAgeWidth = 2;
+
+  trk_vec_t                                         alloc_onehot;
+  trk_vec_t                                         service_q;
+  trk_vec_t                                         service_read_q;
+  trk_vec_t                                         service_parked_q;
+  logic        [NumTrackers-1:0][FreeWaitWidth-1:0] free_wait_q;
+  logic        [NumTrackers-1:0][ IdleAgeWidth-1:0] idle_age_q;
+  int unsigned                                      service_read_count;
+  int unsigned                                      service_write_count;
+  logic                                             settled_any;
+
+  assign alloc_onehot = trk_vec_t'(trk_alloc_valid) << trk_alloc.idx;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      service_q        <= '0;
+      service_read_q   <= '0;
+      service_parked_q <= '0;
+      free_wait_q      <= '0;
+      idle_age_q       <= '0;
+    end else begin
+      service_q <= (service_q & ~free_grant) | alloc_onehot;
+      service_read_q <= (service_read_q & ~alloc_onehot) |
+          (alloc_onehot & {NumTrackers{trk_axi_rd_ready}});
+      service_parked_q <= (service_parked_q & ~free_unpark) | (free_grant & free_park);
+      for (int unsigned index = 0; index < NumTrackers; index++) begin
+        if (free_request[index] && !free_grant[index]) begin
+          free_wait_q[index] <= free_wait_q[index] + 1'b1;
+        end else begin
+          free_wait_q[index] <= '0;
+        end
+        if (service_q[index] || service_parked_q[index] || alloc_onehot[index]) begin
+          idle_age_q[index] <= '0;
+        end else if (idle_age_q[index] != '1) begin
+          idle_age_q[index] <= idle_age_q[index] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    service_read_count = 0;
+    service_write_count = 0;
+    settled_any = 1'b0;
+    for (int unsigned index = 0; index < NumTrackers; index++) begin
+      if (service_q[index] && service_read_q[index]) begin
+        service_read_count++;
+      end
+      if (service_q[index] && !service_read_q[index]) begin
+        service_write_count++;
+      end
+      if (!service_q[index] && !service_parked_q[index] && (idle_age_q[index] != '0)) begin
+        settled_any = 1'b1;
+      end
+    end
+  end
+
+  // Every free request granted within NumTrackers cycles
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((free_grant & ~free_request) == '0) && $onehot0(
+      free_grant
+  ))
+  else $error("rim_trk: free grant without a request");
+
+  for (genvar index = 0; index < NumTrackers; index++) begin : gen_free_wait
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(free_wait_q[index]) < NumTrackers)
+    else $error("rim_trk: free request of tracker %0d waits too long", index);
+  end
+
+  // A piece is refused only when its class is full, no tracker has settled
+  // in the pool, the link is in reset or the other class wins the cycle
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axi_trk_rd_valid && !link_reset && (service_read_count < ReadLimit) && settled_any |->
+      trk_axi_rd_ready || trk_axi_wr_ready)
+  else $error("rim_trk: read piece refused with a free tracker");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axi_trk_wr_valid && lbuf_trk_wpiece_ready && !link_reset &&
+      (service_write_count < WriteLimit) && settled_any |->
+      trk_axi_rd_ready || trk_axi_wr_ready)
+  else $error("rim_trk: write piece refused with a free tracker");
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
@@ -550,5 +643,9 @@ bind rim_trk rim_trk_checker u_rim_trk_checker (
     .entry                  (entry),
     .pool                   (u_alloc.pool_q),
     .slot_valid             (u_alloc.slot_valid_q),
-    .slot_idx               (u_alloc.slot_idx_q)
+    .slot_idx               (u_alloc.slot_idx_q),
+    .free_request           (u_alloc.free_request_in),
+    .free_grant             (u_alloc.free_grant_out),
+    .free_park              (u_alloc.park_in),
+    .free_unpark            (u_alloc.unpark_in)
 );
