@@ -16,6 +16,7 @@ module rim_snp_checker
     input trk_idx_t                              trk_alloc_idx,
     input line_addr_t                            trk_alloc_line,
     input logic                                  trk_alloc_chained,
+    input trk_idx_t                              snp_trk_lookup_tail,
     input trk_vec_t                              trk_snp_chained,
     input trk_vec_t                              trk_free_pulse,
     input logic                                  snp_trk_snoop_valid,
@@ -47,6 +48,7 @@ module rim_snp_checker
 );
 
   localparam int unsigned DecideBound = SnoopQueueDepth + 2;
+  localparam int unsigned UnitAnswerBound = 5;
   localparam int unsigned StampWidth = 32;
   localparam logic [QueueCountWidth-1:0] QueueFullCount = QueueCountWidth'(SnoopQueueDepth);
 
@@ -350,6 +352,78 @@ module rim_snp_checker
   assert property (@(posedge clk) disable iff (!rst_n) snp_trk_escalate == model_escalate)
   else $error("rim_snp: escalation flags disagree with the counted losses");
 
+  // Chained allocations name an active tail of their line
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_snp_lookup_valid && snp_trk_lookup_hit |->
+      cam_valid_q[snp_trk_lookup_tail] && cam_tail_q[snp_trk_lookup_tail] &&
+      !trk_free_pulse[snp_trk_lookup_tail] &&
+      cam_line_q[snp_trk_lookup_tail] == trk_snp_lookup_line)
+  else $error("rim_snp: lookup hit names tracker %0d, not a tail of the line", snp_trk_lookup_tail);
+
+  // Answer leaves the unit within its share of the bound
+  // The answer leaves when the link takes the SnpResp or when the row read of
+  // the SnpRespData is issued. The count starts after the arrival cycle, and
+  // cycles in which a SnpResp waits for an RSP credit are not counted, as in
+  // the coherent port chapter. UnitAnswerBound is the bound that the formal
+  // proof of rim_snp gives.
+  stamp_t      counted_q;
+  stamp_t      counted_stamp_q    [SnoopQueueDepth + 2];
+  stamp_t      resp_stamp_q       [    SnoopQueueDepth];
+  int unsigned counted_write_q;
+  int unsigned counted_read_q;
+  int unsigned resp_stamp_write_q;
+  int unsigned resp_stamp_read_q;
+  stamp_t      answer_stamp;
+  stamp_t      counted_next;
+
+  assign answer_stamp = counted_stamp_q[counted_read_q];
+  assign counted_next = counted_q + stamp_t'(!(snp_link_resp.valid && !link_snp_resp_ready));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counted_q          <= '0;
+      counted_write_q    <= 0;
+      counted_read_q     <= 0;
+      resp_stamp_write_q <= 0;
+      resp_stamp_read_q  <= 0;
+    end else begin
+      counted_q <= counted_next;
+      if (link_reset) begin
+        counted_write_q    <= 0;
+        counted_read_q     <= 0;
+        resp_stamp_write_q <= 0;
+        resp_stamp_read_q  <= 0;
+      end else begin
+        if (link_snp_snoop_valid) begin
+          counted_stamp_q[counted_write_q] <= counted_next;
+          counted_write_q <= (counted_write_q + 1) % (SnoopQueueDepth + 2);
+        end
+        if (snoop_valid_s2_q) begin
+          counted_read_q <= (counted_read_q + 1) % (SnoopQueueDepth + 2);
+        end
+        if (answer_resp) begin
+          resp_stamp_q[resp_stamp_write_q] <= answer_stamp;
+          resp_stamp_write_q <= (resp_stamp_write_q + 1) % SnoopQueueDepth;
+        end
+        if (resp_pop) begin
+          resp_stamp_read_q <= (resp_stamp_read_q + 1) % SnoopQueueDepth;
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset)
+      answer_supply |-> counted_q - answer_stamp <= stamp_t'(UnitAnswerBound))
+  else $error("rim_snp: SnpRespData row read %0d cycles after arrival", counted_q - answer_stamp);
+
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset)
+      resp_pop |-> counted_q - resp_stamp_q[resp_stamp_read_q] <= stamp_t'(UnitAnswerBound))
+  else
+    $error(
+        "rim_snp: SnpResp taken %0d cycles after arrival",
+        counted_q - resp_stamp_q[resp_stamp_read_q]
+    );
+
   // Interesting cases
   cover property (@(posedge clk) disable iff (!rst_n) snp_lbuf_read.valid);
   cover property (@(posedge clk) disable iff (!rst_n) snp_link_resp.valid && !link_snp_resp_ready);
@@ -372,6 +446,7 @@ bind rim_snp rim_snp_checker u_rim_snp_checker (
     .trk_snp_lookup_valid(trk_snp_lookup_valid),
     .trk_snp_lookup_line(trk_snp_lookup_line),
     .snp_trk_lookup_hit(snp_trk_lookup_hit),
+    .snp_trk_lookup_tail(snp_trk_lookup_tail),
     .trk_alloc_valid(trk_alloc_valid),
     .trk_alloc_idx(trk_alloc.idx),
     .trk_alloc_line(trk_alloc.line_addr),
