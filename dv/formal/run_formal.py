@@ -25,6 +25,8 @@ PROOFS = [
     ("trk_alloc", "rim_formal_trk_alloc.sby", ""),
     ("snp_holder", "rim_formal_snp_holder.sby", ""),
     ("snp_bound", "rim_formal_snp_bound.sby", ""),
+    ("order_trackers2", "rim_formal_order.sby", ""),
+    ("order_trackers4", "rim_formal_order_bounded.sby", ""),
 ]
 
 DONE_PATTERN = re.compile(r"DONE \((\w+), rc=\d+\)")

@@ -304,6 +304,119 @@ module rim_order_checker
   ) & ~order_ras_fenced) == '0)
   else $error("rim_order: lost-line fence request not taken");
 
+  // Stream order of grants
+  // These mirror the formal harness of rim_order. Every listed allocation
+  // gets a sequence number, and an ordered entry or read is granted only
+  // once every earlier listed entry of its stream has been granted to
+  // commit, release or fail, or reported done or failed.
+  localparam int unsigned SequenceWidth = 32;
+
+  typedef logic [SequenceWidth-1:0] sequence_t;
+
+  sequence_t alloc_count_q;
+  sequence_t order_sequence_q   [NumTrackers];
+  stream_t   order_stream_q     [NumTrackers];
+  trk_vec_t  order_life_q;
+  trk_vec_t  order_waits_q;
+  trk_vec_t  order_resolved_q;
+  trk_vec_t  order_alloc;
+  trk_vec_t  order_final;
+  trk_vec_t  order_report;
+  trk_vec_t  order_early;
+  logic      order_alloc_listed;
+
+  assign order_alloc_listed = trk_alloc_valid &&
+      !((trk_alloc.kind == KIND_READ) && trk_alloc.released);
+  assign order_alloc = trk_vec_t'(order_alloc_listed) << trk_alloc.idx;
+
+  always_comb begin
+    order_final  = '0;
+    order_report = '0;
+    for (int unsigned slot = 0; slot < SlotCount; slot++) begin
+      if (order_trk_grant[slot].valid) begin
+        if (order_trk_grant[slot].kind != GRANT_START) begin
+          order_final[order_trk_grant[slot].idx] = 1'b1;
+        end
+      end
+    end
+    if (trk_order_done.valid) begin
+      order_report[trk_order_done.idx] = 1'b1;
+    end
+    if (trk_order_fail.valid) begin
+      order_report[trk_order_fail.idx] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_count_q    <= '0;
+      order_life_q     <= '0;
+      order_waits_q    <= '0;
+      order_resolved_q <= '0;
+    end else if (link_reset) begin
+      order_life_q     <= '0;
+      order_resolved_q <= '0;
+    end else begin
+      if (order_alloc_listed) begin
+        alloc_count_q <= alloc_count_q + 1'b1;
+      end
+      order_life_q <= (order_life_q & ~order_trk_unlisted_pulse) | order_alloc;
+      order_resolved_q <= (order_resolved_q | order_final | order_report) & ~order_alloc;
+      if (order_alloc_listed) begin
+        order_waits_q[trk_alloc.idx] <= (trk_alloc.order_class == ORDER_ORDERED);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (order_alloc_listed) begin
+      order_sequence_q[trk_alloc.idx] <= alloc_count_q;
+      order_stream_q[trk_alloc.idx]   <= trk_alloc.stream;
+    end
+  end
+
+  // Find, for each tracker, an earlier entry of its stream still waiting
+  always_comb begin
+    for (int unsigned index = 0; index < NumTrackers; index++) begin
+      order_early[index] = 1'b0;
+      for (int unsigned other = 0; other < NumTrackers; other++) begin
+        if ((other != index) && order_life_q[other] && !order_resolved_q[other] &&
+            !order_final[other] && !order_report[other] &&
+            (order_stream_q[other] == order_stream_q[index]) &&
+            (order_sequence_q[other] < order_sequence_q[index])) begin
+          order_early[index] = 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar slot = 0; slot < SlotCount; slot++) begin : gen_stream_order
+    order_grant_t order_grant;
+
+    assign order_grant = order_trk_grant[slot];
+
+    assert property (@(posedge clk) disable iff (!rst_n || link_reset)
+        order_grant.valid |-> order_life_q[order_grant.idx])
+    else $error("rim_order: grant to tracker %0d that is not listed", order_grant.idx);
+
+    assert property (@(posedge clk) disable iff (!rst_n || link_reset)
+        order_grant.valid && order_waits_q[order_grant.idx] |-> !order_early[order_grant.idx])
+    else
+      $error(
+          "rim_order: tracker %0d granted ahead of an earlier entry of its stream", order_grant.idx
+      );
+
+    assert property (@(posedge clk) disable iff (!rst_n || link_reset)
+        order_grant.valid && (order_grant.kind != GRANT_START) |->
+        !order_resolved_q[order_grant.idx])
+    else $error("rim_order: tracker %0d committed, released or failed twice", order_grant.idx);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      order_trk_grant[0].valid && order_trk_grant[1].valid |->
+      order_trk_grant[0].idx != order_trk_grant[1].idx)
+  else $error("rim_order: one tracker in both grant slots");
+
 endmodule
 
 bind rim_order rim_order_checker u_order_checker (
