@@ -67,7 +67,7 @@ Missed or unmeasured targets
   has no figures. The other units of the Large build and rim_top as a whole
   have not been synthesized, no unit has been timed at the fast corner, and
   the layout (``make pnr``) does not exist.
-* Coverage and formal targets do not exist yet.
+* The coverage target does not exist yet.
 * CI misses its ten-minute aim. ``.ci/run`` from a clean clone took 1,755 s
   on a shared eight-core machine, mainly for the Verilator builds, the
   top-level tests and the mutant runs. It has not been timed on two cores,
@@ -105,6 +105,25 @@ Design gaps
   protocol violation are found in one cycle, only the parity error is logged.
 * ``RegIrqStatus`` can set bits 0, 14 and 15 if an error event arrives with
   one of those codes. No unit sends such a code, and no test covers it.
+
+Formal proofs
+-------------
+
+* ``make formal`` is not yet called by ``.ci/run``, and ``.ci/run`` does not
+  check that ``sby`` and ``yices-smt2`` are installed.
+* The stream order of ``rim_order`` is proved only with two trackers. With four
+  trackers it is checked to 9 cycles after reset (``order_trackers4``).
+  ``abc pdr`` did not decide the four-tracker proof within 10 minutes on a
+  loaded shared machine, and the bounded check takes several times longer for
+  each cycle added, so 9 cycles is what fits in the time of ``make formal``.
+* The snoop bound proof covers the 5 cycles that ``rim_snp`` takes of the 16.
+  The link register, the row read and the DAT flits of a SnpRespData are
+  checked only by the top-level snoop-bound monitor.
+* The proofs of ``rim_list`` and ``rim_snp`` read internal registers for their
+  induction invariants. A change to those registers breaks the harness, which
+  then fails ``make formal`` until it is brought up to date.
+* Every proof runs at two or four trackers and two streams, not at a build's
+  size.
 
 Testbench weaknesses
 --------------------

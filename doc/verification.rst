@@ -32,6 +32,8 @@ You run every check from the repository root.
        combinational loop, undriven or multiply driven net
    * - ``make mutants``
      - the mutant table, described below
+   * - ``make formal``
+     - the SymbiYosys proofs, described below
    * - ``make model``
      - the two protocol models, outside CI (see :doc:`models`)
 
@@ -336,3 +338,287 @@ Large build has not been proved.
        rtl/order/rim_order_pkg.sv rtl/order/rim_order_pick2.sv rtl/order/rim_order_streams.sv
    python3 dv/mutants/prove_equivalent.py --row M21 --top rim_atom \
        rtl/common/rim_ram_1r1w.sv rtl/common/rim_arb_rr.sv rtl/atom/rim_atom.f
+
+Formal proofs
+-------------
+
+``make formal`` proves the ordering, ownership, bookkeeping and snoop-bound
+properties of five units with SymbiYosys. Each proof instantiates one unit in a
+harness under ``dv/formal``, drives every input freely under the assumptions
+that the specification gives for it, and checks the properties at every cycle
+from reset. The target runs two proofs at a time and prints one line per proof
+with its result, mode, engine and time. A proof fails the target when it fails,
+ends undecided or runs past 600 seconds. Work folders and logs are placed in
+``build/formal``, and you run single proofs by name as follows.
+
+.. code-block:: sh
+
+   python3 dv/formal/run_formal.py snp_bound trk_alloc
+
+The target needs ``sby`` and Yosys with ``read_slang`` on the path, and the
+``yices-smt2`` solver for the induction proofs. A missing tool fails the run.
+
+Formal configuration
+~~~~~~~~~~~~~~~~~~~~
+
+The unit proofs read a configuration package of their own from
+``dv/formal/cfg`` in place of the build's. The RTL elaborates with two trackers
+and two streams, and one stream is refused because the stream field would have
+no bits. Most proofs use four trackers, so that the shared pool exists, a
+chain can hold three trackers and an entry can stand between the two tagged
+ones.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Parameter
+     - ``cfg/trackers4``
+     - ``cfg/trackers2``
+   * - ``NumTrackers``
+     - 4
+     - 2
+   * - ``ReservedReadTrackers``, ``ReservedWriteTrackers``
+     - 1, 1
+     - 1, 1
+   * - ``NumStreams``
+     - 2
+     - 2
+   * - ``NumWriteBursts``, ``NumReadBursts``
+     - 4, 4
+     - 4, 4
+   * - ``DataWidth``
+     - 256
+     - 256
+
+The common blocks take their sizes as parameters, and each of their proofs
+names its size.
+
+How the harnesses are written
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Yosys takes an immediate assertion or a clocked ``assert property`` of one
+expression, and no implication or sequence, so every property is written as
+one Boolean expression (``!a || b``). Each harness starts in reset and may
+reset again in any cycle.
+
+Nothing lost or duplicated is shown by following one tagged item. The tag is
+an unreset register that only holds itself, so the solver picks its value once
+and the proof covers every value. The environment passes the tag value at most
+once between resets, and the harness follows that item from its entry to its
+exit with a small counter. A data path that never looks at its data is proved
+with one data bit, because the tagged item is then the only one that carries
+its value. The order proofs follow two tagged trackers, and the list proof two
+tagged nodes, which covers every pair.
+
+The proofs decide wherever the engines allow. ``abc pdr`` finds its own
+invariants. The ``smtbmc`` k-induction proofs add invariants of their own, which
+are asserted and therefore proved with the property. Those invariants name a
+few registers inside the unit, listed below. If such a register is renamed,
+the harness no longer elaborates and the target fails.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 20 36 16 12
+
+   * - Proof
+     - Unit and size
+     - Property
+     - Engine and result
+     - Time
+   * - ``fifo_depth3``, ``fifo_depth4``
+     - ``rim_fifo``, depth 3 and 4
+     - the tagged item leaves at its turn with its data, and no pop returns the
+       tag value at another turn
+     - ``abc pdr``, proved
+     - 1 s, 4 s
+   * - ``lbuf_queue_depth2``, ``4``, ``8``
+     - ``rim_lbuf_queue``, depth 2, 4 and 8
+     - the tagged item stays in the occupied entry the pops predict, with its
+       live flag following the kills, and no other entry holds the tag value
+     - ``abc pdr``, proved
+     - 1 s to 3 s
+   * - ``list_nodes4``
+     - ``rim_list``, 4 nodes, 2 lists
+     - a tagged node is listed exactly while the pushes, pops and removes say
+       so, its list is not empty, it is shown only at the head of its own list,
+       and a later node never reaches the head before an earlier one
+     - ``smtbmc yices``, k-induction, proved at depth 3
+     - 27 s
+   * - ``trk_alloc``
+     - ``rim_trk_alloc``, 4 trackers
+     - no tracker is allocated while in service or parked, the read and write
+       classes stay within their limits, a free request held without a break
+       is granted within ``NumTrackers`` cycles, a piece is refused only when
+       its class is full, no tracker has been free since the cycle before, the
+       link is in reset or the other class wins, and a write loses to reads
+       for at most
+       ``WriteStarveLimit`` cycles
+     - ``abc pdr``, proved
+     - 14 s
+   * - ``snp_holder``
+     - ``rim_snp``, 4 trackers
+     - at most one active unchained tracker holds any line, and a chained
+       allocation names an active tracker of its own line
+     - ``smtbmc yices``, k-induction, proved at depth 4
+     - 15 s
+   * - ``snp_bound``
+     - ``rim_snp``, 4 trackers
+     - every snoop leaves the unit within ``UnitAnswerBound`` counted cycles of
+       its arrival, and is answered exactly once
+     - ``smtbmc yices``, k-induction, proved at depth 4
+     - 2 s
+   * - ``order_trackers2``
+     - ``rim_order``, 2 trackers
+     - an ordered write, atomic or read of a stream is granted only after every
+       earlier entry of the stream was committed, released or failed, no entry
+       is committed, released or failed twice, and only listed trackers are
+       granted
+     - ``abc pdr``, proved
+     - 29 s
+   * - ``order_trackers4``
+     - ``rim_order``, 4 trackers
+     - the same properties
+     - ``abc bmc3``, bounded, no failure within 9 cycles of reset
+     - 40 s
+
+The times were measured with ``make formal`` on a shared machine and vary with
+its load. The whole target took 77 s with two proofs at a time.
+
+The snoop bound counts, as the coherent port chapter does, every cycle after
+the snoop arrives at ``rim_snp`` except those in which a SnpResp waits for an
+RSP credit. It ends when the link takes the SnpResp or when the row read of the
+SnpRespData is issued. The proof gives rim_snp 5 of the cycles of
+``SnoopAnswerBound``, which the checker of rim_snp names ``UnitAnswerBound``.
+A bound of 4 is not proved. The link register, the row read and
+the DAT flits are left to the snoop-bound monitor of the top-level testbench.
+
+Assumptions
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Proof
+     - Assumptions on the inputs
+   * - ``fifo_*``
+     - none beyond the tag rule
+   * - ``lbuf_queue_*``
+     - a push into a full queue comes only in a cycle that pops it, as the line
+       buffer guarantees
+   * - ``list_nodes4``
+     - none beyond the choice of two distinct tagged nodes. A push of a listed
+       node, a pop of an empty list and a remove of an unlisted node are left
+       free, because the list ignores them
+   * - ``trk_alloc``
+     - only a tracker in service asks to be freed, ``read_in`` gives the class
+       of every tracker in service, and only a parked tracker is unparked
+   * - ``snp_holder``
+     - the lookup and the allocation name one line in one cycle, and the
+       chained flag of the allocation is the lookup hit (as rim_trk_alloc
+       drives them). A tracker is allocated only while free or in the cycle of
+       its free pulse, and never during a link reset, which ends every
+       tracker's life. Only an unchained tracker is freed. A chained tracker
+       wakes at any cycle after the tracker it waits on has been freed
+   * - ``snp_bound``
+     - the mesh starts with one SNP credit per snoop queue entry after a reset
+       and after a link reset, and sends a snoop only while it holds a credit.
+       The home gives every outstanding snoop its own identifier. The line
+       buffer offers snoop data to the link only after a row read for it.
+       Allocations, chain flags, free pulses and decisions are free
+   * - ``order_*``
+     - pieces arrive as rim_trk_alloc sends them: a read is ordered and only a
+       read may be released at allocation, and two AXI IDs are used. A listed
+       tracker is allocated again only after its unlisted pulse. A tracker
+       reports commit or start readiness and failures only while listed and
+       from the second cycle after its allocation, and reports done only after
+       a grant. No piece is allocated during a link reset. Fences, fence clears
+       and link resets are free. Burst records are tied off, since no grant
+       depends on them
+
+Ports and internal names each proof relies on
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A change to these names or to the meaning of these ports needs the harness to
+change with it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 45 35
+
+   * - Proof
+     - Ports
+     - Internal registers
+   * - ``fifo_*``
+     - every port of ``rim_fifo``
+     - none
+   * - ``lbuf_queue_*``
+     - every port of ``rim_lbuf_queue``
+     - none
+   * - ``list_nodes4``
+     - every port of ``rim_list``
+     - ``list_valid_q``, ``list_head_q``, ``list_tail_q``, ``node_listed_q``,
+       ``node_next_q``, ``node_prev_q``
+   * - ``trk_alloc``
+     - every port of ``rim_trk_alloc``
+     - none
+   * - ``snp_holder``
+     - ``trk_snp_lookup_valid``, ``trk_snp_lookup_line``,
+       ``snp_trk_lookup_hit``, ``snp_trk_lookup_tail``, ``trk_alloc_valid``,
+       ``trk_alloc`` (index, line and chained flag), ``trk_snp_chained``,
+       ``trk_free_pulse``, ``link_reset``
+     - ``cam_valid_q``, ``cam_tail_q``, ``cam_line_q``
+   * - ``snp_bound``
+     - ``link_snp_snoop``, ``snp_link_snoop_credit``, ``snp_link_resp``,
+       ``link_snp_resp_ready``, ``snp_lbuf_read``, ``lbuf_link_snp_valid``,
+       ``link_lbuf_snp_ready``, ``link_reset``, the rest driven freely
+     - ``queue_entry_q``, ``queue_read_pointer_q``, ``queue_write_pointer_q``,
+       ``queue_count_q``, ``snoop_valid_s1_q``, ``snoop_txn_id_s1_q``,
+       ``snoop_valid_s2_q``, ``snoop_txn_id_s2_q``, ``resp_entry_q``,
+       ``resp_read_pointer_q``, ``resp_write_pointer_q``, ``resp_count_q``,
+       ``credit_pending_q``
+   * - ``order_*``
+     - ``trk_alloc_valid``, ``trk_alloc``, ``trk_order_commit_ready``,
+       ``trk_order_start_ready``, ``order_trk_grant``, ``trk_order_done``,
+       ``trk_order_fail``, ``order_trk_unlisted_pulse``,
+       ``ras_order_fence_set``, ``ras_order_fence_clear``, ``link_reset``
+     - none
+
+The same properties in simulation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every formal property is also a concurrent assertion in the unit's bound
+checker, so it runs in Verilator in every test. Simulation has no tag chosen by
+a solver, so the checkers follow every item instead.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Checker
+     - Assertions
+   * - ``rim_fifo_checker``
+     - each pop returns the oldest pushed item, from a shadow queue
+   * - ``rim_lbuf_queue_checker``
+     - each occupied entry holds the item pushed into it, from a shadow of the
+       queue
+   * - ``rim_list_checker``
+     - membership and lengths (already present), and no member of a list is
+       older than its head, from a sequence number per push
+   * - ``rim_trk_checker``
+     - allocation of free trackers only and the class limits (already
+       present), free grants only on request and within ``NumTrackers``
+       cycles, and the refusal and settling rule of the ``trk_alloc`` proof
+   * - ``rim_snp_checker``
+     - one holder per line, checked at every allocation and wake (already
+       present), a lookup hit names an active tail of its line, and both
+       answer kinds leave within ``UnitAnswerBound`` counted cycles
+   * - ``rim_order_checker``
+     - a grant goes only to a listed tracker, an ordered entry or read is
+       granted only when no earlier entry of its stream is still waiting, no
+       entry is committed, released or failed twice, and the two grant slots
+       never name one tracker
