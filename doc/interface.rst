@@ -377,8 +377,8 @@ not listed read as zero and ignore writes.
      - drain_timeout (15:0)
      - RW
      - 0x0040
-     - drain timeout in units of 256 cycles. Zero waits for the trackers and
-       the line buffer without a timeout.
+     - drain timeout in units of 256 cycles. Zero waits for the trackers, the
+       line buffer and the snoops without a timeout.
    * - ``RegLinkStatus``
      - 0x014
      - state (2:0)
@@ -390,7 +390,8 @@ not listed read as zero and ignore writes.
      - events (13:1)
      - W1C
      - 0
-     - bit *n* is set by every error event of code *n* (``err_code_e``)
+     - bit *n* is set by every error event of code *n* (``err_code_e``).
+       Bits 0, 14 and 15 are never set.
    * - ``RegIrqEnable``
      - 0x01C
      - enables (13:1)
@@ -503,8 +504,11 @@ address registers) if the log is not valid, and otherwise sets
 ``RegErrorOverflow``. Events of code ``ERR_ECC_UNCORRECTED`` are also counted.
 Fields that do not apply to an event, such as the tracker of an AXI protocol
 violation, are logged as zero. When several events arrive in one cycle, the
-log takes the first of them in the order rim_link, rim_trk, rim_lbuf,
-rim_axi_in, and ``RegErrorOverflow`` is set. A clear of a status bit or of the
+log takes the first of them in the order rim_link parity, rim_link protocol,
+rim_trk, rim_lbuf, rim_axi_in, and ``RegErrorOverflow`` is set. An event of
+code ``ERR_NONE`` or of a code that ``err_code_e`` does not define (14 or 15)
+sets no status bit. No unit sends one, and the checker of rim_ras reports
+one, but rim_ras still logs an event of code 14 or 15 so that it is not lost. A clear of a status bit or of the
 log in the same cycle as a new event leaves the new event recorded.
 
 Where requests meet

@@ -522,11 +522,34 @@ CreditGrants are counted per home and are not tied to a tracker.
 * A request that spends a grant is sent with ``credited`` set.
 
 Every RetryAck is followed by exactly one CreditGrant from the same home. The
-mesh delivers the RSP messages of one home in the order in which the home sent
-them, so a CreditGrant never overtakes the RetryAck that it answers. The bridge
-relies on this order. It does not count requests sent without a credit that
-are still unanswered, which the message model needs when the order is not
-kept (case 2 of :doc:`models`).
+mesh must deliver the RSP messages of one home in the order in which the home
+sent them, so a CreditGrant never overtakes the RetryAck that it answers. The
+rules above rely on this order, and the bridge does not count requests sent
+without a credit that are still unanswered, which the message model needs when
+the order is not kept (case 2 of :doc:`models`).
+
+The bridge checks the order. rim_link keeps a count per home of the RetryAcks
+received less the CreditGrants received, which is the number of that home's
+refusals still waiting for their grant. The two messages of one RSP flit are
+counted in slot order, slot 0 first.
+
+* A CreditGrant that arrives while the count of its home is zero has overtaken
+  its RetryAck, or answers no RetryAck at all. It is a link protocol violation
+  (see :doc:`spec_errors`). The grant is dropped and the count stays at zero.
+* Any other CreditGrant lowers the count by one and goes on to the retry rules
+  above. A grant whose tracker was freed or reallocated after its RetryAck
+  therefore finds a count above zero and is kept.
+* Every RetryAck that passes the incoming-message checks raises the count, also
+  one that is late or that rim_trk then finds unexpected, because the home
+  still owes its grant.
+* A parity error can drop a RetryAck, and its grant would then be reported as
+  a second violation. The check is therefore made only while no link error has
+  been found since the link came up. The drain that the first error starts
+  ends the link anyway.
+* The count of a home stops at ``2 * NumTrackers - 1``. A home that reaches it
+  is not checked again until the link reset.
+* The link reset and the hardware reset clear every count.
+
 Re-acquisitions after a loss win request arbitration over new requests.
 
 Request issue
@@ -638,6 +661,12 @@ answered within ``SnoopAnswerBound`` (16) cycles, counted from the cycle in
 which its SNP flit arrives to the cycle in which the SnpResp, or the last flit
 of the SnpRespData, is sent, with up to three snoops queued ahead of it. Cycles
 in which the bridge holds no credit of the response's channel are not counted.
+
+Every snoop whose SNP flit arrives while the link is in ``LINK_UP`` or
+``LINK_DRAIN`` is answered, and the answer leaves the bridge no later than
+the cycle in which ``rim_mesh_link_req`` falls. The end of a link drain waits
+for it, as given in :doc:`spec_errors`. Only the drain timeout can take the
+link down with a snoop unanswered.
 
 Snoops that cross a write-back
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -7,6 +7,15 @@ itself drain and reset the link without a chip reset. Every error event goes to
 rim_ras as ``err_event_t``, where it sets its interrupt status bit and is
 logged or counted as given in :doc:`interface`.
 
+No error event is dropped. rim_link sends at most one event of each code per
+cycle on two ports, one for ``ERR_LINK_PARITY`` and one for
+``ERR_LINK_PROTOCOL``, so a protocol violation found in the cycle of a parity
+error is reported beside it. Several flits with bad parity found in one cycle
+make one parity event, and several violations found in one cycle make one
+protocol event. rim_ras takes every event of a cycle. Each sets its status
+bit, and when more than one is logged in a cycle, the log takes the first and
+``RegErrorOverflow`` is set, as given in :doc:`interface`.
+
 Error cases
 -----------
 
@@ -147,7 +156,8 @@ Tag generations and late responses
 A response is expected when its ``txn_id`` is the tag of a tracker that waits
 for that response from the home in its ``home`` field. It is late when its
 ``txn_id`` names a tracker index and a generation that is marked outstanding
-(see :doc:`spec_trackers`). A CreditGrant is never late or unexpected.
+(see :doc:`spec_trackers`). A CreditGrant is never late. It is unexpected only
+when it overtakes its RetryAck, as given below.
 
 .. list-table::
    :header-rows: 1
@@ -187,6 +197,10 @@ these is a link protocol violation.
 * A Small-build DAT flit whose ``beat`` is not the one expected, so that the
   second flit of a message does not follow its first.
 * A response that is neither expected nor late.
+* A CreditGrant from a home none of whose RetryAcks is still waiting for its
+  grant. rim_link finds it with the count per home given under retry and
+  credit grants in :doc:`spec_coherent_port`, and the check is made only
+  while no link error has been found since the link came up.
 
 The mesh's obligations on credits and on the link acknowledge, given in
 :doc:`spec_coherent_port`, are not checked.
@@ -213,9 +227,21 @@ While the link is in ``LINK_DRAIN`` the bridge behaves as follows.
 * Snoops are answered, and B and R are returned, as usual.
 * The stream of every write or atomic that the drain fails is fenced.
 
-The drain ends when no tracker waits for the mesh or holds a line and every
-snoop or write-back line that the line buffer has accepted has been sent, or
-when the drain timeout has passed since it began. A parity error can drop the
+The drain ends when all of these hold, or when the drain timeout has passed
+since it began.
+
+* No tracker waits for the mesh or holds a line.
+* Every snoop or write-back line that the line buffer has accepted has been
+  sent, the last flit of a Small-build line included.
+* Every snoop whose SNP flit arrived while the link was in ``LINK_UP`` or
+  ``LINK_DRAIN`` has been answered. A snoop is answered when its SnpResp, or
+  the last flit of its SnpRespData, is sent. The drain therefore waits while
+  an SNP flit is in the receive register of rim_link or arrives in the same
+  cycle, and while a snoop is in the snoop queue, in the snoop pipeline, in
+  the SnpResp queue or has its SnpRespData still to be taken by the link.
+
+A mesh that keeps sending snoops keeps the drain going until the drain
+timeout ends it. A parity error can drop the
 only response a tracker waits for, such as the CompDBIDResp of a WriteBackFull.
 Such a tracker never becomes idle, and only the drain timeout ends the drain,
 so set ``drain_timeout`` no longer than your system can wait for the link. The timeout is ``drain_timeout``
