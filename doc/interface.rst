@@ -507,8 +507,8 @@ violation, are logged as zero. When several events arrive in one cycle, the
 log takes the first of them in the order rim_link parity, rim_link protocol,
 rim_trk, rim_lbuf, rim_axi_in, and ``RegErrorOverflow`` is set. An event of
 code ``ERR_NONE`` or of a code that ``err_code_e`` does not define (14 or 15)
-sets no status bit. No unit sends one, and the checker of rim_ras reports
-one, but rim_ras still logs an event of code 14 or 15 so that it is not lost. A clear of a status bit or of the
+sets no status bit. No unit sends one, but rim_ras still logs an event of
+code 14 or 15 so that it is not lost. A clear of a status bit or of the
 log in the same cycle as a new event leaves the new event recorded.
 
 Where requests meet

@@ -103,8 +103,6 @@ Design gaps
   found by reading rim_trk and is not covered by a test.
 * rim_link reports one error event per cycle. When a parity error and a
   protocol violation are found in one cycle, only the parity error is logged.
-* ``RegIrqStatus`` can set bits 0, 14 and 15 if an error event arrives with
-  one of those codes. No unit sends such a code, and no test covers it.
 
 Testbench weaknesses
 --------------------

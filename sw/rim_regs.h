@@ -67,7 +67,7 @@
 #define RIM_LINK_DEACTIVATE            4u
 #define RIM_LINK_RESET                 5u
 
-/* Error codes, also the bit numbers of RegIrqStatus, RegIrqEnable and RegErrorOverflow */
+/* Error codes, also the bit numbers of RegIrqStatus and RegIrqEnable */
 #define RIM_ERR_AXI_PROTOCOL           1u
 #define RIM_ERR_NDERR                  2u
 #define RIM_ERR_DERR                   3u

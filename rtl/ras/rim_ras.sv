@@ -44,8 +44,8 @@ module rim_ras
   localparam logic [15:0] TimeoutBaseReset = 16'h0400;
   localparam logic [15:0] DrainTimeoutReset = 16'h0040;
 
-  // Enables exist only for the codes of logged events, ERR_AXI_PROTOCOL to ERR_LOST_LINE
-  localparam logic [NumCodes-1:0] IrqEnableWritable =
+  // Status and enable bits exist only for the defined codes, ERR_AXI_PROTOCOL to ERR_LOST_LINE
+  localparam logic [NumCodes-1:0] DefinedCodes =
       NumCodes'((1 << (int'(ERR_LOST_LINE) + 1)) - (1 << int'(ERR_AXI_PROTOCOL)));
 
   typedef logic [CounterWidth-1:0] counter_t;
@@ -196,7 +196,7 @@ module rim_ras
         timeout_base_q <= write_data[15:0];
       end
       if (apb_paddr == RegIrqEnable) begin
-        irq_enable_q <= write_data[NumCodes-1:0] & IrqEnableWritable;
+        irq_enable_q <= write_data[NumCodes-1:0] & DefinedCodes;
       end
     end
   end
@@ -233,15 +233,19 @@ module rim_ras
 
   // Interrupt status
   logic [NumCodes-1:0] irq_status_q;
+  logic [NumCodes-1:0] status_set;
+
+  // Drop codes without a status bit
+  assign status_set = code_seen & DefinedCodes;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       irq_status_q <= '0;
     end else begin
       if (apb_write && (apb_paddr == RegIrqStatus)) begin
-        irq_status_q <= (irq_status_q & ~write_ones[NumCodes-1:0]) | code_seen;
-      end else if (|code_seen) begin
-        irq_status_q <= irq_status_q | code_seen;
+        irq_status_q <= (irq_status_q & ~write_ones[NumCodes-1:0]) | status_set;
+      end else if (|status_set) begin
+        irq_status_q <= irq_status_q | status_set;
       end
     end
   end

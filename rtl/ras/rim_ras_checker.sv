@@ -61,9 +61,11 @@ module rim_ras_checker
                    first_code_q == ERR_NONE && first_stream_q == '0 && first_idx_q == '0 &&
                    first_line_q == '0);
 
-  // Only the enables of logged event codes are kept
+  // Only the enables and status bits of defined codes are kept
   a_irq_enable_defined :
   assert property (irq_enable_q[0] == 1'b0 && irq_enable_q[15:14] == 2'b00);
+  a_irq_status_defined :
+  assert property (irq_status_q[0] == 1'b0 && irq_status_q[15:14] == 2'b00);
 
   // Interrupt follows enabled status
   a_irq :

@@ -20,6 +20,7 @@ if [ ${#tests[@]} -eq 0 ]; then
     test_ras_enable_bits:4
     test_ras_random:5
     test_ras_random:6
+    test_ras_undefined_codes:7
   )
 fi
 

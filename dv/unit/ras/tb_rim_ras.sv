@@ -729,6 +729,51 @@ module tb_rim_ras;
     apb_expect(OffsetIrqEnable, 32'h0000_0000, "bits 0, 14 and 15 are not enables");
   endtask
 
+  // Codes without a status bit
+  task automatic test_undefined_codes();
+    int                undefined[         3] = '{0, 14, 15};
+    err_event_t        events   [NumSources];
+    logic       [31:0] data;
+
+    $display("[%0d] undefined_codes: codes 0, 14 and 15 from every source", cycle);
+    apb_write(OffsetIrqEnable, 32'hFFFF_FFFF);
+    foreach (undefined[c]) begin
+      for (int s = 0; s < NumSources; s++) begin
+        send_one(s, undefined[c]);
+        apb_read(OffsetIrqStatus, data);
+        rim_check::check(
+            data == 32'd0, $sformatf(
+            "undefined_codes: code %0d from source %0d set status %h", undefined[c], s, data));
+        rim_check::check(rim_irq == 1'b0, $sformatf(
+                         "undefined_codes: code %0d from source %0d raised rim_irq", undefined[c], s
+                         ));
+      end
+    end
+
+    $display("[%0d] undefined_codes: an undefined and a defined code in one cycle", cycle);
+    foreach (events[s]) events[s] = '0;
+    events[0] = make_event(15);
+    events[1] = make_event(int'(ERR_NDERR));
+    events[2] = make_event(14);
+    events[3] = make_event(0);
+    send_events(events);
+    apb_expect(OffsetIrqStatus, 32'(1) << int'(ERR_NDERR), "only the defined code sets its bit");
+    apb_write(OffsetIrqStatus, 32'hFFFF);
+    apb_expect(OffsetIrqStatus, 32'd0, "status cleared");
+
+    $display("[%0d] undefined_codes: every code at once, many times", cycle);
+    for (int round = 0; round < 32; round++) begin
+      foreach (events[s]) events[s] = make_event(random.below(16));
+      send_events(events);
+      apb_check(OffsetIrqStatus);
+      apb_check(OffsetFirstError);
+      apb_check(OffsetOverflow);
+    end
+    apb_read(OffsetIrqStatus, data);
+    rim_check::check(data[0] == 1'b0 && data[15:14] == 2'b00, $sformatf(
+                     "undefined_codes: status %h has an undefined bit", data));
+  endtask
+
   // Random accesses against random events, fences and link states
   task automatic test_random(int count);
     $display("[%0d] random: %0d accesses", cycle, count);
@@ -785,6 +830,7 @@ module tb_rim_ras;
       end
       "test_ras_enable_bits": test_enable_bits();
       "test_ras_errors": test_errors();
+      "test_ras_undefined_codes": test_undefined_codes();
       "test_ras_random": test_random(4000);
       default: rim_check::check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
