@@ -101,8 +101,6 @@ Design gaps
 * A RetryAck to an Evict, which the home never sends, makes the tracker send
   the Evict again instead of reporting a link protocol violation. This was
   found by reading rim_trk and is not covered by a test.
-* rim_link reports one error event per cycle. When a parity error and a
-  protocol violation are found in one cycle, only the parity error is logged.
 
 Testbench weaknesses
 --------------------

@@ -70,11 +70,13 @@ Unit testbenches
      - flit packing of both message slots and of both DAT flits of a Small
        line, parity on every channel, link credits both ways with the snoop
        reserve, link activation, drain and reset, and the incoming-message
-       checks, against a mesh model written from the coherent port chapter
+       checks with both error events of a cycle reported, against a mesh
+       model written from the coherent port chapter
    * - ``test-ras``
      - the reset value, access type, byte strobes and side effects of every
-       register, the first-error log, overflow, counters, fence clears and the
-       interrupt, against a register model, from random initial flop values
+       register, the first-error log, overflow, counters, fence clears, the
+       interrupt and the codes without a status bit, against a register
+       model, from random initial flop values
 
 Late responses are discarded by rim_trk, not by rim_link, so
 ``test-trk_snp`` covers them. Each unit target runs both builds, and

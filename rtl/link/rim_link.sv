@@ -85,7 +85,8 @@ module rim_link
     // Registers and errors
     input  link_control_t ras_link_control,
     output link_state_e   link_ras_state,
-    output err_event_t    link_ras_error
+    output err_event_t    link_ras_parity_error,
+    output err_event_t    link_ras_protocol_error
 );
 
   localparam int unsigned CreditWidth = 5;
@@ -143,7 +144,6 @@ module rim_link
   logic                                 link_open;
   logic                                 link_closed;
   logic                                 dat_busy_q;
-
   assign link_up = (link_state_q == LINK_UP);
   assign link_open = (link_state_q == LINK_UP) || (link_state_q == LINK_DRAIN);
 
@@ -734,15 +734,20 @@ module rim_link
   assign parity_error_s1   = rsp_parity_error_s1 || snp_parity_error_s1 || dat_parity_error_s1;
   assign protocol_error_s1 = rsp_bad_message_s1 || dat_bad_message_s1 || trk_link_protocol_error;
 
+  // Report each code on its own port, so that neither hides the other
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      link_error_s2  <= 1'b0;
-      link_ras_error <= '0;
+      link_error_s2           <= 1'b0;
+      link_ras_parity_error   <= '0;
+      link_ras_protocol_error <= '0;
     end else begin
-      link_error_s2        <= parity_error_s1 || protocol_error_s1;
-      link_ras_error       <= '0;
-      link_ras_error.valid <= parity_error_s1 || protocol_error_s1;
-      link_ras_error.code  <= parity_error_s1 ? ERR_LINK_PARITY : ERR_LINK_PROTOCOL;
+      link_error_s2                 <= parity_error_s1 || protocol_error_s1;
+      link_ras_parity_error         <= '0;
+      link_ras_parity_error.valid   <= parity_error_s1;
+      link_ras_parity_error.code    <= ERR_LINK_PARITY;
+      link_ras_protocol_error       <= '0;
+      link_ras_protocol_error.valid <= protocol_error_s1;
+      link_ras_protocol_error.code  <= ERR_LINK_PROTOCOL;
     end
   end
 

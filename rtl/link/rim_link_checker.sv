@@ -51,7 +51,11 @@ module rim_link_checker
     input logic                              snp_valid_s1,
     input logic                              link_snp_snoop_valid,
     input logic                              snp_link_snoop_credit,
-    input logic        [SnpPendingWidth-1:0] snp_credit_pending
+    input logic        [SnpPendingWidth-1:0] snp_credit_pending,
+    input logic                              parity_error_s1,
+    input logic                              protocol_error_s1,
+    input logic                              parity_event_valid,
+    input logic                              protocol_event_valid
 );
 
   default clocking cb @(posedge clk);
@@ -182,6 +186,17 @@ module rim_link_checker
   assert property (link_state_q inside {LINK_UP, LINK_DRAIN} |->
                    snoop_credit_total == snoop_count_t'(SnoopQueueDepth));
 
+  // Error events
+  // Each code has its own port, so an error of one code never hides the other.
+  a_parity_reported :
+  assert property (parity_error_s1 |=> parity_event_valid);
+  a_protocol_reported :
+  assert property (protocol_error_s1 |=> protocol_event_valid);
+  a_event_cause :
+  assert property (parity_event_valid || protocol_event_valid |-> $past(
+      parity_error_s1 || protocol_error_s1
+  ));
+
   a_down_waits_idle :
   assert property (link_state_q == LINK_DOWN && (trk_link_lost_pending || lbuf_link_dat_pending) |=>
                    link_state_q == LINK_DOWN);
@@ -235,5 +250,9 @@ bind rim_link rim_link_checker u_rim_link_checker (
     .snp_valid_s1(snp_valid_s1),
     .link_snp_snoop_valid(link_snp_snoop.valid),
     .snp_link_snoop_credit(snp_link_snoop_credit),
-    .snp_credit_pending(u_snp_credit_out.pending_q)
+    .snp_credit_pending(u_snp_credit_out.pending_q),
+    .parity_error_s1(parity_error_s1),
+    .protocol_error_s1(protocol_error_s1),
+    .parity_event_valid(link_ras_parity_error.valid),
+    .protocol_event_valid(link_ras_protocol_error.valid)
 );

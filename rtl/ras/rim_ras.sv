@@ -25,7 +25,8 @@ module rim_ras
     input err_event_t axi_ras_error,
     input err_event_t trk_ras_error,
     input err_event_t lbuf_ras_error,
-    input err_event_t link_ras_error,
+    input err_event_t link_ras_parity_error,
+    input err_event_t link_ras_protocol_error,
 
     // Link control and state
     output link_control_t ras_link_control,
@@ -38,7 +39,7 @@ module rim_ras
     output stream_vec_t        ras_order_fence_set
 );
 
-  localparam int unsigned NumSources = 4;
+  localparam int unsigned NumSources = 5;
   localparam int unsigned NumCodes = 16;
   localparam int unsigned CounterWidth = 32;
   localparam logic [15:0] TimeoutBaseReset = 16'h0400;
@@ -53,10 +54,11 @@ module rim_ras
   // Error sources, most severe first
   err_event_t [NumSources-1:0] source_error;
 
-  assign source_error[0] = link_ras_error;
-  assign source_error[1] = trk_ras_error;
-  assign source_error[2] = lbuf_ras_error;
-  assign source_error[3] = axi_ras_error;
+  assign source_error[0] = link_ras_parity_error;
+  assign source_error[1] = link_ras_protocol_error;
+  assign source_error[2] = trk_ras_error;
+  assign source_error[3] = lbuf_ras_error;
+  assign source_error[4] = axi_ras_error;
 
   // Classify this cycle's events
   logic [NumSources-1:0] source_logged;

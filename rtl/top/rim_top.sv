@@ -212,7 +212,8 @@ module rim_top
   logic                              link_drain;
   logic                              link_reset;
   link_state_e                       link_ras_state;
-  err_event_t                        link_ras_error;
+  err_event_t                        link_ras_parity_error;
+  err_event_t                        link_ras_protocol_error;
 
   // Atomics and read return
   logic                              atom_rd_valid;
@@ -573,34 +574,36 @@ module rim_top
       .trk_link_lost_pending  (trk_link_lost_pending),
       .ras_link_control       (ras_link_control),
       .link_ras_state         (link_ras_state),
-      .link_ras_error         (link_ras_error)
+      .link_ras_parity_error  (link_ras_parity_error),
+      .link_ras_protocol_error(link_ras_protocol_error)
   );
 
   // Registers and error logs
   rim_ras u_ras (
-      .clk                  (clk),
-      .rst_n                (rst_sync_n),
-      .apb_psel             (apb_psel),
-      .apb_penable          (apb_penable),
-      .apb_pwrite           (apb_pwrite),
-      .apb_paddr            (apb_paddr),
-      .apb_pwdata           (apb_pwdata),
-      .apb_pstrb            (apb_pstrb),
-      .apb_pprot            (apb_pprot),
-      .apb_pready           (apb_pready),
-      .apb_prdata           (apb_prdata),
-      .apb_pslverr          (apb_pslverr),
-      .rim_irq              (rim_irq),
-      .axi_ras_error        (axi_ras_error),
-      .trk_ras_error        (trk_ras_error),
-      .lbuf_ras_error       (lbuf_ras_error),
-      .link_ras_error       (link_ras_error),
-      .ras_link_control     (ras_link_control),
-      .link_ras_state       (link_ras_state),
-      .ras_trk_timeout_base (ras_trk_timeout_base),
-      .order_ras_fenced     (order_ras_fenced),
-      .ras_order_fence_clear(ras_order_fence_clear),
-      .ras_order_fence_set  (ras_order_fence_set)
+      .clk                    (clk),
+      .rst_n                  (rst_sync_n),
+      .apb_psel               (apb_psel),
+      .apb_penable            (apb_penable),
+      .apb_pwrite             (apb_pwrite),
+      .apb_paddr              (apb_paddr),
+      .apb_pwdata             (apb_pwdata),
+      .apb_pstrb              (apb_pstrb),
+      .apb_pprot              (apb_pprot),
+      .apb_pready             (apb_pready),
+      .apb_prdata             (apb_prdata),
+      .apb_pslverr            (apb_pslverr),
+      .rim_irq                (rim_irq),
+      .axi_ras_error          (axi_ras_error),
+      .trk_ras_error          (trk_ras_error),
+      .lbuf_ras_error         (lbuf_ras_error),
+      .link_ras_parity_error  (link_ras_parity_error),
+      .link_ras_protocol_error(link_ras_protocol_error),
+      .ras_link_control       (ras_link_control),
+      .link_ras_state         (link_ras_state),
+      .ras_trk_timeout_base   (ras_trk_timeout_base),
+      .order_ras_fenced       (order_ras_fenced),
+      .ras_order_fence_clear  (ras_order_fence_clear),
+      .ras_order_fence_set    (ras_order_fence_set)
   );
 
 endmodule

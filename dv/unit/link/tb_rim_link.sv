@@ -12,6 +12,10 @@ module tb_rim_link;
   localparam int unsigned MaxCredits = 31;
   localparam int unsigned RxLatencyLimit = 4;
   localparam int unsigned ErrorLatencyLimit = 4;
+
+  // Cycles from a flit's arrival, or from rim_trk's report, to its error event
+  localparam int unsigned FlitErrorLatency = 2;
+  localparam int unsigned TrackerErrorLatency = 1;
   localparam int unsigned DrainUnit = 256;
 
   // Link-side credit depths and reserve of the coherent port chapter
@@ -82,7 +86,8 @@ module tb_rim_link;
   logic          [NumBanks:0] lbuf_link_dat_free;
   link_control_t              ras_link_control;
   link_state_e                link_ras_state;
-  err_event_t                 link_ras_error;
+  err_event_t                 link_ras_parity_error;
+  err_event_t                 link_ras_protocol_error;
 
   // The line buffer holds data for the link while it offers a line
   assign lbuf_link_dat_pending = lbuf_link_snp_valid || lbuf_link_wb_valid;
@@ -140,7 +145,8 @@ module tb_rim_link;
       .lbuf_link_dat_free     (lbuf_link_dat_free),
       .ras_link_control       (ras_link_control),
       .link_ras_state         (link_ras_state),
-      .link_ras_error         (link_ras_error)
+      .link_ras_parity_error  (link_ras_parity_error),
+      .link_ras_protocol_error(link_ras_protocol_error)
   );
 
   initial begin
@@ -260,7 +266,7 @@ module tb_rim_link;
     longint    due;
     err_code_e code;
   } error_expect_t;
-  error_expect_t expect_error      [$];
+  error_expect_t expect_error          [$];
 
   // Receive state
   int            rx_beat;
@@ -277,6 +283,9 @@ module tb_rim_link;
   int            count_rx_snp;
   int            count_rx_dat;
   int            count_errors;
+  int            count_parity_events;
+  int            count_protocol_events;
+  int            count_error_pairs;
   int            count_activations;
   int            count_bad;
 
@@ -747,40 +756,27 @@ module tb_rim_link;
       void'(expect_line.pop_front());
     end
 
-    // Errors of flits that arrive in one cycle come as one event, parity first
-    if (link_ras_error.valid) begin
-      int match;
-      count_errors++;
-      rim_check::check(
-          link_ras_error.stream == '0 && link_ras_error.idx == '0 && link_ras_error.line_addr == '0,
-          $sformatf("cycle %0d: link error fields that do not apply are not zero", cycle));
-      match = -1;
-      foreach (expect_error[i]) begin
-        if (match < 0 && expect_error[i].code == link_ras_error.code) match = i;
-      end
-      if (match < 0) begin
+    // Errors of one code found in one cycle come as one event on that code's port
+    if (link_ras_parity_error.valid && link_ras_protocol_error.valid) count_error_pairs++;
+    check_error_port(link_ras_parity_error, ERR_LINK_PARITY);
+    check_error_port(link_ras_protocol_error, ERR_LINK_PROTOCOL);
+    for (int i = expect_error.size() - 1; i >= 0; i--) begin
+      if (expect_error[i].due <= cycle) begin
         rim_check::check(1'b0, $sformatf(
-                         "cycle %0d: unexpected link error %s", cycle, link_ras_error.code.name()));
-      end else begin
-        longint found;
-        found = expect_error[match].due;
-        for (int i = expect_error.size() - 1; i >= 0; i--) begin
-          if (expect_error[i].due == found) expect_error.delete(i);
-        end
+                         "cycle %0d: link error %s due at %0d not reported",
+                         cycle,
+                         expect_error[i].code.name(),
+                         expect_error[i].due
+                         ));
+        expect_error.delete(i);
       end
-    end
-    if (expect_error.size() != 0 && expect_error[0].due < cycle) begin
-      rim_check::check(1'b0, $sformatf(
-                       "cycle %0d: link error %s not reported", cycle, expect_error[0].code.name()
-                       ));
-      void'(expect_error.pop_front());
     end
 
     // Flits that arrive now
     if (mesh_rim_rsp_valid) receive_rsp(rx_open);
     if (mesh_rim_snp_valid) receive_snp(rx_open);
     if (mesh_rim_dat_valid) receive_dat(rx_open);
-    if (trk_link_protocol_error) note_error(ERR_LINK_PROTOCOL);
+    if (trk_link_protocol_error) note_error(ERR_LINK_PROTOCOL, TrackerErrorLatency);
 
     // Bridge credits to the mesh
     if (rim_mesh_rsp_credit) mesh_rx_credits[ChannelRsp]++;
@@ -827,9 +823,30 @@ module tb_rim_link;
     endcase
   endfunction
 
-  task automatic note_error(err_code_e code);
-    expect_error.push_back('{due: cycle + ErrorLatencyLimit, code: code});
+  task automatic note_error(err_code_e code, int unsigned latency = FlitErrorLatency);
+    expect_error.push_back('{due: cycle + latency, code: code});
     if (link_ras_state == LINK_UP && error_since < 0) error_since = cycle;
+  endtask
+
+  // Match an error event with the errors expected in its cycle
+  task automatic check_error_port(err_event_t seen, err_code_e code);
+    bit matched;
+    if (!seen.valid) return;
+    count_errors++;
+    if (code == ERR_LINK_PARITY) count_parity_events++;
+    else count_protocol_events++;
+    rim_check::check(seen.code == code, $sformatf(
+                     "cycle %0d: %s port carries %s", cycle, code.name(), seen.code.name()));
+    rim_check::check(seen.stream == '0 && seen.idx == '0 && seen.line_addr == '0, $sformatf(
+                     "cycle %0d: link error fields that do not apply are not zero", cycle));
+    matched = 1'b0;
+    for (int i = expect_error.size() - 1; i >= 0; i--) begin
+      if (expect_error[i].code == code && expect_error[i].due == cycle) begin
+        expect_error.delete(i);
+        matched = 1'b1;
+      end
+    end
+    rim_check::check(matched, $sformatf("cycle %0d: unexpected link error %s", cycle, code.name()));
   endtask
 
   task automatic receive_rsp(bit open);
@@ -1494,6 +1511,49 @@ module tb_rim_link;
     quiesce("bad_slot");
   endtask
 
+  // A parity error and a protocol violation found in one cycle are both reported
+  task automatic test_error_pair();
+    int pairs_before;
+    bring_up("error_pair");
+    ras_link_control.drain_timeout = 16'd0;
+    for (int round = 0; round < 6; round++) begin
+      traffic_on = 1'b1;
+      set_traffic(0);
+      run_cycles(20 + random.below(20));
+      pairs_before = count_error_pairs;
+      if (round % 3 == 0) begin
+        $display("[%0d] error_pair: SNP parity error and a bad RSP message in one cycle", cycle);
+        force_channel  = 1;
+        force_parity   = 1'b1;
+        force_bad_slot = 1'b1;
+        rx_rsp_percent = 100;
+        run_cycles(1);
+        rx_rsp_percent = 0;
+      end else begin
+        $display("[%0d] error_pair: %s parity error with a protocol error from rim_trk", cycle,
+                 (round % 3 == 1) ? "DAT" : "RSP");
+        force_channel = (round % 3 == 1) ? 2 : 0;
+        force_parity  = 1'b1;
+        run_cycles(1);
+        // Report the tracker's error one cycle later, when the flit's check is made
+        trk_link_protocol_error = 1'b1;
+        run_cycles(1);
+        trk_link_protocol_error = 1'b0;
+      end
+      run_cycles(6);
+      rim_check::check(count_error_pairs == pairs_before + 1, $sformatf(
+                       "error_pair: round %0d gave %0d cycles with both events, expected one",
+                       round,
+                       count_error_pairs - pairs_before
+                       ));
+      traffic_on = 1'b0;
+      drain_and_restart("error_pair", 0, 1'b1);
+    end
+    $display("[%0d] error_pair: %0d parity and %0d protocol events, %0d in pairs", cycle,
+             count_parity_events, count_protocol_events, count_error_pairs);
+    quiesce("error_pair");
+  endtask
+
   // Each freed snoop entry returns its credit, also when a dropped flit frees one
   task automatic test_snoop_drop();
     bring_up("snoop_drop");
@@ -1608,6 +1668,9 @@ module tb_rim_link;
     count_rx_snp = 0;
     count_rx_dat = 0;
     count_errors = 0;
+    count_parity_events = 0;
+    count_protocol_events = 0;
+    count_error_pairs = 0;
     count_activations = 0;
     rst_n = 1'b0;
     clear_drivers();
@@ -1621,6 +1684,7 @@ module tb_rim_link;
       "test_link_random": test_random();
       "test_link_bad_slot": test_bad_slot();
       "test_link_snoop_drop": test_snoop_drop();
+      "test_link_error_pair": test_error_pair();
       default: rim_check::check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
     rim_check::check(count_req + count_rx_rsp + count_rx_snp > 0, "no flit moved");

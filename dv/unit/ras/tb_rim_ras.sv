@@ -60,7 +60,10 @@ module tb_rim_ras;
   localparam int CodeCorrected = 7;
   localparam int CodeUncorrected = 8;
   localparam int CodeLate = 11;
-  localparam int NumSources = 4;
+  localparam int NumSources = 5;
+  localparam int SourceParity = 0;
+  localparam int SourceProtocol = 1;
+  localparam int SourceTracker = 2;
 
   logic                 clk;
   logic                 rst_n;
@@ -87,28 +90,29 @@ module tb_rim_ras;
   stream_vec_t          ras_order_fence_clear;
 
   rim_ras u_dut (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .apb_psel             (apb_psel),
-      .apb_penable          (apb_penable),
-      .apb_pwrite           (apb_pwrite),
-      .apb_paddr            (apb_paddr),
-      .apb_pwdata           (apb_pwdata),
-      .apb_pstrb            (apb_pstrb),
-      .apb_pprot            (apb_pprot),
-      .apb_pready           (apb_pready),
-      .apb_prdata           (apb_prdata),
-      .apb_pslverr          (apb_pslverr),
-      .rim_irq              (rim_irq),
-      .axi_ras_error        (source_event[3]),
-      .trk_ras_error        (source_event[1]),
-      .lbuf_ras_error       (source_event[2]),
-      .link_ras_error       (source_event[0]),
-      .ras_link_control     (ras_link_control),
-      .link_ras_state       (link_state),
-      .ras_trk_timeout_base (ras_trk_timeout_base),
-      .order_ras_fenced     (order_ras_fenced),
-      .ras_order_fence_clear(ras_order_fence_clear)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .apb_psel               (apb_psel),
+      .apb_penable            (apb_penable),
+      .apb_pwrite             (apb_pwrite),
+      .apb_paddr              (apb_paddr),
+      .apb_pwdata             (apb_pwdata),
+      .apb_pstrb              (apb_pstrb),
+      .apb_pprot              (apb_pprot),
+      .apb_pready             (apb_pready),
+      .apb_prdata             (apb_prdata),
+      .apb_pslverr            (apb_pslverr),
+      .rim_irq                (rim_irq),
+      .axi_ras_error          (source_event[4]),
+      .trk_ras_error          (source_event[2]),
+      .lbuf_ras_error         (source_event[3]),
+      .link_ras_parity_error  (source_event[0]),
+      .link_ras_protocol_error(source_event[1]),
+      .ras_link_control       (ras_link_control),
+      .link_ras_state         (link_state),
+      .ras_trk_timeout_base   (ras_trk_timeout_base),
+      .order_ras_fenced       (order_ras_fenced),
+      .ras_order_fence_clear  (ras_order_fence_clear)
   );
 
   initial begin
@@ -649,10 +653,10 @@ module tb_rim_ras;
     end
 
     $display("[%0d] errors: counted-only events", cycle);
-    send_one(2, CodeCorrected);
+    send_one(3, CodeCorrected);
     send_one(0, CodeLate);
     send_one(1, CodeLate);
-    send_one(2, CodeUncorrected);
+    send_one(3, CodeUncorrected);
     apb_expect(OffsetEccCorrected, 32'd1, "one corrected event");
     apb_expect(OffsetLateResponses, 32'd2, "two late responses");
     apb_expect(OffsetEccUncorrected, 32'd1, "one uncorrected event");
@@ -663,8 +667,9 @@ module tb_rim_ras;
     $display("[%0d] errors: several events in one cycle", cycle);
     apb_write(OffsetFirstError, 32'h8000_0000);
     apb_write(OffsetOverflow, 32'h1);
-    foreach (events[s]) events[s] = make_event(4 + s);
-    events[0] = make_event(CodeLate);
+    foreach (events[s]) events[s] = make_event(3 + s);
+    events[SourceParity]   = make_event(CodeLate);
+    events[SourceProtocol] = '0;
     send_events(events);
     apb_read(OffsetFirstError, data);
     rim_check::check(data[31] && data[3:0] == 4'd5, $sformatf(
@@ -672,14 +677,33 @@ module tb_rim_ras;
     apb_expect(OffsetOverflow, 32'd1, "several in one cycle overflow");
     apb_expect(OffsetLateResponses, 32'd3, "late counted once more");
 
+    $display("[%0d] errors: a link parity and a link protocol event in one cycle", cycle);
+    apb_write(OffsetIrqStatus, 32'hFFFF);
+    apb_write(OffsetFirstError, 32'h8000_0000);
+    apb_write(OffsetOverflow, 32'h1);
+    foreach (events[s]) events[s] = '0;
+    events[SourceParity]   = make_event(int'(ERR_LINK_PARITY));
+    events[SourceProtocol] = make_event(int'(ERR_LINK_PROTOCOL));
+    send_events(events);
+    apb_read(OffsetFirstError, data);
+    rim_check::check(data[31] && data[3:0] == 4'(ERR_LINK_PARITY), $sformatf(
+                     "errors: the parity event should fill the log, log %h", data));
+    apb_expect(OffsetOverflow, 32'd1, "the protocol event sets the overflow");
+    apb_expect(OffsetIrqStatus,
+               (32'(1) << int'(ERR_LINK_PARITY)) | (32'(1) << int'(ERR_LINK_PROTOCOL)),
+               "both link codes set their status bits");
+    apb_write(OffsetOverflow, 32'h1);
+    send_one(SourceProtocol, int'(ERR_LINK_PROTOCOL));
+    apb_expect(OffsetOverflow, 32'd1, "a protocol event alone sets the overflow of a full log");
+
     $display("[%0d] errors: clears in the cycle of a new event", cycle);
     fork
       apb_write(OffsetFirstError, 32'h8000_0000);
       begin
         @(negedge clk);
-        source_event[3] = make_event(1);
+        source_event[4] = make_event(1);
         @(negedge clk);
-        source_event[3] = '0;
+        source_event[4] = '0;
       end
     join
     apb_read(OffsetFirstError, data);
@@ -700,10 +724,10 @@ module tb_rim_ras;
     $display("[%0d] errors: interrupt enables", cycle);
     apb_write(OffsetIrqStatus, 32'hFFFF);
     apb_write(OffsetIrqEnable, 32'h0000_0100);
-    send_one(3, 1);
+    send_one(4, 1);
     repeat (2) @(negedge clk);
     rim_check::check(rim_irq == 1'b0, "errors: a masked event raises no interrupt");
-    send_one(2, CodeUncorrected);
+    send_one(3, CodeUncorrected);
     repeat (2) @(negedge clk);
     rim_check::check(rim_irq == 1'b1, "errors: an enabled event raises rim_irq");
     apb_check(OffsetStatus);
