@@ -79,8 +79,6 @@ Design gaps
 * rim_trk counts a fill as done at its command, not when rim_lbuf writes the
   row. A snoop of a row whose write is still queued is excluded only by an
   assertion in rim_lbuf.
-* The end of a link drain does not wait for a SnpResp still queued in
-  rim_snp.
 * Pieces of bursts accepted before a drain can take trackers after the link
   reset while the link is still down, and wait for it. How rim_order's burst
   records, already answered at the reset, treat them has not been checked.

@@ -56,7 +56,8 @@ Unit testbenches
        CompAck rule, grants refused with an error, snoop decisions, retry
        and grant, late responses
    * - ``test-snp``, ``test-req``
-     - the line CAM and snoop flow, and the oldest-first and kept-grant rules
+     - the line CAM and snoop flow with the snoops still to answer, and the
+       oldest-first and kept-grant rules
    * - ``test-order``
      - stream and pair lists, relaxed writes, reads, fences, burst records and
        per-ID B order, and the catch-up rate after a stall
@@ -69,9 +70,10 @@ Unit testbenches
    * - ``test-link``
      - flit packing of both message slots and of both DAT flits of a Small
        line, parity on every channel, link credits both ways with the snoop
-       reserve, link activation, drain and reset, and the incoming-message
-       checks with both error events of a cycle reported, against a mesh
-       model written from the coherent port chapter
+       reserve, link activation, drain and reset with the wait for every
+       snoop that arrived, and the incoming-message checks with both error
+       events of a cycle reported, against a mesh model written from the
+       coherent port chapter
    * - ``test-ras``
      - the reset value, access type, byte strobes and side effects of every
        register, the first-error log, overflow, counters, fence clears, the

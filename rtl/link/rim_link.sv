@@ -72,6 +72,7 @@ module rim_link
     output dat_line_t       link_rx_dat_line,
     output snp_msg_t        link_snp_snoop,
     input  logic            snp_link_snoop_credit,
+    input  logic            snp_link_idle,
     input  logic            trk_link_protocol_error,
 
     // Link state
@@ -144,6 +145,12 @@ module rim_link
   logic                                 link_open;
   logic                                 link_closed;
   logic                                 dat_busy_q;
+  logic                                 snp_valid_s1;
+  logic                                 snoops_answered;
+
+  // Count a snoop from the cycle its flit arrives until its answer is taken
+  assign snoops_answered = snp_link_idle && !snp_valid_s1 && !mesh_rim_snp_valid;
+
   assign link_up = (link_state_q == LINK_UP);
   assign link_open = (link_state_q == LINK_UP) || (link_state_q == LINK_DRAIN);
 
@@ -175,8 +182,9 @@ module rim_link
         end
       end
       LINK_DRAIN: begin
-        // End with every accepted line on the wire, or at the timeout
-        if ((trk_link_idle && !lbuf_link_dat_pending && !dat_busy_q) || drain_timeout_hit) begin
+        // End with every accepted line on the wire and every snoop answered, or at the timeout
+        if ((trk_link_idle && !lbuf_link_dat_pending && !dat_busy_q && snoops_answered) ||
+            drain_timeout_hit) begin
           link_state_d = LINK_DEACTIVATE;
         end
       end
@@ -487,7 +495,6 @@ module rim_link
 
   logic      rsp_valid_s1;
   rsp_flit_t rsp_flit_s1;
-  logic      snp_valid_s1;
   snp_flit_t snp_flit_s1;
   logic      dat_valid_s1;
   dat_flit_t dat_flit_s1;

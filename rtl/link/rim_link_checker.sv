@@ -55,7 +55,8 @@ module rim_link_checker
     input logic                              parity_error_s1,
     input logic                              protocol_error_s1,
     input logic                              parity_event_valid,
-    input logic                              protocol_event_valid
+    input logic                              protocol_event_valid,
+    input logic                              snp_link_idle
 );
 
   default clocking cb @(posedge clk);
@@ -136,6 +137,12 @@ module rim_link_checker
   a_drain_end :
   assert property (link_state_q == LINK_DRAIN && !drain_timeout_hit &&
                    !(trk_link_idle && !lbuf_link_dat_pending && !dat_busy_q) |=>
+                   link_state_q == LINK_DRAIN);
+
+  // Every snoop that arrived while the link was open is answered before it goes down
+  a_drain_snoops :
+  assert property (link_state_q == LINK_DRAIN && !drain_timeout_hit &&
+                   !(snp_link_idle && !snp_valid_s1 && !mesh_rim_snp_valid) |=>
                    link_state_q == LINK_DRAIN);
   a_closed_silent :
   assert property (link_state_q inside {LINK_DEACTIVATE, LINK_RESET, LINK_DOWN} |=>
@@ -254,5 +261,6 @@ bind rim_link rim_link_checker u_rim_link_checker (
     .parity_error_s1(parity_error_s1),
     .protocol_error_s1(protocol_error_s1),
     .parity_event_valid(link_ras_parity_error.valid),
-    .protocol_event_valid(link_ras_protocol_error.valid)
+    .protocol_event_valid(link_ras_protocol_error.valid),
+    .snp_link_idle(snp_link_idle)
 );

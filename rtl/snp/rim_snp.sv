@@ -37,8 +37,9 @@ module rim_snp
     input  logic           lbuf_link_snp_valid,
     input  logic           link_lbuf_snp_ready,
 
-    // Link reset
-    input logic link_reset
+    // Link drain and reset
+    output logic snp_link_idle,
+    input  logic link_reset
 );
 
   localparam int unsigned QueuePointerWidth = $clog2(SnoopQueueDepth);
@@ -400,6 +401,12 @@ module rim_snp
     snp_link_resp = resp_entry_q[resp_read_pointer_q];
     snp_link_resp.valid = (resp_count_q != '0);
   end
+
+  // Snoops still to answer
+  // A snoop counts from its input register until its SnpResp or SnpRespData
+  // line is taken by the link, so the drain never ends with it unanswered.
+  assign snp_link_idle = !link_snp_snoop.valid && (queue_count_q == '0) && !snoop_valid_s1_q &&
+      !snoop_valid_s2_q && (resp_count_q == '0) && (supply_count_q == '0);
 
   // SNP credit return
 

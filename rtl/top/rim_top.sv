@@ -171,6 +171,7 @@ module rim_top
 
   // Snoop unit
   logic                              snp_link_snoop_credit;
+  logic                              snp_link_idle;
   trk_idx_t        [            1:0] req_snp_addr_idx;
   line_addr_t      [            1:0] snp_req_line_addr;
   rsp_msg_t                          snp_link_resp;
@@ -370,6 +371,7 @@ module rim_top
       .snp_lbuf_read        (snp_lbuf_read),
       .lbuf_link_snp_valid  (lbuf_link_snp_valid),
       .link_lbuf_snp_ready  (link_lbuf_snp_ready),
+      .snp_link_idle        (snp_link_idle),
       .link_reset           (link_reset)
   );
 
@@ -565,6 +567,7 @@ module rim_top
       .link_rx_dat_line       (link_rx_dat_line),
       .link_snp_snoop         (link_snp_snoop),
       .snp_link_snoop_credit  (snp_link_snoop_credit),
+      .snp_link_idle          (snp_link_idle),
       .trk_link_protocol_error(trk_link_protocol_error),
       .link_axi_accept        (link_axi_accept),
       .link_axi_reject        (link_axi_reject),

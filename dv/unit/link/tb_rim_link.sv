@@ -75,6 +75,7 @@ module tb_rim_link;
   dat_line_t                  link_rx_dat_line;
   snp_msg_t                   link_snp_snoop;
   logic                       snp_link_snoop_credit;
+  logic                       snp_link_idle;
   logic                       trk_link_protocol_error;
   logic                       link_axi_accept;
   logic                       link_axi_reject;
@@ -134,6 +135,7 @@ module tb_rim_link;
       .link_rx_dat_line       (link_rx_dat_line),
       .link_snp_snoop         (link_snp_snoop),
       .snp_link_snoop_credit  (snp_link_snoop_credit),
+      .snp_link_idle          (snp_link_idle),
       .trk_link_protocol_error(trk_link_protocol_error),
       .link_axi_accept        (link_axi_accept),
       .link_axi_reject        (link_axi_reject),
@@ -289,7 +291,12 @@ module tb_rim_link;
   int            count_activations;
   int            count_bad;
 
+  // An SNP flit seen in the last cycle while the link was open
+  bit            snoop_arrived_last;
+
   // Stimulus flags set by directed tests
+  bit            snoop_hold;
+  bit            force_snoop;
   bit            force_bad_slot;
   bit            force_parity;
   int            force_channel;
@@ -487,6 +494,7 @@ module tb_rim_link;
   always @(posedge clk) begin
     if (!rst_n) begin
       last_step.valid = 1'b0;
+      snoop_arrived_last = 1'b0;
       state_since = cycle;
       error_since = -1;
       rx_beat = 0;
@@ -799,8 +807,11 @@ module tb_rim_link;
     last_step.hold_down = ras_link_control.hold_down;
     last_step.drain_request = ras_link_control.drain_request;
     last_step.ack = mesh_rim_link_ack;
-    // The drain also waits for lines in the line buffer and for a line's flits on the wire
-    last_step.idle = trk_link_idle && !lbuf_link_dat_pending && !busy;
+    // The drain also waits for lines in the line buffer, for a line's flits on
+    // the wire and for every snoop from its flit to its answer
+    last_step.idle = trk_link_idle && !lbuf_link_dat_pending && !busy && snp_link_idle &&
+        !mesh_rim_snp_valid && !snoop_arrived_last;
+    snoop_arrived_last = open && mesh_rim_snp_valid;
     last_step.drain_limit = longint'(ras_link_control.drain_timeout) * DrainUnit;
 
     // The link reset voids every credit and the receive state
@@ -991,6 +1002,7 @@ module tb_rim_link;
     lbuf_link_wb_valid = 1'b0;
     lbuf_link_wb_dat = '0;
     snp_link_snoop_credit = 1'b0;
+    snp_link_idle = 1'b1;
     trk_link_protocol_error = 1'b0;
     trk_link_lost_pending = 1'b0;
     lbuf_link_dat_free = '0;
@@ -1184,6 +1196,16 @@ module tb_rim_link;
         end
       end
     end
+    // Send one snoop in the cycle in which the trackers report idle
+    if (force_snoop && up && mesh_rx_credits[ChannelSnp] > 0) begin
+      force_snoop = 1'b0;
+      trk_link_idle = 1'b1;
+      mesh_rim_snp_valid = 1'b1;
+      mesh_rim_snp_flit = mesh_snp_flit();
+      mesh_rim_snp_flit.payload.msg.valid = 1'b1;
+      mesh_rim_snp_flit.parity =
+          SnpParityWidth'(even_parity(1024'(mesh_rim_snp_flit.payload), SnpParityWidth));
+    end
     if (force_parity && up) begin
       force_parity = 1'b0;
       unique case (force_channel)
@@ -1217,10 +1239,13 @@ module tb_rim_link;
 
     // Snoop queue entries free up after a while
     snp_link_snoop_credit = 1'b0;
-    if (snoop_returns_due > 0 && random.chance(snoop_return_percent)) begin
+    if (snoop_returns_due > 0 && !snoop_hold && random.chance(snoop_return_percent)) begin
       snp_link_snoop_credit = 1'b1;
       snoop_returns_due--;
     end
+
+    // rim_snp is idle once every snoop it was given is answered
+    snp_link_idle = !link_snp_snoop.valid && (snoop_returns_due == 0) && !snoop_hold;
 
     // Bridge sources hold their message until it is taken
     if (!req_link_valid || link_req_ready_seen) begin
@@ -1554,6 +1579,64 @@ module tb_rim_link;
     quiesce("error_pair");
   endtask
 
+  // The drain ends only once every snoop that arrived is answered
+  task automatic test_drain_snoops();
+    longint start;
+    bring_up("drain_snoops");
+    ras_link_control.drain_timeout = 16'd0;
+    traffic_on = 1'b1;
+    set_traffic(0);
+    for (int round = 0; round < 4; round++) begin
+      rx_snp_percent = 60;
+      snoop_return_percent = 20;
+      run_cycles(30);
+      $display("[%0d] drain_snoops: drain requested with snoops arriving and queued", cycle);
+      ras_link_control.drain_request = 1'b1;
+      wait_state(LINK_DRAIN, 8, "drain_snoops");
+      ras_link_control.drain_request = 1'b0;
+      trk_link_idle = 1'b1;
+      snoop_hold = 1'b1;
+      run_cycles(40);
+      rim_check::check(
+          link_ras_state == LINK_DRAIN, $sformatf(
+          "drain_snoops: the drain ended in %s with snoops unanswered", link_ras_state.name()));
+      rx_snp_percent = 0;
+      snoop_return_percent = 100;
+      snoop_hold = 1'b0;
+      start = cycle;
+      wait_state(LINK_DEACTIVATE, 40, "drain_snoops");
+      rim_check::check(
+          snoop_returns_due == 0, $sformatf(
+          "drain_snoops: the link went down with %0d snoops unanswered", snoop_returns_due));
+      $display("[%0d] drain_snoops: drain ended %0d cycles after the queued snoops were let go",
+               cycle, cycle - start);
+      trk_link_idle = 1'b0;
+      wait_state(LINK_UP, 40, "drain_snoops");
+      run_cycles(20);
+
+      $display("[%0d] drain_snoops: a snoop arriving in the cycle the trackers become idle", cycle);
+      ras_link_control.drain_request = 1'b1;
+      wait_state(LINK_DRAIN, 8, "drain_snoops last cycle");
+      ras_link_control.drain_request = 1'b0;
+      run_cycles(5 + random.below(10));
+      rim_check::check(snoop_returns_due == 0 && link_ras_state == LINK_DRAIN,
+                       "drain_snoops: set-up, snoops left before the last one");
+      force_snoop = 1'b1;
+      while (force_snoop) run_cycles(1);
+      run_cycles(1);
+      rim_check::check(link_ras_state == LINK_DRAIN, $sformatf(
+                       "drain_snoops: the drain ended in %s before the last snoop was answered",
+                       link_ras_state.name()
+                       ));
+      wait_state(LINK_DEACTIVATE, 40, "drain_snoops last cycle");
+      rim_check::check(snoop_returns_due == 0, "drain_snoops: the last snoop was not answered");
+      trk_link_idle = 1'b0;
+      wait_state(LINK_UP, 40, "drain_snoops last cycle");
+      run_cycles(20);
+    end
+    quiesce("drain_snoops");
+  endtask
+
   // Each freed snoop entry returns its credit, also when a dropped flit frees one
   task automatic test_snoop_drop();
     bring_up("snoop_drop");
@@ -1651,6 +1734,8 @@ module tb_rim_link;
     mesh_return_percent = 50;
     snoop_return_percent = 50;
     force_bad_slot = 1'b0;
+    force_snoop = 1'b0;
+    snoop_hold = 1'b0;
     force_parity = 1'b0;
     force_channel = 0;
     // The mesh gives between the least the reserve needs and the most counted
@@ -1685,6 +1770,7 @@ module tb_rim_link;
       "test_link_bad_slot": test_bad_slot();
       "test_link_snoop_drop": test_snoop_drop();
       "test_link_error_pair": test_error_pair();
+      "test_link_drain_snoops": test_drain_snoops();
       default: rim_check::check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
     rim_check::check(count_req + count_rx_rsp + count_rx_snp > 0, "no flit moved");

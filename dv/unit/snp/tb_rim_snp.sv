@@ -47,6 +47,7 @@ module tb_rim_snp;
   lbuf_dat_read_t        snp_lbuf_read;
   logic                  lbuf_link_snp_valid;
   logic                  link_lbuf_snp_ready;
+  logic                  snp_link_idle;
   logic                  link_reset;
 
   rim_snp u_snp (
@@ -73,6 +74,7 @@ module tb_rim_snp;
       .snp_lbuf_read        (snp_lbuf_read),
       .lbuf_link_snp_valid  (lbuf_link_snp_valid),
       .link_lbuf_snp_ready  (link_lbuf_snp_ready),
+      .snp_link_idle        (snp_link_idle),
       .link_reset           (link_reset)
   );
 
@@ -276,6 +278,31 @@ module tb_rim_snp;
     end
   end
 
+  // Snoops not yet answered
+  // A snoop is open from the cycle it is offered to the unit until the link
+  // takes its SnpResp or its SnpRespData line. The link's drain waits while
+  // any is open.
+  int unsigned snoops_open;
+  int unsigned busy_cycles;
+
+  always @(posedge clk) begin
+    if (!rst_n || link_reset) begin
+      snoops_open <= 0;
+    end else begin
+      rim_check::check(snp_link_idle == (snoops_open == 0 && !link_snp_snoop.valid), $sformatf(
+                       "cycle %0d: snp_link_idle %0b with %0d snoops open and %0b offered",
+                       cycle,
+                       snp_link_idle,
+                       snoops_open,
+                       link_snp_snoop.valid
+                       ));
+      if (!snp_link_idle) busy_cycles++;
+      snoops_open <= snoops_open + int'(link_snp_snoop.valid) -
+          int'(snp_link_resp.valid && link_snp_resp_ready) -
+          int'(lbuf_link_snp_valid && link_lbuf_snp_ready);
+    end
+  end
+
   // Stimulus helpers
   task automatic idle(int unsigned cycles);
     repeat (cycles) @(posedge clk);
@@ -403,6 +430,7 @@ module tb_rim_snp;
     link_reset = 1'b0;
     link_stalled = 1'b0;
     supplies_done = 0;
+    busy_cycles = 0;
     next_txn_id = '0;
     for (int trk = 0; trk < NumTrackers; trk++) begin
       model_active[trk] = 1'b0;
@@ -457,6 +485,7 @@ module tb_rim_snp;
                        "supply reported while its SnpRespData waits for the link");
       rim_check::check(credits_seen + 1 == snoops_sent,
                        "SNP credit returned before the SnpRespData left");
+      rim_check::check(!snp_link_idle, "idle while a SnpRespData waits for the link");
       link_stalled = 1'b0;
       settle("supply held by a stalled link");
       idle(2);
@@ -515,6 +544,7 @@ module tb_rim_snp;
     idle(12);
     rim_check::check(credits_seen + 3 == snoops_sent,
                      "credits returned for SnpResps that were not taken");
+    rim_check::check(!snp_link_idle, "idle while SnpResps wait for the link");
     link_snp_resp_ready = 1'b1;
     settle("backpressure");
 
@@ -563,7 +593,10 @@ module tb_rim_snp;
     snoop(LineB);
     settle("link reset");
 
-    $display("[%0d] %0d decisions given", cycle, decisions_given);
+    idle(2);
+    rim_check::check(snp_link_idle, "not idle with every snoop answered");
+    $display("[%0d] %0d decisions given, %0d cycles with snoops open", cycle, decisions_given,
+             busy_cycles);
     rim_check::finish("tb_rim_snp");
   end
 
