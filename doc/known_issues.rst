@@ -82,12 +82,12 @@ Design gaps
 * Pieces of bursts accepted before a drain can take trackers after the link
   reset while the link is still down, and wait for it. How rim_order's burst
   records, already answered at the reset, treat them has not been checked.
-* The retry rules rely on the mesh delivering one home's RSP messages in
-  order. The count of unanswered requests sent without a credit, which the
-  message model needs without that order, is not implemented. The message
-  model was not run again with the order rule in its place, and the two
-  grant tests keep to the in-order rule, so the case of a CreditGrant that
-  overtakes its RetryAck is not run.
+* The message model still lets the mesh deliver one home's RSP messages in
+  any order, and it has not been run with the coherent-port chapter's rule in
+  its place, which requires that order and reports a CreditGrant that
+  overtakes its RetryAck as a link protocol violation. That check is run only
+  by the unit testbench of rim_link (test_link_grant_order). No top-level test
+  sends such a grant yet.
 * The pipeline model still completes WriteBack data as valid when a snoop
   meets its first flit. It has not been changed to the load point that the
   coherent-port chapter gives for a snoop crossing a write-back, and it has

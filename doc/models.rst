@@ -308,14 +308,19 @@ specification states and the RTL follows.
 
 Coherent port:
 
-#. The mesh may deliver the RSP messages of one home in any order, so a
-   CreditGrant can arrive before the RetryAck that it answers. The bridge keeps
-   per home a count of its requests that were sent without a credit and are
-   not yet answered.
+#. The message model lets the mesh deliver the RSP messages of one home in
+   any order, so a CreditGrant can arrive before the RetryAck that it answers,
+   and its bridge keeps per home a count of the requests that were sent
+   without a credit and are not yet answered. The specification instead
+   requires the mesh to keep that order, and the bridge reports a CreditGrant
+   that overtakes its RetryAck as a link protocol violation (see
+   :doc:`spec_coherent_port`). The RTL has no count of unanswered requests.
 #. A tracker that is refused while a grant is kept takes that grant at once
    and resends its request with ``credited`` set.
 #. A new request spends a kept grant only when no refused tracker waits on
-   that home and its count of unanswered requests without a credit is zero.
+   that home. The message model also requires its count of unanswered
+   requests without a credit to be zero, which the in-order rule makes
+   unnecessary.
 #. A Comp or CompData with NDERR grants nothing. The bridge sends no CompAck
    for it, and the home does not wait for one.
 #. A piece that fails while its ownership request is outstanding waits for the

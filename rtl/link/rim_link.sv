@@ -558,9 +558,82 @@ module rim_link
   logic [1:0] rsp_slot_good_s1;
   logic       rsp_bad_message_s1;
   logic       rsp_parity_error_s1;
+  logic [1:0] rsp_grant_early_s1;
 
   assign rsp_parity_error_s1 = rsp_valid_s1 && !rsp_parity_ok;
   assign rsp_flit_ok_s1 = rsp_valid_s1 && rsp_parity_ok;
+
+  // Refusals per home still waiting for their grant
+  // The mesh delivers one home's RSP messages in order, so a CreditGrant
+  // finds the count of its home above zero. One that finds zero overtook its
+  // RetryAck and is a violation. A parity error can drop a RetryAck, so the
+  // check stops at the first link error and starts again with the next
+  // activation, whose counts begin at zero.
+  localparam int unsigned RefusalWidth = TrkIdxWidth + 1;
+  localparam logic [RefusalWidth-1:0] RefusalMax = '1;
+
+  typedef logic [RefusalWidth-1:0] refusal_count_t;
+
+  refusal_count_t [NumHomes-1:0] refusal_count_q;
+  refusal_count_t [NumHomes-1:0] refusal_count_d;
+  logic           [NumHomes-1:0] refusal_full_q;
+  logic           [NumHomes-1:0] refusal_full_d;
+  logic                          grant_check_q;
+  logic                          parity_error_s1;
+  logic                          protocol_error_s1;
+
+  // Count both slots in slot order
+  // A home whose count reached its top is not checked again until the link reset.
+  always_comb begin
+    home_t slot_home;
+    logic  slot_ok;
+
+    refusal_count_d    = refusal_count_q;
+    refusal_full_d     = refusal_full_q;
+    rsp_grant_early_s1 = '0;
+    for (int i = 0; i < 2; i++) begin
+      slot_home = rsp_flit_s1.payload.slot[i].home;
+      slot_ok   = rsp_flit_ok_s1 && rsp_flit_s1.payload.slot[i].valid && !rsp_slot_bad_s1[i];
+      if (slot_ok && (rsp_flit_s1.payload.slot[i].opcode == RSP_RETRY_ACK)) begin
+        if (refusal_count_d[slot_home] == RefusalMax) begin
+          refusal_full_d[slot_home] = 1'b1;
+        end else begin
+          refusal_count_d[slot_home] = refusal_count_d[slot_home] + 1'b1;
+        end
+      end
+      if (slot_ok && (rsp_flit_s1.payload.slot[i].opcode == RSP_CREDIT_GRANT)) begin
+        if (refusal_count_d[slot_home] != '0) begin
+          refusal_count_d[slot_home] = refusal_count_d[slot_home] - 1'b1;
+        end else begin
+          rsp_grant_early_s1[i] = grant_check_q && !refusal_full_d[slot_home];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refusal_count_q <= '0;
+      refusal_full_q  <= '0;
+    end else if (link_reset) begin
+      refusal_count_q <= '0;
+      refusal_full_q  <= '0;
+    end else begin
+      refusal_count_q <= refusal_count_d;
+      refusal_full_q  <= refusal_full_d;
+    end
+  end
+
+  // Check from each activation until the first link error
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_check_q <= 1'b0;
+    end else if (link_came_up) begin
+      grant_check_q <= 1'b1;
+    end else if (link_reset || parity_error_s1 || protocol_error_s1) begin
+      grant_check_q <= 1'b0;
+    end
+  end
 
   // Check each slot alone
   // A bad message is dropped by itself and the other slot goes on. Only a
@@ -574,11 +647,11 @@ module rim_link
         rsp_flit_s1.payload.slot[i].txn_id
       );
       rsp_slot_good_s1[i] = rsp_flit_ok_s1 && rsp_flit_s1.payload.slot[i].valid &&
-                            !rsp_slot_bad_s1[i];
+                            !rsp_slot_bad_s1[i] && !rsp_grant_early_s1[i];
     end
   end
 
-  assign rsp_bad_message_s1 = rsp_flit_ok_s1 && (|rsp_slot_bad_s1);
+  assign rsp_bad_message_s1 = rsp_flit_ok_s1 && ((|rsp_slot_bad_s1) || (|rsp_grant_early_s1));
   assign rsp_rx_consumed = rsp_valid_s1;
 
   // Route each slot to the trackers or, for a CreditGrant, to the requests
@@ -734,9 +807,6 @@ module rim_link
   //--------------------------------------------------------------------------
   // Link errors
   //--------------------------------------------------------------------------
-
-  logic parity_error_s1;
-  logic protocol_error_s1;
 
   assign parity_error_s1   = rsp_parity_error_s1 || snp_parity_error_s1 || dat_parity_error_s1;
   assign protocol_error_s1 = rsp_bad_message_s1 || dat_bad_message_s1 || trk_link_protocol_error;

@@ -44,6 +44,7 @@ module rim_link_checker
     input logic                              rsp_flit_ok_s1,
     input logic        [                1:0] rsp_slot_valid_s1,
     input logic        [                1:0] rsp_slot_bad_s1,
+    input logic        [                1:0] rsp_grant_early_s1,
     input logic        [                1:0] link_trk_rsp_valid,
     input logic        [                1:0] link_req_grant_valid,
     input logic                              mesh_rim_snp_valid,
@@ -149,14 +150,19 @@ module rim_link_checker
                    !rim_mesh_req_valid && !rim_mesh_rsp_valid && !rim_mesh_dat_valid);
   // Received messages
   // A message that passes its checks in a flit with good parity is delivered,
-  // whatever the other slot holds.
+  // whatever the other slot holds. A grant that overtook its RetryAck is
+  // dropped like a bad message.
   for (genvar i = 0; i < 2; i++) begin : gen_slot
     a_good_slot_delivered :
-    assert property (rsp_flit_ok_s1 && rsp_slot_valid_s1[i] && !rsp_slot_bad_s1[i] |=>
-                     link_trk_rsp_valid[i] || link_req_grant_valid[i]);
+    assert property (rsp_flit_ok_s1 && rsp_slot_valid_s1[i] && !rsp_slot_bad_s1[i] &&
+                     !rsp_grant_early_s1[i] |=> link_trk_rsp_valid[i] || link_req_grant_valid[i]);
     a_bad_slot_dropped :
-    assert property (rsp_flit_ok_s1 && rsp_slot_bad_s1[i] |=>
+    assert property (rsp_flit_ok_s1 && (rsp_slot_bad_s1[i] || rsp_grant_early_s1[i]) |=>
                      !link_trk_rsp_valid[i] && !link_req_grant_valid[i]);
+    a_early_reported :
+    assert property (rsp_grant_early_s1[i] |-> protocol_error_s1);
+    c_grant_early :
+    cover property (rsp_grant_early_s1[i]);
   end
 
   // Snoop credits
@@ -250,6 +256,7 @@ bind rim_link rim_link_checker u_rim_link_checker (
     .rsp_flit_ok_s1(rsp_flit_ok_s1),
     .rsp_slot_valid_s1({rsp_flit_s1.payload.slot[1].valid, rsp_flit_s1.payload.slot[0].valid}),
     .rsp_slot_bad_s1(rsp_slot_bad_s1),
+    .rsp_grant_early_s1(rsp_grant_early_s1),
     .link_trk_rsp_valid({link_trk_rsp[1].valid, link_trk_rsp[0].valid}),
     .link_req_grant_valid({link_req_grant[1].valid, link_req_grant[0].valid}),
     .mesh_rim_snp_valid(mesh_rim_snp_valid),

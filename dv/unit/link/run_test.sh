@@ -24,6 +24,7 @@ if [ ${#tests[@]} -eq 0 ]; then
     test_link_snoop_drop:8
     test_link_error_pair:9
     test_link_drain_snoops:10
+    test_link_grant_order:11
   )
 fi
 

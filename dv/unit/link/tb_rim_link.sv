@@ -294,12 +294,24 @@ module tb_rim_link;
   // An SNP flit seen in the last cycle while the link was open
   bit            snoop_arrived_last;
 
+  // Refusals per home still owed a grant, as the bridge counts them and as the mesh sends them
+  localparam int unsigned RefusalLimit = 2 * NumTrackers - 1;
+  int        model_refusals         [NumHomes];
+  bit        model_refusal_full     [NumHomes];
+  bit        model_grant_check;
+  int        mesh_owed_grants       [NumHomes];
+  int        count_grants_early;
+  int        count_grants_delivered;
+
+  // Directed RSP flits, sent ahead of random traffic
+  rsp_flit_t forced_rsp             [       $];
+
   // Stimulus flags set by directed tests
-  bit            snoop_hold;
-  bit            force_snoop;
-  bit            force_bad_slot;
-  bit            force_parity;
-  int            force_channel;
+  bit        snoop_hold;
+  bit        force_snoop;
+  bit        force_bad_slot;
+  bit        force_parity;
+  int        force_channel;
 
   //--------------------------------------------------------------------------
   // Random messages
@@ -365,13 +377,52 @@ module tb_rim_link;
     end
     msg.home   = home_t'(random.below(NumHomes));
     msg.txn_id = (msg.opcode == RSP_CREDIT_GRANT) ? '0 : random_tag();
+
+    // A home grants only after its RetryAck
+    if (msg.opcode == RSP_CREDIT_GRANT) begin
+      int owing[$];
+      foreach (mesh_owed_grants[h]) if (mesh_owed_grants[h] > 0) owing.push_back(h);
+      if (owing.size() == 0) begin
+        msg.opcode = RSP_COMP;
+        msg.txn_id = random_tag();
+      end else begin
+        msg.home = home_t'(owing[random.below(owing.size())]);
+      end
+    end
     return msg;
+  endfunction
+
+  // A CreditGrant from a home that owes none
+  function automatic rsp_msg_t early_grant();
+    rsp_msg_t msg;
+    int       quiet[$];
+    msg = '0;
+    msg.valid = 1'b1;
+    msg.opcode = RSP_CREDIT_GRANT;
+    msg.err = RESP_OK;
+    foreach (mesh_owed_grants[h]) if (mesh_owed_grants[h] == 0) quiet.push_back(h);
+    if (quiet.size() == 0) begin
+      msg.err = resp_err_e'(2'd3);
+    end else begin
+      msg.home = home_t'(quiet[random.below(quiet.size())]);
+    end
+    return msg;
+  endfunction
+
+  // Keep the mesh's count of grants owed for a message it sends
+  function automatic void owe_update(rsp_msg_t msg);
+    if (!msg.valid || rsp_slot_bad(msg)) return;
+    if (msg.opcode == RSP_RETRY_ACK) mesh_owed_grants[msg.home]++;
+    if (msg.opcode == RSP_CREDIT_GRANT && mesh_owed_grants[msg.home] > 0) begin
+      mesh_owed_grants[msg.home]--;
+    end
   endfunction
 
   // A received response that breaks one rule of the incoming-message checks
   // The Large build's tag fills txn_id, so only the Small build can set a bit above it.
   function automatic rsp_msg_t bad_in_rsp();
     rsp_msg_t msg;
+    if (random.chance(20)) return early_grant();
     msg = random_in_rsp(1'b1);
     unique case (random.below(
         (TagWidth < TxnIdWidth) ? 5 : 4
@@ -524,7 +575,14 @@ module tb_rim_link;
       check_state_step(last_step, state);
     end
     if (!last_step.valid || state != last_step.state) begin
-      if (state == LINK_UP) count_activations++;
+      if (state == LINK_UP) begin
+        count_activations++;
+        model_grant_check = 1'b1;
+        foreach (model_refusals[h]) begin
+          model_refusals[h] = 0;
+          model_refusal_full[h] = 1'b0;
+        end
+      end
       state_since = cycle;
       if (state != LINK_UP) error_since = -1;
     end
@@ -713,6 +771,7 @@ module tb_rim_link;
 
     check_rsp_pair(expect_trk, link_trk_rsp, "tracker response");
     check_rsp_pair(expect_grant, link_req_grant, "credit grant");
+    count_grants_delivered += int'(link_req_grant[0].valid) + int'(link_req_grant[1].valid);
 
     if (link_snp_snoop.valid) begin
       if (expect_snoop.size() == 0) begin
@@ -781,10 +840,13 @@ module tb_rim_link;
     end
 
     // Flits that arrive now
+    // A tracker's error is found in the cycle that checks the RSP flit of this
+    // cycle, and a flit's error one cycle later, so the tracker's error stops
+    // the grant check first.
+    if (trk_link_protocol_error) note_error(ERR_LINK_PROTOCOL, TrackerErrorLatency);
     if (mesh_rim_rsp_valid) receive_rsp(rx_open);
     if (mesh_rim_snp_valid) receive_snp(rx_open);
     if (mesh_rim_dat_valid) receive_dat(rx_open);
-    if (trk_link_protocol_error) note_error(ERR_LINK_PROTOCOL, TrackerErrorLatency);
 
     // Bridge credits to the mesh
     if (rim_mesh_rsp_credit) mesh_rx_credits[ChannelRsp]++;
@@ -836,6 +898,7 @@ module tb_rim_link;
 
   task automatic note_error(err_code_e code, int unsigned latency = FlitErrorLatency);
     expect_error.push_back('{due: cycle + latency, code: code});
+    model_grant_check = 1'b0;
     if (link_ras_state == LINK_UP && error_since < 0) error_since = cycle;
   endtask
 
@@ -865,6 +928,7 @@ module tb_rim_link;
     rsp_pair_t to_trk;
     rsp_pair_t to_grant;
     bit        parity_ok;
+    bit        early     [2];
     flit = mesh_rim_rsp_flit;
     mesh_rx_credits[ChannelRsp]--;
     if (!open) return;
@@ -874,18 +938,39 @@ module tb_rim_link;
       note_error(ERR_LINK_PARITY);
       return;
     end
-    to_trk.due   = cycle + RxLatencyLimit;
+    to_trk.due = cycle + RxLatencyLimit;
     to_grant.due = cycle + RxLatencyLimit;
+    early = '{default: 1'b0};
     for (int i = 0; i < 2; i++) begin
+      rsp_msg_t msg;
+      msg = flit.payload.slot[i];
+
+      // Count refusals, and find a grant that overtook its RetryAck
+      if (msg.valid && !rsp_slot_bad(msg) && msg.opcode == RSP_RETRY_ACK) begin
+        if (model_refusals[msg.home] == RefusalLimit) model_refusal_full[msg.home] = 1'b1;
+        else model_refusals[msg.home]++;
+      end
+      if (msg.valid && !rsp_slot_bad(msg) && msg.opcode == RSP_CREDIT_GRANT) begin
+        if (model_refusals[msg.home] != 0) begin
+          model_refusals[msg.home]--;
+        end else begin
+          early[i] = model_grant_check && !model_refusal_full[msg.home];
+        end
+      end
+      if (early[i]) count_grants_early++;
+
       // Each slot goes on alone; a bad message is dropped
-      to_trk.msg[i] = flit.payload.slot[i];
-      to_grant.msg[i] = flit.payload.slot[i];
-      to_trk.msg[i].valid = flit.payload.slot[i].valid && !rsp_slot_bad(flit.payload.slot[i]) &&
-          flit.payload.slot[i].opcode != RSP_CREDIT_GRANT;
-      to_grant.msg[i].valid = flit.payload.slot[i].valid && !rsp_slot_bad(flit.payload.slot[i]) &&
-          flit.payload.slot[i].opcode == RSP_CREDIT_GRANT;
+      to_trk.msg[i] = msg;
+      to_grant.msg[i] = msg;
+      to_trk.msg[i].valid = msg.valid && !rsp_slot_bad(msg) && msg.opcode != RSP_CREDIT_GRANT;
+      to_grant.msg[i].valid = msg.valid && !rsp_slot_bad(msg) && msg.opcode == RSP_CREDIT_GRANT &&
+          !early[i];
     end
-    if (rsp_slot_bad(flit.payload.slot[0]) || rsp_slot_bad(flit.payload.slot[1])) begin
+    if (rsp_slot_bad(
+            flit.payload.slot[0]
+        ) || rsp_slot_bad(
+            flit.payload.slot[1]
+        ) || early[0] || early[1]) begin
       note_error(ERR_LINK_PROTOCOL);
     end
     if (to_trk.msg[0].valid || to_trk.msg[1].valid) expect_trk.push_back(to_trk);
@@ -1018,6 +1103,8 @@ module tb_rim_link;
     end
     snoop_returns_due = 0;
     dat_beats_left = 0;
+    foreach (mesh_owed_grants[h]) mesh_owed_grants[h] = 0;
+    forced_rsp.delete();
     expect_req.delete();
     expect_rsp.delete();
     expect_dat.delete();
@@ -1032,18 +1119,21 @@ module tb_rim_link;
   function automatic rsp_flit_t mesh_rsp_flit();
     rsp_msg_t first;
     rsp_msg_t second;
-    first  = random_in_rsp(!random.chance(10));
-    second = random_in_rsp(random.chance(50));
     // A random violation rides alone, and the mixed flit has its own case
-    if (violation_percent != 0 && random.chance(violation_percent)) begin
-      first  = bad_in_rsp();
-      second = '0;
-    end
     if (force_bad_slot) begin
       first = random_in_rsp(1'b1);
+      owe_update(first);
       second = bad_in_rsp();
       force_bad_slot = 1'b0;
+    end else if (violation_percent != 0 && random.chance(violation_percent)) begin
+      first  = bad_in_rsp();
+      second = '0;
+    end else begin
+      first = random_in_rsp(!random.chance(10));
+      owe_update(first);
+      second = random_in_rsp(random.chance(50));
     end
+    owe_update(second);
     return model_rsp_flit(first, second);
   endfunction
 
@@ -1127,6 +1217,7 @@ module tb_rim_link;
       end
       snoop_returns_due = 0;
       mesh_beat = 0;
+      foreach (mesh_owed_grants[h]) mesh_owed_grants[h] = 0;
     end
     link_was_up = up;
 
@@ -1196,6 +1287,11 @@ module tb_rim_link;
         end
       end
     end
+    if (up && forced_rsp.size() != 0 && !mesh_rim_rsp_valid && mesh_rx_credits[ChannelRsp] > 0) begin
+      mesh_rim_rsp_valid = 1'b1;
+      mesh_rim_rsp_flit  = forced_rsp.pop_front();
+    end
+
     // Send one snoop in the cycle in which the trackers report idle
     if (force_snoop && up && mesh_rx_credits[ChannelSnp] > 0) begin
       force_snoop = 1'b0;
@@ -1637,6 +1733,135 @@ module tb_rim_link;
     quiesce("drain_snoops");
   endtask
 
+  function automatic rsp_msg_t mesh_message(rsp_opcode_e opcode, int home);
+    rsp_msg_t msg;
+    msg = '0;
+    msg.valid = 1'b1;
+    msg.opcode = opcode;
+    msg.err = RESP_OK;
+    msg.home = home_t'(home);
+    msg.txn_id = (opcode == RSP_CREDIT_GRANT) ? '0 : random_tag();
+    return msg;
+  endfunction
+
+  // Send one RSP flit and wait until it has been checked
+  task automatic send_rsp(rsp_msg_t first, rsp_msg_t second, bit bad_parity = 1'b0);
+    rsp_flit_t flit;
+    flit = model_rsp_flit(first, second);
+    if (bad_parity) flit.parity ^= 1'b1;
+    forced_rsp.push_back(flit);
+    while (forced_rsp.size() != 0) run_cycles(1);
+    run_cycles(3);
+  endtask
+
+  task automatic expect_events(int parity_before, int protocol_before, int parity_added,
+                               int protocol_added, string what);
+    rim_check::check(
+        count_parity_events == parity_before + parity_added &&
+            count_protocol_events == protocol_before + protocol_added,
+        $sformatf(
+        "grant_order: %s gave %0d parity and %0d protocol events, expected %0d and %0d",
+        what,
+        count_parity_events - parity_before,
+        count_protocol_events - protocol_before,
+        parity_added,
+        protocol_added
+        ));
+  endtask
+
+  // A CreditGrant that overtakes its RetryAck is a violation, and no legal order is
+  task automatic test_grant_order();
+    localparam int Home = 3;
+    localparam int Other = 5;
+    rsp_msg_t none;
+    int parity_before;
+    int protocol_before;
+    int grants_before;
+    none = '0;
+    bring_up("grant_order");
+    ras_link_control.drain_timeout = 16'd0;
+
+    $display("[%0d] grant_order: grants after their RetryAcks", cycle);
+    parity_before   = count_parity_events;
+    protocol_before = count_protocol_events;
+    grants_before   = count_grants_delivered;
+    send_rsp(mesh_message(RSP_RETRY_ACK, Home), none);
+    send_rsp(mesh_message(RSP_CREDIT_GRANT, Home), none);
+    send_rsp(mesh_message(RSP_RETRY_ACK, Home), mesh_message(RSP_CREDIT_GRANT, Home));
+    send_rsp(mesh_message(RSP_RETRY_ACK, Home), mesh_message(RSP_RETRY_ACK, Home));
+    send_rsp(mesh_message(RSP_RETRY_ACK, Other), mesh_message(RSP_COMP, Other));
+    send_rsp(mesh_message(RSP_CREDIT_GRANT, Home), mesh_message(RSP_CREDIT_GRANT, Other));
+    send_rsp(mesh_message(RSP_CREDIT_GRANT, Home), none);
+    run_cycles(10);
+    expect_events(parity_before, protocol_before, 0, 0, "grants after their RetryAcks");
+    rim_check::check(
+        count_grants_delivered == grants_before + 5, $sformatf(
+        "grant_order: %0d grants delivered, expected 5", count_grants_delivered - grants_before));
+    rim_check::check(link_ras_state == LINK_UP, "grant_order: legal grants started a drain");
+
+    $display("[%0d] grant_order: a grant ahead of its RetryAck in one flit", cycle);
+    parity_before   = count_parity_events;
+    protocol_before = count_protocol_events;
+    send_rsp(mesh_message(RSP_CREDIT_GRANT, Home), mesh_message(RSP_RETRY_ACK, Home));
+    expect_events(parity_before, protocol_before, 0, 1, "a grant in slot 0 before its RetryAck");
+    drain_and_restart("grant_order slot order", 0, 1'b1);
+
+    $display("[%0d] grant_order: a grant from a home owing none, beside a good Comp", cycle);
+    parity_before   = count_parity_events;
+    protocol_before = count_protocol_events;
+    send_rsp(mesh_message(RSP_COMP, Home), mesh_message(RSP_CREDIT_GRANT, Other));
+    expect_events(parity_before, protocol_before, 0, 1, "a grant owed by no RetryAck");
+    drain_and_restart("grant_order spurious", 0, 1'b1);
+
+    $display("[%0d] grant_order: the link reset clears the counts", cycle);
+    send_rsp(mesh_message(RSP_RETRY_ACK, Home), none);
+    ras_link_control.drain_request = 1'b1;
+    drain_and_restart("grant_order reset", 0, 1'b1);
+    parity_before   = count_parity_events;
+    protocol_before = count_protocol_events;
+    send_rsp(mesh_message(RSP_CREDIT_GRANT, Home), none);
+    expect_events(parity_before, protocol_before, 0, 1, "a grant owed from before the link reset");
+    drain_and_restart("grant_order after reset", 0, 1'b1);
+
+    $display("[%0d] grant_order: no check after a parity error drops a RetryAck", cycle);
+    parity_before   = count_parity_events;
+    protocol_before = count_protocol_events;
+    send_rsp(mesh_message(RSP_RETRY_ACK, Home), none, 1'b1);
+    wait_state(LINK_DRAIN, 8, "grant_order parity");
+    send_rsp(mesh_message(RSP_CREDIT_GRANT, Home), none);
+    expect_events(parity_before, protocol_before, 1, 0, "the grant of a RetryAck lost to parity");
+    trk_link_idle = 1'b1;
+    wait_state(LINK_DEACTIVATE, 40, "grant_order parity");
+    trk_link_idle = 1'b0;
+    wait_state(LINK_UP, 40, "grant_order parity");
+    run_cycles(20);
+
+    $display("[%0d] grant_order: the check goes on in a drain that software requested", cycle);
+    parity_before = count_parity_events;
+    protocol_before = count_protocol_events;
+    ras_link_control.drain_request = 1'b1;
+    wait_state(LINK_DRAIN, 8, "grant_order software drain");
+    ras_link_control.drain_request = 1'b0;
+    send_rsp(mesh_message(RSP_CREDIT_GRANT, Other), none);
+    expect_events(parity_before, protocol_before, 0, 1, "a grant owed by no RetryAck in a drain");
+    trk_link_idle = 1'b1;
+    wait_state(LINK_DEACTIVATE, 40, "grant_order software drain");
+    trk_link_idle = 1'b0;
+    wait_state(LINK_UP, 40, "grant_order software drain");
+    run_cycles(20);
+
+    $display("[%0d] grant_order: random traffic with grants only after their RetryAcks", cycle);
+    protocol_before = count_protocol_events;
+    traffic_on = 1'b1;
+    set_traffic(60);
+    run_cycles(2000);
+    rim_check::check(count_protocol_events == protocol_before && count_activations > 0,
+                     "grant_order: a legal random flow gave a protocol event");
+    $display("[%0d] grant_order: %0d grants delivered, %0d found early", cycle,
+             count_grants_delivered, count_grants_early);
+    quiesce("grant_order");
+  endtask
+
   // Each freed snoop entry returns its credit, also when a dropped flit frees one
   task automatic test_snoop_drop();
     bring_up("snoop_drop");
@@ -1652,6 +1877,7 @@ module tb_rim_link;
 
   // Hold down and drain requests, chip reset in mid traffic
   task automatic test_control();
+    longint start;
     $display("[%0d] control: hold_down from reset keeps the link down", cycle);
     ras_link_control.hold_down = 1'b1;
     run_cycles(40);
@@ -1666,7 +1892,10 @@ module tb_rim_link;
     ras_link_control.hold_down = 1'b1;
     wait_state(LINK_DRAIN, 4, "control hold_down");
     trk_link_idle = 1'b1;
-    wait_state(LINK_DOWN, 40, "control hold_down");
+    // Snoops and lines that keep arriving hold the drain until the first quiet cycle
+    start = cycle;
+    wait_state(LINK_DOWN, 400, "control hold_down");
+    $display("[%0d] control: down %0d cycles after the trackers became idle", cycle, cycle - start);
     trk_link_idle = 1'b0;
     run_cycles(50);
     rim_check::check(link_ras_state == LINK_DOWN, "control: held down after the drain");
@@ -1756,6 +1985,8 @@ module tb_rim_link;
     count_parity_events = 0;
     count_protocol_events = 0;
     count_error_pairs = 0;
+    count_grants_early = 0;
+    count_grants_delivered = 0;
     count_activations = 0;
     rst_n = 1'b0;
     clear_drivers();
@@ -1771,6 +2002,7 @@ module tb_rim_link;
       "test_link_snoop_drop": test_snoop_drop();
       "test_link_error_pair": test_error_pair();
       "test_link_drain_snoops": test_drain_snoops();
+      "test_link_grant_order": test_grant_order();
       default: rim_check::check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
     rim_check::check(count_req + count_rx_rsp + count_rx_snp > 0, "no flit moved");
