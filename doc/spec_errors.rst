@@ -235,18 +235,19 @@ since it began.
   sent, the last flit of a Small-build line included.
 * Every snoop whose SNP flit arrived while the link was in ``LINK_UP`` or
   ``LINK_DRAIN`` has been answered. A snoop is answered when its SnpResp, or
-  the last flit of its SnpRespData, is sent. The drain therefore waits while
-  an SNP flit is in the receive register of rim_link or arrives in the same
-  cycle, and while a snoop is in the snoop queue, in the snoop pipeline, in
-  the SnpResp queue or has its SnpRespData still to be taken by the link.
+  the last flit of its SnpRespData, is sent. The drain therefore also waits
+  in every cycle in which an SNP flit arrives or sits in the receive register
+  of rim_link, and while a snoop is in the snoop queue, in the snoop pipeline
+  or in the SnpResp queue, or has its SnpRespData still to be taken by the
+  link.
 
 A mesh that keeps sending snoops keeps the drain going until the drain
-timeout ends it. A parity error can drop the
-only response a tracker waits for, such as the CompDBIDResp of a WriteBackFull.
-Such a tracker never becomes idle, and only the drain timeout ends the drain,
-so set ``drain_timeout`` no longer than your system can wait for the link. The timeout is ``drain_timeout``
-in ``RegLinkControl`` times 256 cycles, and zero waits for the trackers without
-a timeout. The bridge then drops ``rim_mesh_link_req`` and waits in
+timeout ends it. A parity error can drop the only response a tracker waits
+for, such as the CompDBIDResp of a WriteBackFull. Such a tracker never becomes
+idle, and only the drain timeout ends the drain, so set ``drain_timeout`` no
+longer than your system can wait for the link. The timeout is
+``drain_timeout`` in ``RegLinkControl`` times 256 cycles, and zero waits
+without a timeout. The bridge then drops ``rim_mesh_link_req`` and waits in
 ``LINK_DEACTIVATE`` for the acknowledge to fall, and the link reset in
 ``LINK_RESET`` follows.
 
