@@ -109,11 +109,6 @@ Design gaps
   when the mesh withholds DAT credits, or when a snoop that arrived in the
   last cycles of such a drain is decided in ``LINK_DEACTIVATE``. This was
   found by reading rim_trk and rim_snp and is not covered by a test.
-* In the Small build rim_link does not compare the header of the second DAT
-  flit of a line with that of the first. A second flit with another
-  ``txn_id`` or ``home`` is joined to the first flit's line without a
-  protocol violation, although the coherent-port chapter requires both flits
-  to carry the same header fields. This was found by reading rim_link.
 
 Testbench weaknesses
 --------------------

@@ -195,7 +195,8 @@ these is a link protocol violation.
 * A ``txn_id`` with a bit set above the tag, in any message other than a
   CreditGrant.
 * A Small-build DAT flit whose ``beat`` is not the one expected, so that the
-  second flit of a message does not follow its first.
+  second flit of a message does not follow its first, or a second flit whose
+  ``txn_id`` or ``home`` differs from that of the first.
 * A response that is neither expected nor late.
 * A CreditGrant from a home none of whose RetryAcks is still waiting for its
   grant. rim_link finds it with the count per home given under retry and

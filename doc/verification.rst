@@ -72,8 +72,9 @@ Unit testbenches
        line, parity on every channel, link credits both ways with the snoop
        reserve, link activation, drain and reset with the wait for every
        snoop that arrived, and the incoming-message checks with both error
-       events of a cycle reported and a CreditGrant that overtakes its
-       RetryAck, against a mesh model written from the coherent port chapter
+       events of a cycle reported, a CreditGrant that overtakes its RetryAck
+       and a second DAT flit that names another transaction, against a mesh
+       model written from the coherent port chapter
    * - ``test-ras``
      - the reset value, access type, byte strobes and side effects of every
        register, the first-error log, overflow, counters, fence clears, the

@@ -711,11 +711,16 @@ module rim_link
 
   assign dat_header_s1 = dat_flit_s1.payload.header;
   assign dat_parity_error_s1 = dat_valid_s1 && !dat_parity_ok;
+
+  // Check the header, and that a later flit names the same transaction and home as the first
   assign dat_header_ok_s1 = (dat_header_s1.opcode == DAT_COMP_DATA) &&
                             (dat_header_s1.err != resp_err_e'(2'd3)) &&
                             ((BeatsPerLine == 1) ||
                              (BeatWidth'(dat_header_s1.beat) == dat_rx_beat_q)) &&
-                            !(|(dat_header_s1.txn_id & TxnIdHighMask));
+                            !(|(dat_header_s1.txn_id & TxnIdHighMask)) &&
+                            ((dat_rx_beat_q == '0) ||
+                             ((dat_header_s1.txn_id == dat_rx_line_q.header.txn_id) &&
+                              (dat_header_s1.home == dat_rx_line_q.header.home)));
   assign dat_bad_message_s1 = dat_valid_s1 && dat_parity_ok && !dat_header_ok_s1;
   assign dat_good_s1 = dat_valid_s1 && dat_parity_ok && dat_header_ok_s1;
   assign dat_last_flit_s1 = (dat_rx_beat_q == BeatWidth'(BeatsPerLine - 1));

@@ -25,6 +25,7 @@ if [ ${#tests[@]} -eq 0 ]; then
     test_link_error_pair:9
     test_link_drain_snoops:10
     test_link_grant_order:11
+    test_link_dat_header:12
   )
 fi
 

@@ -309,6 +309,7 @@ module tb_rim_link;
   // Stimulus flags set by directed tests
   bit        snoop_hold;
   bit        force_snoop;
+  bit        force_dat_mismatch;
   bit        force_bad_slot;
   bit        force_parity;
   int        force_channel;
@@ -1006,7 +1007,9 @@ module tb_rim_link;
     count_rx_dat++;
     parity_ok = (even_parity(1024'(flit.payload), DatParityWidth) == 16'(flit.parity));
     header_ok = header.opcode == DAT_COMP_DATA && header.err != resp_err_e'(2'd3) &&
-        !(|(header.txn_id >> TagWidth)) && (Beats == 1 || int'(header.beat) == rx_beat);
+        !(|(header.txn_id >> TagWidth)) && (Beats == 1 || int'(header.beat) == rx_beat) &&
+        (rx_beat == 0 || (header.txn_id == rx_line.header.txn_id &&
+                          header.home == rx_line.header.home));
     // The Small build's last flit goes on with a parity error, its half poisoned
     last_poisoned = Beats > 1 && rx_beat == int'(Beats) - 1 && header_ok && !parity_ok;
     // A dropped flit ends its unfinished line
@@ -1157,14 +1160,31 @@ module tb_rim_link;
     for (int i = 0; i < DataWidth / 64; i++) flit.payload.data[64*i+:64] = random.next64();
     if (violation_percent != 0 && random.chance(violation_percent)) begin
       unique case (random.below(
-          4
+          5
       ))
         0: flit.payload.header.opcode = dat_opcode_e'(1 + random.below(7));
         1: flit.payload.header.err = resp_err_e'(2'd3);
         2: flit.payload.header.txn_id = flit.payload.header.txn_id | txn_id_t'(1 << TagWidth);
+        3: begin
+          // A second flit that names another transaction or home than its first
+          if (mesh_beat == 0) begin
+            flit.payload.header.opcode = dat_opcode_e'(1 + random.below(7));
+          end else if (random.chance(50)) begin
+            flit.payload.header.txn_id = flit.payload.header.txn_id ^
+                txn_id_t'(1 + random.below((1 << TagWidth) - 1));
+          end else begin
+            flit.payload.header.home = flit.payload.header.home ^
+                home_t'(1 + random.below(NumHomes - 1));
+          end
+        end
         default: flit.payload.header.beat = ~flit.payload.header.beat;
       endcase
       if (Beats == 1) flit.payload.header.beat = 1'b0;
+    end
+    // Name another transaction in a line's second flit
+    if (force_dat_mismatch && mesh_beat != 0) begin
+      force_dat_mismatch = 1'b0;
+      flit.payload.header.txn_id = flit.payload.header.txn_id ^ txn_id_t'(1);
     end
     flit.parity = DatParityWidth'(even_parity(1024'(flit.payload), DatParityWidth));
     mesh_beat   = (mesh_beat + 1) % Beats;
@@ -1632,6 +1652,38 @@ module tb_rim_link;
     quiesce("bad_slot");
   endtask
 
+  // Both flits of a Small line must name one transaction and home
+  task automatic test_dat_header();
+    int protocol_before;
+    int flits_before;
+    bring_up("dat_header");
+    ras_link_control.drain_timeout = 16'd0;
+    traffic_on = 1'b1;
+    set_traffic(0);
+    rx_dat_percent = 50;
+    $display("[%0d] dat_header: lines whose flits agree, with errors on either flit", cycle);
+    protocol_before = count_protocol_events;
+    flits_before = count_rx_dat;
+    run_cycles(300);
+    rim_check::check(count_protocol_events == protocol_before && count_rx_dat > flits_before,
+                     "dat_header: agreeing flits gave a protocol event, or no flit arrived");
+    if (Beats > 1) begin
+      for (int round = 0; round < 4; round++) begin
+        $display("[%0d] dat_header: a second flit that names another transaction", cycle);
+        protocol_before = count_protocol_events;
+        force_dat_mismatch = 1'b1;
+        while (force_dat_mismatch) run_cycles(1);
+        run_cycles(6);
+        rim_check::check(count_protocol_events == protocol_before + 1, $sformatf(
+                         "dat_header: %0d protocol events for a mismatched second flit",
+                         count_protocol_events - protocol_before
+                         ));
+        drain_and_restart("dat_header", 0, 1'b1);
+      end
+    end
+    quiesce("dat_header");
+  endtask
+
   // A parity error and a protocol violation found in one cycle are both reported
   task automatic test_error_pair();
     int pairs_before;
@@ -1964,6 +2016,7 @@ module tb_rim_link;
     snoop_return_percent = 50;
     force_bad_slot = 1'b0;
     force_snoop = 1'b0;
+    force_dat_mismatch = 1'b0;
     snoop_hold = 1'b0;
     force_parity = 1'b0;
     force_channel = 0;
@@ -2003,9 +2056,10 @@ module tb_rim_link;
       "test_link_error_pair": test_error_pair();
       "test_link_drain_snoops": test_drain_snoops();
       "test_link_grant_order": test_grant_order();
+      "test_link_dat_header": test_dat_header();
       default: rim_check::check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
-    rim_check::check(count_req + count_rx_rsp + count_rx_snp > 0, "no flit moved");
+    rim_check::check(count_req + count_rx_rsp + count_rx_snp + count_rx_dat > 0, "no flit moved");
     rim_check::finish(test_name);
   end
 
