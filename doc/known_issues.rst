@@ -123,18 +123,6 @@ Design gaps
 * rim_trk counts a fill as done at its command, not when rim_lbuf writes the
   row. A snoop of a row whose write is still queued is excluded only by an
   assertion in rim_lbuf.
-* The end of a link drain does not wait for a SnpResp still queued in
-  rim_snp.
-* The retry rules rely on the mesh delivering one home's RSP messages in
-  order, and the message model checks them with that order. rim_link does not
-  yet report a CreditGrant from a home with no open refusal as a link protocol
-  violation, so a mesh that breaks the order is not detected. A copy of the
-  message model without the order shows that such a grant is the first sign
-  of the break.
-* No top-level test splits a write or a read burst across a link reset. The
-  rule is covered by the unit tests of rim_axi_in, rim_order and rim_rd
-  (test_link_reset_split, test_order_link_reset and the record cut phase of
-  tb_rim_rd).
 * ERR_PARKED is logged for every parked tracker, since no threshold register
   exists.
 * rim_lbuf sends line poison OR an uncorrectable error with WritePtl data,
@@ -142,10 +130,16 @@ Design gaps
 * A RetryAck to an Evict, which the home never sends, makes the tracker send
   the Evict again instead of reporting a link protocol violation. This was
   found by reading rim_trk and is not covered by a test.
-* rim_link reports one error event per cycle. When a parity error and a
-  protocol violation are found in one cycle, only the parity error is logged.
-* ``RegIrqStatus`` can set bits 0, 14 and 15 if an error event arrives with
-  one of those codes. No unit sends such a code, and no test covers it.
+* A committed line that a snoop takes with SnpRespData is lost without a log
+  when the link reset drops that SnpRespData before the link has sent it. The
+  tracker is then in ``TRK_DONE`` waiting for the supply, or has its
+  WriteBack data cancelled, and rim_trk's lost-line rule at the link reset
+  counts neither as lost, so no ``ERR_LOST_LINE`` is logged and the stream is
+  not fenced although its B was sent. The drain now waits for every snoop
+  answer, so only a drain that ends by its timeout can do this, for example
+  when the mesh withholds DAT credits, or when a snoop that arrived in the
+  last cycles of such a drain is decided in ``LINK_DEACTIVATE``. This was
+  found by reading rim_trk and rim_snp and is not covered by a test.
 
 Formal proofs
 -------------

@@ -176,6 +176,7 @@ module rim_top
 
   // Snoop unit
   logic                              snp_link_snoop_credit;
+  logic                              snp_link_idle;
   trk_idx_t        [            1:0] req_snp_addr_idx;
   line_addr_t      [            1:0] snp_req_line_addr;
   rsp_msg_t                          snp_link_resp;
@@ -217,7 +218,8 @@ module rim_top
   logic                              link_drain;
   logic                              link_reset;
   link_state_e                       link_ras_state;
-  err_event_t                        link_ras_error;
+  err_event_t                        link_ras_parity_error;
+  err_event_t                        link_ras_protocol_error;
 
   // Atomics and read return
   logic                              atom_rd_valid;
@@ -380,6 +382,7 @@ module rim_top
       .snp_lbuf_read        (snp_lbuf_read),
       .lbuf_link_snp_valid  (lbuf_link_snp_valid),
       .link_lbuf_snp_ready  (link_lbuf_snp_ready),
+      .snp_link_idle        (snp_link_idle),
       .link_reset           (link_reset)
   );
 
@@ -580,6 +583,7 @@ module rim_top
       .link_rx_dat_line       (link_rx_dat_line),
       .link_snp_snoop         (link_snp_snoop),
       .snp_link_snoop_credit  (snp_link_snoop_credit),
+      .snp_link_idle          (snp_link_idle),
       .trk_link_protocol_error(trk_link_protocol_error),
       .link_axi_accept        (link_axi_accept),
       .link_axi_reject        (link_axi_reject),
@@ -589,34 +593,36 @@ module rim_top
       .trk_link_lost_pending  (trk_link_lost_pending),
       .ras_link_control       (ras_link_control),
       .link_ras_state         (link_ras_state),
-      .link_ras_error         (link_ras_error)
+      .link_ras_parity_error  (link_ras_parity_error),
+      .link_ras_protocol_error(link_ras_protocol_error)
   );
 
   // Registers and error logs
   rim_ras u_ras (
-      .clk                  (clk),
-      .rst_n                (rst_sync_n),
-      .apb_psel             (apb_psel),
-      .apb_penable          (apb_penable),
-      .apb_pwrite           (apb_pwrite),
-      .apb_paddr            (apb_paddr),
-      .apb_pwdata           (apb_pwdata),
-      .apb_pstrb            (apb_pstrb),
-      .apb_pprot            (apb_pprot),
-      .apb_pready           (apb_pready),
-      .apb_prdata           (apb_prdata),
-      .apb_pslverr          (apb_pslverr),
-      .rim_irq              (rim_irq),
-      .axi_ras_error        (axi_ras_error),
-      .trk_ras_error        (trk_ras_error),
-      .lbuf_ras_error       (lbuf_ras_error),
-      .link_ras_error       (link_ras_error),
-      .ras_link_control     (ras_link_control),
-      .link_ras_state       (link_ras_state),
-      .ras_trk_timeout_base (ras_trk_timeout_base),
-      .order_ras_fenced     (order_ras_fenced),
-      .ras_order_fence_clear(ras_order_fence_clear),
-      .ras_order_fence_set  (ras_order_fence_set)
+      .clk                    (clk),
+      .rst_n                  (rst_sync_n),
+      .apb_psel               (apb_psel),
+      .apb_penable            (apb_penable),
+      .apb_pwrite             (apb_pwrite),
+      .apb_paddr              (apb_paddr),
+      .apb_pwdata             (apb_pwdata),
+      .apb_pstrb              (apb_pstrb),
+      .apb_pprot              (apb_pprot),
+      .apb_pready             (apb_pready),
+      .apb_prdata             (apb_prdata),
+      .apb_pslverr            (apb_pslverr),
+      .rim_irq                (rim_irq),
+      .axi_ras_error          (axi_ras_error),
+      .trk_ras_error          (trk_ras_error),
+      .lbuf_ras_error         (lbuf_ras_error),
+      .link_ras_parity_error  (link_ras_parity_error),
+      .link_ras_protocol_error(link_ras_protocol_error),
+      .ras_link_control       (ras_link_control),
+      .link_ras_state         (link_ras_state),
+      .ras_trk_timeout_base   (ras_trk_timeout_base),
+      .order_ras_fenced       (order_ras_fenced),
+      .ras_order_fence_clear  (ras_order_fence_clear),
+      .ras_order_fence_set    (ras_order_fence_set)
   );
 
 endmodule
