@@ -17,7 +17,7 @@ export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 endif
 
-.PHONY: all lint elab test test-unit test-top model mutants synth synth-unit clean \
+.PHONY: all ci ci-coverage lint elab test test-unit test-top coverage model mutants synth synth-unit clean \
         $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix test-top-,$(BUILDS))
 
 all: lint test elab
@@ -36,8 +36,7 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 	@echo "lint-$*: clean"
 
 # Elaboration
-elab:
-	@$(MAKE) --no-print-directory -j2 $(addprefix elab-,$(BUILDS))
+elab: $(addprefix elab-,$(BUILDS))
 
 $(addprefix elab-,$(BUILDS)): elab-%:
 	@mkdir -p $(BUILD_DIR)/elab
@@ -46,28 +45,38 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	@echo "elab-$*: no latch, loop, undriven or multiply driven net"
 
 # Tests
-include dv/unit/common/Makefile.inc
+# Every test model is built with coverage and leaves its data in
+# build/coverage/data, which make coverage reads.
 include dv/unit/units.mk
-
-# The common tests share one Verilator runtime build, so they run one at a time
-TEST_JOBS ?= 4
-
-test:
-	@$(MAKE) --no-print-directory test-common
-	@$(MAKE) --no-print-directory -j$(TEST_JOBS) $(UNIT_TESTS) test-top-large test-top-small
-
-test-unit:
-	@$(MAKE) --no-print-directory test-common
-	@$(MAKE) --no-print-directory -j$(TEST_JOBS) $(UNIT_TESTS)
-
 include dv/top.mk
+
+# The top-level lists come first, because they take the longest. Run make
+# with -j to run the targets side by side.
+test: test-top-large test-top-small test-common $(UNIT_TESTS)
+
+test-unit: test-common $(UNIT_TESTS)
+
+# Coverage of the last make test
+COVERAGE_DATA := $(addprefix build/coverage/data/,$(UNIT_LEAVES) test-top-large test-top-small)
+
+coverage:
+	@python3 dv/cover/report.py --out $(BUILD_DIR)/coverage $(COVERAGE_DATA)
+
+# Continuous integration
+# The coverage report follows the tests that wrote its data, and everything
+# else runs beside them.
+ci: mutants ci-coverage elab lint formal
+
+ci-coverage: test
+	@$(MAKE) --no-print-directory coverage
 
 # Mutants of the units whose own tests pass
 MUTANT_UNITS := axi_in,trk,snp,lbuf,order,req,rd,atom,link,ras
 MUTANT_TESTS := link=test-link-small
 
+# The mutant runs build without coverage
 mutants:
-	@python3 dv/mutants/run_mutants.py --units $(MUTANT_UNITS) --test-of $(MUTANT_TESTS) \
+	@RIM_COVERAGE=0 python3 dv/mutants/run_mutants.py --units $(MUTANT_UNITS) --test-of $(MUTANT_TESTS) \
 	  --jobs $(MUTANT_JOBS)
 
 # Protocol models, outside CI

@@ -21,7 +21,10 @@ build_dir=build/tb_${build}
 file_list=${RIM_TOP_FILELIST:-rtl/rim_${build}.f}
 jobs=${RIM_TOP_JOBS:-2}
 time_limit=${RIM_TOP_TIME_LIMIT:-600}
+data_dir=build/coverage/data/test-top-${build}
 mkdir -p "${build_dir}/logs"
+rm -rf "${data_dir}"
+mkdir -p "${data_dir}"
 
 # Pick the tests and their seeds
 declare -a names seeds
@@ -61,6 +64,17 @@ if [ -z "${RIM_TOP_FILELIST:-}" ]; then
     lists+=(-f rtl/rim_checkers.f)
   fi
 fi
+
+# Build with line, branch and cover-point coverage
+# make test and make coverage share this model. The cover modules bind to
+# units of the design, so a netlist build leaves them out.
+declare -a coverage=()
+if [ "${RIM_COVERAGE:-1}" != 0 ]; then
+  coverage=(--coverage-line --coverage-user dv/cover/rim_cover.vlt)
+  if [ -z "${RIM_TOP_FILELIST:-}" ]; then
+    coverage+=(-f dv/cover/rim_cover.f)
+  fi
+fi
 start=$(date +%s)
 if [ -n "${RIM_TOP_SKIP_BUILD:-}" ] && [ -x "${build_dir}/obj/Vrim_tb_top" ]; then
   echo "top-${build}: reusing the existing build"
@@ -69,7 +83,7 @@ if [ -n "${RIM_TOP_SKIP_BUILD:-}" ] && [ -x "${build_dir}/obj/Vrim_tb_top" ]; th
 elif ! verilator --binary --timing --assert -j "${jobs}" -Wno-fatal --timescale 1ns/100ps \
     --x-assign unique --x-initial unique --unroll-count 4 -CFLAGS -O1 \
     --top-module rim_tb_top -Mdir "${build_dir}/obj" \
-    "${lists[@]}" \
+    "${lists[@]}" "${coverage[@]}" \
     +incdir+dv/tb +incdir+dv/tests \
     dv/tb/rim_tb_axi_if.sv dv/tb/rim_tb_mesh_if.sv dv/tb/rim_tb_apb_if.sv \
     dv/tb/rim_tb_pkg.sv dv/tests/rim_tb_test_pkg.sv dv/tb/rim_tb_top.sv \
@@ -84,13 +98,19 @@ echo "top-${build}: running ${#names[@]} tests"
 
 # Run one test and print its verdict
 run_one() {
-  local name=$1 seed=$2 log
+  local name=$1 seed=$2 log data
   log=${build_dir}/logs/${name}_${seed}.log
+  data=${data_dir}/${name}_${seed}.dat
   local t0 status
   t0=$(date +%s)
   timeout "${time_limit}" "${build_dir}/obj/Vrim_tb_top" +TEST="${name}" +SEED="${seed}" \
-    +verilator+seed+"${seed}" +verilator+rand+reset+2 >"${log}" 2>&1
+    +verilator+seed+"${seed}" +verilator+rand+reset+2 +verilator+coverage+file+"${data}" \
+    >"${log}" 2>&1
   status=$?
+  if [ "${#coverage[@]}" -gt 0 ] && [ ! -s "${data}" ]; then
+    echo "    no coverage data in ${data}"
+    status=1
+  fi
   grep -h -E "\] (throughput|read latency)" "${log}" | sed 's/^\[[0-9]*\] /    /'
   if [ "${status}" -eq 0 ] && grep -q "^RESULT PASS ${name}\$" "${log}"; then
     echo "PASS ${build} ${name} seed ${seed} ($(($(date +%s) - t0)) s)"
@@ -118,11 +138,14 @@ is_known() {
   grep -q -E "^$1[[:space:]]+$2[[:space:]]+$3[[:space:]]" dv/cases/known_failures.txt 2>/dev/null
 }
 
+# Expect coverage data from every test but a known failure that left none
 known=0
 for i in "${!pids[@]}"; do
+  data=${data_dir}/${names[$i]}_${seeds[$i]}.dat
   if ! wait "${pids[$i]}"; then
     if is_known "${build}" "${names[$i]}" "${seeds[$i]}"; then
       known=$((known + 1))
+      [ -s "${data}" ] && echo "${data}" >>"${data_dir}/expected.txt"
       sed 's/^FAIL /KNOWN FAIL /' "${build_dir}/logs/verdict_${i}"
       continue
     fi
@@ -130,6 +153,7 @@ for i in "${!pids[@]}"; do
   elif is_known "${build}" "${names[$i]}" "${seeds[$i]}"; then
     echo "NOTE ${build} ${names[$i]} seed ${seeds[$i]} passes but is listed as a known failure"
   fi
+  echo "${data}" >>"${data_dir}/expected.txt"
   cat "${build_dir}/logs/verdict_${i}"
 done
 

@@ -1,5 +1,17 @@
 # Unit tests
 
+# Shared settings
+# A leaf target is test-<unit>-<build>, and its settings are target-specific
+# variables of that leaf in the unit's Makefile.inc. UNIT_COVER names the
+# cover modules that bind to the unit under test.
+UNIT_BUILD = $(word 3,$(subst -, ,$@))
+UNIT_CFG = rtl/cfg/$(UNIT_BUILD)/rim_cfg_pkg.sv
+UNIT_TB_COMMON := dv/unit/common/rim_common_tb_pkg.sv dv/unit/common/rim_tb_watchdog.sv
+UNIT_LIST_ARGS := +TEST=@TEST@ +SEED=@SEED@
+UNIT_LIST_PASS := ^@TEST@: PASS
+UNIT_LEAVES :=
+
+include dv/unit/common/Makefile.inc
 include dv/unit/snp/Makefile.inc
 include dv/unit/req/Makefile.inc
 include dv/unit/order/Makefile.inc
@@ -7,16 +19,15 @@ include dv/unit/axi_in/Makefile.inc
 include dv/unit/lbuf/Makefile.inc
 include dv/unit/atom/Makefile.inc
 include dv/unit/rd/Makefile.inc
+include dv/unit/trk_snp/Makefile.inc
 include dv/unit/link/Makefile.inc
 include dv/unit/ras/Makefile.inc
 
-.PHONY: test-trk_snp test-trk_snp-large test-trk_snp-small
-
-test-trk_snp:
-	@dv/unit/trk_snp/run.sh both
-
-test-trk_snp-large test-trk_snp-small: test-trk_snp-%:
-	@dv/unit/trk_snp/run.sh $*
-
 UNIT_TESTS := test-snp test-req test-order test-axi_in test-lbuf test-atom test-rd test-trk_snp \
               test-link test-ras
+
+# Build and run one leaf
+$(UNIT_LEAVES):
+	@UNIT_CASES='$(UNIT_CASES)' UNIT_RUN_ARGS='$(UNIT_RUN_ARGS)' UNIT_PASS='$(UNIT_PASS)' \
+	  UNIT_TIMEOUT='$(UNIT_TIMEOUT)' \
+	  dv/unit/run_unit.sh $@ $(UNIT_BUILD) $(UNIT_TOP) -- $(UNIT_FLAGS) $(UNIT_SOURCES) $(UNIT_COVER)
