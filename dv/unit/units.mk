@@ -3,7 +3,9 @@
 # Shared settings
 # A leaf target is test-<unit>-<build>, and its settings are target-specific
 # variables of that leaf in the unit's Makefile.inc. UNIT_COVER names the
-# cover modules that bind to the unit under test.
+# cover modules that bind to the unit under test. UNIT_TIMEOUT is a wall-clock
+# limit in seconds behind each testbench's own cycle watchdog, with room for a
+# loaded machine and the coverage counters.
 UNIT_BUILD = $(word 3,$(subst -, ,$@))
 UNIT_CFG = rtl/cfg/$(UNIT_BUILD)/rim_cfg_pkg.sv
 UNIT_TB_COMMON := dv/unit/common/rim_common_tb_pkg.sv dv/unit/common/rim_tb_watchdog.sv
