@@ -225,6 +225,29 @@ def main():
         if point_hits[name] == 0:
             misses.append((name, "0"))
 
+    # Cross-check against the lcov data, which counts branches per instance
+    lcov = [0, 0, 0, 0]
+    counted = False
+    for text in (out / "merged.info").read_text().splitlines():
+        if text.startswith("SF:"):
+            path = text[3:]
+            counted = path.startswith("rtl/") and not is_excluded(path, 0, excluded)
+        elif counted and text.startswith("DA:"):
+            line, count = text[3:].split(",")[:2]
+            if not is_excluded(path, int(line), excluded):
+                lcov[0] += int(count) > 0
+                lcov[1] += 1
+        elif counted and text.startswith("BRDA:"):
+            count = text[5:].split(",")[3]
+            lcov[2] += count not in ("0", "-")
+            lcov[3] += 1
+    if lcov[1] == 0 or lcov[3] == 0:
+        fail("the lcov data holds no line or branch of the design")
+    report.append("")
+    report.append(f"lcov data: lines {lcov[0]} of {lcov[1]} ({percent(lcov[0], lcov[1]):.1f}%), "
+                  f"branches per instance {lcov[2]} of {lcov[3]} "
+                  f"({percent(lcov[2], lcov[3]):.1f}%)")
+
     print("\n".join(report))
     (out / "report.txt").write_text("\n".join(report) + "\n")
 
