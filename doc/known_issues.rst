@@ -67,14 +67,59 @@ Missed or unmeasured targets
   has no figures. The other units of the Large build and rim_top as a whole
   have not been synthesized, no unit has been timed at the fast corner, and
   the layout (``make pnr``) does not exist.
-* Coverage and formal targets do not exist yet.
-* CI misses its ten-minute aim. ``.ci/run`` from a clean clone took 1,755 s
-  on a shared eight-core machine, mainly for the Verilator builds, the
-  top-level tests and the mutant runs. It has not been timed on two cores,
-  where it takes longer.
+* ``make ci`` calls ``make formal``, which does not exist yet, so CI stops
+  there until that target is added.
+* CI has not been timed since the tests were built with coverage. The parts
+  were timed on a shared eight-core machine with a load average of 12 to 20
+  from other work, as the README gives. The Large top-level build alone took
+  1,056 s and 1,261 s there, so the 30-minute aim is not shown to be met. A
+  run limited to two cores was not made.
+
+Missed cover points
+-------------------
+
+These cover points are missed by every test that ``make test`` runs. Each
+has count 0 and is named in ``dv/cover/known_misses.txt``, so
+``make coverage`` reports it without failing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Cover point
+     - Reason
+   * - ``fail_ordered_timeout``, ``fail_id_ordered_timeout``,
+       ``fail_relaxed_timeout``, ``logged_write_timeout``
+     - No top-level test lets a write or atomic time out while it waits for
+       its grant, so ``ERR_WRITE_TIMEOUT`` never reaches rim_ras.
+   * - ``fail_relaxed_nderr``
+     - No top-level test gives NDERR to the grant of a relaxed write.
+   * - ``fail_relaxed_drain``
+     - No top-level test starts a link drain while a relaxed write is
+       outstanding.
+   * - ``logged_wb_timeout``
+     - No top-level test holds back a CompDBIDResp past the timeout.
+   * - ``logged_ecc_corrected``
+     - No top-level test causes a correctable ECC error. Only the line
+       buffer testbench injects one.
+   * - ``move_wait_order_to_done``
+     - No test fails an escalated write or atomic at its commit permission.
+   * - ``snoop_in_request``, ``snoop_in_evict``
+     - No test snoops a failed owned line while its Evict waits to be sent
+       or waits for its Comp.
+   * - ``snoop_in_fill``, ``snoop_in_read_data``, ``snoop_in_write_ptl``
+     - A home that keeps the protocol sends no such snoop (none before
+       CompAck, none to a ReadOnce or to an escalated write), and the
+       tracker testbench does not drive one.
 
 Design gaps
 -----------
+
+* The tracker chapter says that a refused request passes through
+  ``TRK_REQUEST`` again and that a failed owned line waits in ``TRK_EVICT``.
+  rim_trk sends a refused request again straight from ``TRK_RETRY_WAIT``,
+  and a failed owned line goes to ``TRK_REQUEST`` to send its Evict first.
+  The cover points follow rim_trk.
 
 * rim_trk counts a fill as done at its command, not when rim_lbuf writes the
   row. A snoop of a row whose write is still queued is excluded only by an

@@ -22,7 +22,8 @@ You run every check from the repository root.
      - Verilator ``-Wall`` on the design alone and with its checkers, and
        slang, on both builds
    * - ``make test``
-     - the unit tests, then the top-level tests of both builds
+     - the top-level tests of both builds and the unit tests, each built
+       with coverage. ``make -j4 test`` runs four targets side by side.
    * - ``make test-unit``
      - the unit tests only
    * - ``make test-top-large``, ``make test-top-small``
@@ -30,8 +31,13 @@ You run every check from the repository root.
    * - ``make elab``
      - Yosys with ``read_slang`` on both builds, which fails on any latch,
        combinational loop, undriven or multiply driven net
+   * - ``make coverage``
+     - the coverage report of the data that the last ``make test`` left,
+       described below
    * - ``make mutants``
      - the mutant table, described below
+   * - ``make ci``
+     - everything that CI runs, with the coverage report after the tests
    * - ``make model``
      - the two protocol models, outside CI (see :doc:`models`)
 
@@ -75,6 +81,13 @@ Unit testbenches
      - the reset value, access type, byte strobes and side effects of every
        register, the first-error log, overflow, counters, fence clears and the
        interrupt, against a register model, from random initial flop values
+
+Every unit target is built and run by one rule in ``dv/unit/units.mk`` and
+the script ``dv/unit/run_unit.sh``. The unit's ``Makefile.inc`` gives its
+testbench, sources, Verilator options and its tests with their seeds as
+``test:seed`` pairs. ``TRK_SNP_SEEDS`` (default 1) sets the seeds of the
+tracker testbench and ``LBUF_SEED`` (default 1) that of the line buffer
+testbench.
 
 Late responses are discarded by rim_trk, not by rim_link, so
 ``test-trk_snp`` covers them. Each unit target runs both builds, and
@@ -261,6 +274,224 @@ after the first WriteBack data flit must get SnpResp.
        and four cycles, and get their B while the reads go on. The test
        fails if the reads did not take at least 0.9 allocations per cycle.
 
+Coverage
+--------
+
+Every testbench that ``make test`` builds is compiled with Verilator's
+``--coverage-line`` and ``--coverage-user``, and every test run writes its
+own data file under ``build/coverage/data/<target>``, with a list of the
+files that its target expects. ``make coverage`` then reads those files, so
+the tests run once and the same models serve both targets. It merges the
+data of both builds with ``verilator_coverage``, prints the figures per unit
+and in total, lists every cover point as hit or missed, and leaves these
+files in ``build/coverage``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - File
+     - Contents
+   * - ``merged.dat``
+     - the merged coverage data, which ``verilator_coverage --annotate`` can
+       lay over the sources
+   * - ``merged.info``
+     - the same data in lcov form (``verilator_coverage --write-info``)
+   * - ``report.txt``
+     - the printed figures and the cover points
+   * - ``missed.txt``
+     - every line and branch of the design that no test reached
+
+``make coverage`` fails when ``verilator_coverage`` is missing, when a target
+has left no data or a listed data file is missing or empty, when the data
+holds no line, branch or cover point of the design, when a cover property in
+``dv/cover`` is absent from the data, or on a miss that
+``dv/cover/known_misses.txt`` does not name. Run ``make test`` (or the test
+targets whose data you want) before it. A target that runs only some of its
+tests leaves only their data.
+
+Lines and branches
+~~~~~~~~~~~~~~~~~~
+
+Verilator 5.052 places a counter on every statement block of the design
+(the body of an ``always`` or ``initial`` block, each arm of an ``if`` and
+each ``case`` item) and on both arms of every condition operator ``?:``, in
+procedural code and in continuous assignments alike. Each counter records the
+source lines that it covers. The report counts the following.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Figure
+     - Meaning
+   * - Line
+     - A source line of the design that at least one counter covers. It is
+       hit when any counter that covers it is nonzero in any instance in
+       either build. Declarations, port lists and continuous assignments
+       without ``?:`` carry no counter and are not counted. The block of an
+       ``always_comb`` is evaluated at least once, so its lines outside any
+       branch are always hit.
+   * - Branch
+     - One arm of a decision: the ``if`` and the ``else`` arm of every
+       ``if`` (an absent ``else`` is an arm too, and the first arm of an
+       ``if`` with an ``else if`` chain is named ``elsif``), every ``case``
+       item, ``default`` included, and the two arms of every ``?:``. It is
+       keyed by file, line, column and arm, and hit when its counter is
+       nonzero in any instance in either build.
+
+The target is 90% of the lines and 90% of the branches of the design in
+total. The per-unit figures are reported without a target. The bound
+checkers (``*_checker.sv``) and the simulation models of the register-file
+macros (``rtl/common/models``) are not design and are left out, both by
+``dv/cover/rim_cover.vlt`` at build time and by the report.
+Every other exclusion is a line of ``dv/cover/exclusions.txt`` with its
+reason, and that file excludes nothing today.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points of the test plan are ``cover property`` statements in
+modules under ``dv/cover`` that are bound to units of the design, so the
+checker files and the design are untouched. Verilator records each as a user
+point, and the report reads the counts from the data, because
+``get_coverage()`` returns 0 in Verilator. Each point has a label of its own,
+since Verilator merges the points of a generate loop into one. The top-level
+builds bind every cover module. The unit builds of rim_trk with rim_snp,
+rim_req, rim_link and rim_ras bind the module of their unit, so a point is
+hit when a unit test or a top-level test reaches it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - Module
+     - Bound to
+     - Points
+   * - ``rim_trk_cover``
+     - rim_trk_array
+     - every tracker state (``state_*``), every move of the state machine
+       (``move_*``), a snoop meeting each state that holds a line address
+       (``snoop_in_*``), and escalation of a write and of an atomic
+   * - ``rim_top_cover``
+     - rim_top
+     - each ordering class failing by NDERR, by timeout, at a fence and in a
+       drain (``fail_*``), each atomic operation at each size
+       (``atomic_*``), each snoop answer, and each error code reaching
+       rim_ras (``logged_*``)
+   * - ``rim_req_cover``
+     - rim_req
+     - a CreditGrant arriving after its RetryAck (late) and before any
+       refused tracker waits at its home (early), and a kept grant spent
+   * - ``rim_link_cover``
+     - rim_link
+     - parity errors on RSP, SNP and DAT, and every incoming-message check
+   * - ``rim_ras_cover``
+     - rim_ras
+     - a read of every register and a write of every writable field
+
+A relaxed write is never failed by a fence, and the home never refuses an
+Evict, so those cases have no point. A missed point fails ``make coverage``
+unless ``dv/cover/known_misses.txt`` names it with its count and reason.
+
+Results
+~~~~~~~
+
+The figures below come from ``make coverage`` over the data of every target
+of ``make test`` on this branch, 192 data files from 32 targets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 21 21 21 21
+
+   * - Unit
+     - Lines hit
+     - Lines (%)
+     - Branches hit
+     - Branches (%)
+   * - atom
+     - 163 of 163
+     - 100.0
+     - 74 of 74
+     - 100.0
+   * - axi_in
+     - 363 of 363
+     - 100.0
+     - 136 of 136
+     - 100.0
+   * - common
+     - 166 of 166
+     - 100.0
+     - 66 of 66
+     - 100.0
+   * - lbuf
+     - 314 of 314
+     - 100.0
+     - 113 of 114
+     - 99.1
+   * - link
+     - 263 of 263
+     - 100.0
+     - 127 of 128
+     - 99.2
+   * - order
+     - 538 of 538
+     - 100.0
+     - 131 of 131
+     - 100.0
+   * - ras
+     - 154 of 154
+     - 100.0
+     - 81 of 81
+     - 100.0
+   * - rd
+     - 358 of 358
+     - 100.0
+     - 153 of 153
+     - 100.0
+   * - req
+     - 316 of 316
+     - 100.0
+     - 101 of 102
+     - 99.0
+   * - snp
+     - 153 of 153
+     - 100.0
+     - 80 of 80
+     - 100.0
+   * - trk
+     - 675 of 680
+     - 99.3
+     - 196 of 199
+     - 98.5
+   * - total
+     - 3,463 of 3,468
+     - 99.9
+     - 1,258 of 1,264
+     - 99.5
+
+The five missed lines are the two branches that follow. A timeout base of
+zero, which turns the timeouts off, is never written while a test runs, and
+no test sends a RetryAck to a tracker that failed while it waited for its
+grant. The other four missed branches are single arms of ``?:`` in rim_lbuf,
+rim_link, rim_req and rim_trk_select. ``build/coverage/missed.txt`` names
+each of them.
+
+The line figure is high partly because Verilator counts whole blocks, so a
+line is hit as soon as its block runs, whatever values it sees. The branch
+figure is the better guide. The lcov data counts every instance apart and
+gives 98.4% of 11,781 branch points, and the report prints that figure too.
+
+151 of the 165 cover points are hit. The 14 missed points are named in
+``dv/cover/known_misses.txt`` and described in :doc:`known_issues`. Eleven of
+them need top-level scenarios that no test has yet (write timeouts of each
+ordering class, NDERR and a drain on a relaxed write, a write-back timeout,
+a corrected ECC error, an escalated piece failing at its permission and a
+snoop meeting a failed line before and after its Evict is sent). The other
+three are snoops during a fill, during read data and during a WritePtl. A
+home that keeps the protocol never sends them, and the tracker testbench does
+not drive them.
+
 Mutants
 -------
 
@@ -269,7 +500,8 @@ one-line faults drawn with ``shuf`` by ``dv/mutants/draw_mutants.py`` from the
 unit RTL, with the operator picked from a fixed list. ``make mutants`` applies
 each fault to a copy of the tree in ``build/mutants`` and runs the unit test
 named in its row, which must fail. A build error or a time-out counts as no
-kill. The product RTL is never changed. The rows of rim_link were drawn
+kill. The product RTL is never changed. The mutant builds leave out
+coverage (``RIM_COVERAGE=0``), which only slows them. The rows of rim_link were drawn
 before rim_link had a testbench of its own and name the top-level test, so
 ``make mutants`` runs them against ``test-link-small``. rim_ras has no row.
 

@@ -68,6 +68,39 @@ known-issues list in `doc/known_issues.rst`.
 No layout has been run, so the 360 MHz ASAP7 target is measured only after
 synthesis, unit by unit, as given below.
 
+## Coverage
+
+`make coverage` merges the line, branch and cover-point data that every
+test of `make test` leaves, in both builds. The checkers and the simulation
+models of the register-file macros are not counted. `doc/verification.rst`
+says what a line and a branch are and gives the figures per unit.
+
+| figure | target | measured | make target |
+|---|---|---|---|
+| lines of the design | 90% | 99.9% (3,463 of 3,468) | `make coverage` |
+| branches of the design | 90% | 99.5% (1,258 of 1,264) | `make coverage` |
+| cover points of the test plan | all | 151 of 165, 14 listed as known misses | `make coverage` |
+
+## CI time
+
+The table gives times measured on a shared machine with 8 cores, where other
+work kept the load average between 12 and 20, so they are well above what
+an idle machine gives. Each Verilator build used two jobs.
+
+| step | time |
+|---|---|
+| Large top-level testbench build, with coverage | 1,056 s and 1,261 s in two runs |
+| Small top-level testbench build, with coverage | 565 s |
+| Large top-level test list, two tests at a time | 483 s |
+| Small top-level test list, two tests at a time | 127 s |
+| Unit targets, two at a time | about 50 minutes, summed from runs made in parts |
+| `make coverage` | 5 s |
+
+`make test` was not timed in one piece, and neither was `.ci/run`. A run
+limited to two cores was not made, so there is no two-core figure. No
+simulated cycles were cut, because the builds take most of the time and
+the longest top-level test runs for 139 s.
+
 ## Synthesis
 
 `make synth` synthesizes the units one at a time with the stock OpenROAD flow
@@ -117,16 +150,20 @@ units of the Large build and `rim_top` as a whole have not been synthesized.
 You need Verilator 5.052, slang, Verible and Yosys with `read_slang`.
 
 ```
-make lint     # Verilator -Wall and slang on both builds
-make test     # unit tests and top-level tests of both builds
-make elab     # Yosys elaboration checks on both builds
-make mutants  # the mutant table against the unit tests
-make model    # the rumur protocol models (needs the rumur package)
-make synth    # unit synthesis and timing on ASAP7 (needs the OpenROAD flow scripts)
+make lint      # Verilator -Wall and slang on both builds
+make -j4 test  # unit tests and top-level tests of both builds, built with coverage
+make coverage  # line, branch and cover-point report of the last make test
+make elab      # Yosys elaboration checks on both builds
+make mutants   # the mutant table against the unit tests
+make model     # the rumur protocol models (needs the rumur package)
+make synth     # unit synthesis and timing on ASAP7 (needs the OpenROAD flow scripts)
 ```
 
-CI runs `.ci/run`, which calls `make lint`, `make test`, `make elab` and
-`make mutants`.
+CI runs `.ci/run`, which calls `make ci`. That target runs `make lint`,
+`make test`, `make elab`, `make formal` and `make mutants` side by side, with
+half as many make jobs as the machine has cores, and `make coverage` once the
+tests are done. The tests are built once, with coverage, and `make coverage`
+reads the data files that they leave.
 
 ## Documents
 
