@@ -159,11 +159,11 @@ make model     # the rumur protocol models (needs the rumur package)
 make synth     # unit synthesis and timing on ASAP7 (needs the OpenROAD flow scripts)
 ```
 
-CI runs `.ci/run`, which calls `make ci`. That target runs `make lint`,
-`make test`, `make elab`, `make formal` and `make mutants` side by side, with
-half as many make jobs as the machine has cores, and `make coverage` once the
-tests are done. The tests are built once, with coverage, and `make coverage`
-reads the data files that they leave.
+CI runs `.ci/run`, which calls `make ci` with half as many make jobs as the
+machine has cores (`CI_JOBS` overrides it). That target runs `make lint`,
+`make test`, `make elab`, `make formal` and `make mutants` side by side, and
+`make coverage` once the tests are done. The tests are built once, with
+coverage, and `make coverage` reads the data files that they leave.
 
 ## Documents
 
