@@ -96,8 +96,6 @@ Design gaps
   not been run again.
 * ERR_PARKED is logged for every parked tracker, since no threshold register
   exists.
-* rim_lbuf sends line poison OR an uncorrectable error with WritePtl data,
-  where the line buffer chapter asks for W poison.
 * A RetryAck to an Evict, which the home never sends, makes the tracker send
   the Evict again instead of reporting a link protocol violation. This was
   found by reading rim_trk and is not covered by a test.

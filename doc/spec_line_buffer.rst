@@ -107,10 +107,13 @@ Every read decodes every word it uses.
    * - Correctable error in any word
      - The word is corrected on the read path and an error of code
        ``ERR_ECC_CORRECTED`` is counted. The row itself is not rewritten.
-   * - Uncorrectable error in a data word, read for SnpRespData, WriteBack,
-       WritePtl or R data
+   * - Uncorrectable error in a data word, read for SnpRespData, WriteBack
+       or R data
      - The word is sent with its poison bit set and an error of code
        ``ERR_ECC_UNCORRECTED`` is logged.
+   * - Uncorrectable error in a data word, read for WritePtl data
+     - Logged as above. The word is sent with its poison bit set only if the
+       byte mask sends at least one of its bytes.
    * - Uncorrectable error in a data word, read by a fill
      - The word's W-poison bit is set in the row, so the poison survives any
        later re-fill. Logged as above.
@@ -156,6 +159,8 @@ The fill's poison of a word is its ``poison`` bit in the CompData, ORed with a
 ``RESP_DERR`` on the CompData. A full-line write has no fill, so
 its line poison is its W poison.
 
-The outgoing poison bits are the line poison for SnpRespData, WriteBack data
-and R data, and the W poison for WritePtl data, in every case ORed with any
-uncorrectable error found on the read.
+The outgoing poison bits of SnpRespData, WriteBack data and R data are the
+line poison, ORed with any uncorrectable error found on the read. WritePtl
+data carries only the piece's bytes, so its poison bits are the W poison,
+ORed with an uncorrectable error found in a word of which the byte mask sends
+at least one byte. The fill's poison never reaches WritePtl data.

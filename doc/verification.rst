@@ -62,7 +62,8 @@ Unit testbenches
        per-ID B order, and the catch-up rate after a stall
    * - ``test-lbuf``
      - row writes and fills, every read kind, ECC errors injected into the
-       array, poison rules, both builds with and without the macro models
+       array, poison rules, the WritePtl data of a poisoned partial write,
+       both builds with and without the macro models
    * - ``test-atom``, ``test-rd``
      - every atomic operation, size, byte order and alignment, and R order,
        lanes and responses

@@ -470,7 +470,8 @@ module rim_lbuf
 
   // Build the outgoing line
   // A cancelled write-back reads no row and goes out as zeros. Only WritePtl
-  // data carries the byte mask.
+  // data carries the byte mask, and it carries the W poison, because the home
+  // merges only the piece's bytes.
   always_comb begin
     wb_line.header = wb_s1_header_q;
     wb_line.byte_mask = '0;
@@ -481,6 +482,7 @@ module rim_lbuf
       wb_line.data   = bank_result[wb_s1_bank_q].data;
       if (wb_s1_header_q.opcode == DAT_WRITE_PTL) begin
         wb_line.byte_mask = bank_result[wb_s1_bank_q].byte_mask;
+        wb_line.poison = bank_result[wb_s1_bank_q].w_poison;
       end
     end
   end

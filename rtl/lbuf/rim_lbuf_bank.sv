@@ -466,13 +466,17 @@ module rim_lbuf_bank
 
   // Present the read to the ports
   // A bad byte mask or poison word makes every poison bit of the row
-  // untrustworthy, so every word goes out poisoned.
+  // untrustworthy, so every word goes out poisoned. WritePtl data takes the W
+  // poison, and an uncorrectable word poisons it only where the byte mask
+  // sends some of its bytes.
   always_comb begin
     read_result.valid = (read_kind_q != READ_NONE) && (read_kind_q != READ_FILL);
     read_result.kind = read_kind_q;
     read_result.idx = read_idx_q;
     read_result.byte_mask = read_row.byte_mask;
     read_result.poison = meta_uncorrectable ? '1 : (read_row.line_poison | word_uncorrectable);
+    read_result.w_poison = meta_uncorrectable ? '1 :
+        (read_row.w_poison | (word_uncorrectable & ~word_cover_none));
     read_result.data = read_row.data;
   end
 

@@ -76,6 +76,7 @@ package rim_lbuf_pkg;
     trk_idx_t     idx;
     line_mask_t   byte_mask;
     line_poison_t poison;
+    line_poison_t w_poison;
     line_data_t   data;
   } read_result_t;
 

@@ -361,9 +361,17 @@ module tb_rim_lbuf;
       e.poison = p.poison;
       e.data = p.data;
       e.skip_words = p.word_bad;
+      // WritePtl data carries the W poison, and a bad word only where the
+      // mask sends some of its bytes
       if (header.opcode == DAT_WRITE_PTL) begin
-        e.byte_mask  = p.byte_mask;
+        e.byte_mask = p.byte_mask;
         e.check_mask = !p.mask_bad;
+        e.poison = p.meta_bad ? '1 : model_w_poison[idx];
+        for (int unsigned word = 0; word < WordsPerLine; word++) begin
+          if (p.word_bad[word] && (|p.byte_mask[8*word+:8])) begin
+            e.poison[word] = 1'b1;
+          end
+        end
       end
     end
     return e;
@@ -1227,6 +1235,60 @@ module tb_rim_lbuf;
     rim_check::check(word.poison == '0, "single flip: word poisoned");
   endtask
 
+  // WritePtl data of a poisoned partial write
+  // The escalated write sends its W poison. Of two uncorrectable words, only
+  // the one whose bytes the mask sends is poisoned, while the fill's poison
+  // stays out of the WritePtl data.
+  task automatic directed_write_ptl_poison();
+    line_word_t word;
+    dat_line_t  sent;
+    trk_idx_t   row;
+    line_data_t piece_data;
+
+    $display("%s: directed WritePtl poison", TestName);
+    row = trk_idx_t'(NumRows - 5);
+    piece_data = random_line();
+    link_lbuf_snp_ready = 1'b1;
+    link_lbuf_wb_ready = 1'b1;
+
+    // Word 0 fully masked, word 1 partly with W poison, fabric poison on words 2 and 3
+    do_piece(row, 64'h0000_0000_0000_0FFF, 8'b0000_0010, piece_data);
+    do_fill(row, FILL_MERGE, 8'b0000_1100, 1'b0, random_line());
+    do_data_read(row, word);
+    rim_check::check(word.poison == 8'b0000_1110, $sformatf(
+                     "WritePtl row: line poison %b, expected 00001110", word.poison));
+
+    // Break a sent word and an unsent word
+    @(negedge clk);
+    inject(row, 0, 2);
+    inject(row, 5, 2);
+
+    // Send the row as WritePtl data
+    @(negedge clk);
+    trk_lbuf_wb = '{valid: 1'b1, idx: row, header: random_header(DAT_WRITE_PTL)};
+    @(negedge clk);
+    while (!wb_taken) begin
+      @(negedge clk);
+    end
+    trk_lbuf_wb = '0;
+    while (!(lbuf_link_wb_valid && link_lbuf_wb_ready)) begin
+      @(negedge clk);
+    end
+    sent = lbuf_link_wb_dat;
+    rim_check::check(sent.poison == 8'b0000_0011, $sformatf(
+                     "WritePtl data: poison %b, expected 00000011", sent.poison));
+    rim_check::check(sent.byte_mask == 64'h0000_0000_0000_0FFF, $sformatf(
+                     "WritePtl data: byte mask %h, expected 0fff", sent.byte_mask));
+    rim_check::check(sent.data[95:64] == piece_data[95:64],
+                     "WritePtl data: the masked bytes of word 1 differ from the piece");
+
+    // R data of the same row still carries the line poison
+    do_data_read(row, word);
+    rim_check::check(word.poison == 8'b0010_1111, $sformatf(
+                     "R data after WritePtl: poison %b, expected 00101111", word.poison));
+    $display("%s: WritePtl poison %b, R data poison %b", TestName, sent.poison, word.poison);
+  endtask
+
   // A cancelled atomic write overtaken by the fill of the re-acquired line
   // A fill of another row of the bank holds the write port, so an atomic write
   // presented then waits while the fill of its own row is commanded. The row
@@ -1634,6 +1696,7 @@ module tb_rim_lbuf;
 
     directed_poison();
     directed_fill_error();
+    directed_write_ptl_poison();
     directed_atomic_overtaken();
     drain();
     directed_link_reset();
