@@ -13,14 +13,6 @@ named in ``dv/cases/known_failures.txt`` with its reason and described here,
 and ``make test`` then reports it as a known failure without failing. That
 file holds no test today.
 
-Failures at seeds outside the lists
------------------------------------
-
-* The tracker testbench's test_drain_timeout, Large build, seed 5 (the list
-  runs seed 1) hangs: after a link reset in mid-drain one piece of 4,000 is
-  never freed, and the cycle watchdog ends the run. Seeds 2 to 4 pass, and
-  seeds 2 to 5 pass in the Small build. The cause is not yet found.
-
 Top-level ECC coverage
 ----------------------
 

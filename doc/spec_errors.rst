@@ -238,6 +238,10 @@ a timeout. The bridge then drops ``rim_mesh_link_req`` and waits in
 * Snoop data and WriteBack data still queued in the line buffer are dropped,
   and a CompAck still waiting for the link is dropped. None of them is sent
   after the link comes up again.
+* WriteBack or WritePtl data that rim_trk had already loaded for the line
+  buffer when the reset came is still accepted after the reset. The link takes
+  the line while it is closed and drops it, and only then is the tracker
+  freed (see the freeing rules in :doc:`spec_trackers`).
 
 The link then goes to ``LINK_DOWN``. It comes up again, unless ``hold_down``
 is set, once every lost line is logged, so that its stream is fenced before

@@ -1,6 +1,6 @@
 #!/bin/bash
 # Tracker and snoop unit tests
-# Usage: dv/unit/trk_snp/run.sh [large|small|both] [test ...]
+# Usage: dv/unit/trk_snp/run.sh [large|small|both] [test[:seed] ...]
 set -u
 cd "$(dirname "$0")/../../.."
 
@@ -10,7 +10,8 @@ tests=("$@")
 if [ ${#tests[@]} -eq 0 ]; then
   tests=(test_full_writes test_partial_writes test_reads test_atomics test_snoops
          test_snoop_writeback test_escalation test_retry test_errors test_grant_errors test_late
-         test_park test_drain_reset test_drain_timeout test_random test_chain_data)
+         test_park test_drain_reset test_drain_timeout test_drain_timeout:5 test_random
+         test_chain_data)
 fi
 read -r -a seeds <<< "${SEEDS:-1}"
 [ "$builds" = both ] && builds="large small"
@@ -35,8 +36,12 @@ for build in $builds; do
     failed=1
     continue
   fi
-  for test in "${tests[@]}"; do
-    for seed in "${seeds[@]}"; do
+  for entry in "${tests[@]}"; do
+    # A test named with a seed runs that seed only
+    test=${entry%%:*}
+    test_seeds=("${seeds[@]}")
+    [ "$entry" != "$test" ] && test_seeds=("${entry#*:}")
+    for seed in "${test_seeds[@]}"; do
       start=$(date +%s)
       if timeout 120 "$out/tb" +TEST=$test +SEED=$seed > "$out/$test.$seed.log" 2>&1 &&
          grep -q "^PASS" "$out/$test.$seed.log"; then

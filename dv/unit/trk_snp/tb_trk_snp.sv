@@ -7,7 +7,7 @@ module tb_trk_snp;
   import rim_pkg::*;
 
   localparam int unsigned MaxStreams = (NumStreams < 8) ? NumStreams : 8;
-  localparam int unsigned Watchdog = 400000;
+  localparam int unsigned Watchdog = 150000;
 
   // Clock and reset
   logic   clk = 1'b0;
@@ -869,6 +869,7 @@ module tb_trk_snp;
     int          seq;
     int          line;
     bit          current;
+    bit          stale;
     line_data_t  data;
     line_mask_t  mask;
     longint      due;
@@ -1546,15 +1547,16 @@ module tb_trk_snp;
     end
 
     // Write-back and WritePtl data into the line buffer
-    if (trk_lbuf_wb.valid && lbuf_trk_wb_ready && link_closed) begin
-      stale_dropped++;
-    end else if (trk_lbuf_wb.valid && lbuf_trk_wb_ready) begin
+    // Data handed over after a link reset still passes through the line
+    // buffer, and the link drops it while traffic is stopped.
+    if (trk_lbuf_wb.valid && lbuf_trk_wb_ready) begin
       wb_data_t entry;
       entry.header = trk_lbuf_wb.header;
       entry.idx = trk_lbuf_wb.idx;
       entry.seq = trk_seq[entry.idx];
       entry.line = (entry.seq >= 0) ? pieces[entry.seq].line : -1;
-      entry.current = (entry.seq >= 0) &&
+      entry.stale = link_closed;
+      entry.current = (entry.seq >= 0) && !entry.stale &&
           (gen_t'(trk_lbuf_wb.header.txn_id / NumTrackers) == trk_req_gen[entry.idx]);
       entry.data = row_data[entry.idx];
       entry.mask = row_mask[entry.idx];
@@ -1580,58 +1582,66 @@ module tb_trk_snp;
       if (entry.header != lbuf_link_wb_header) begin
         fail("write-back data header differs from the queued command");
       end
-      if (entry.current) begin
-        data_queued[entry.line]--;
-        data_gone[entry.line] = cycle + BeatsPerLine;
-        foreach (history[entry.line][position]) begin
-          if ((history[entry.line][position] > entry.seq) &&
-              !pieces[history[entry.line][position]].freed) begin
-            chain_data_waits++;
-            break;
-          end
+      if (entry.stale) begin
+        if (!link_closed) begin
+          fail($sformatf(
+               "tracker %0d: data of the last link session left after the restart", entry.idx));
         end
-      end
-      tag  = entry.header.txn_id;
-      idx  = entry.idx;
-      line = -1;
-      for (int candidate = 0; candidate < memory.size(); candidate++) begin
-        if (wait_data_tag[candidate] == tag) begin
-          line = candidate;
-        end
-      end
-      if (line < 0) begin
-        fail($sformatf("data for tag %0d that the home does not wait for", tag));
+        stale_dropped++;
       end else begin
-        data = entry.data;
-        wait_data_tag[line] = -1;
-        after_snoop = (wb_after_snoop[line] == tag);
-        wb_after_snoop[line] = -1;
-        unique case (entry.header.opcode)
-          DAT_WRITE_BACK: begin
-            if (owner_bridge[line] && (owner_tag[line] == tag)) begin
-              memory[line] = data;
-              owner_bridge[line] = 1'b0;
-            end else if (after_snoop) begin
-              memory[line] = data;
-            end else begin
-              wb_dropped++;
+        if (entry.current) begin
+          data_queued[entry.line]--;
+          data_gone[entry.line] = cycle + BeatsPerLine;
+          foreach (history[entry.line][position]) begin
+            if ((history[entry.line][position] > entry.seq) &&
+                !pieces[history[entry.line][position]].freed) begin
+              chain_data_waits++;
+              break;
             end
           end
-          DAT_WRITE_PTL: begin
-            memory[line] = merge(memory[line], data, entry.mask);
-            send_rsp(RSP_COMP, chance(percent_nderr) ? RESP_NDERR : RESP_OK, line, tag, 2);
+        end
+        tag  = entry.header.txn_id;
+        idx  = entry.idx;
+        line = -1;
+        for (int candidate = 0; candidate < memory.size(); candidate++) begin
+          if (wait_data_tag[candidate] == tag) begin
+            line = candidate;
           end
-          default: begin
-            if (wait_ptl[line]) begin
-              send_rsp(RSP_COMP, RESP_OK, line, tag, 2);
+        end
+        if (line < 0) begin
+          fail($sformatf("data for tag %0d that the home does not wait for", tag));
+        end else begin
+          data = entry.data;
+          wait_data_tag[line] = -1;
+          after_snoop = (wb_after_snoop[line] == tag);
+          wb_after_snoop[line] = -1;
+          unique case (entry.header.opcode)
+            DAT_WRITE_BACK: begin
+              if (owner_bridge[line] && (owner_tag[line] == tag)) begin
+                memory[line] = data;
+                owner_bridge[line] = 1'b0;
+              end else if (after_snoop) begin
+                memory[line] = data;
+              end else begin
+                wb_dropped++;
+              end
             end
-            if (after_snoop) begin
-              fail($sformatf("line %0d: SnpResp without data, then cancelled WriteBack data", line
-                   ));
-              owner_bridge[line] = 1'b0;
+            DAT_WRITE_PTL: begin
+              memory[line] = merge(memory[line], data, entry.mask);
+              send_rsp(RSP_COMP, chance(percent_nderr) ? RESP_NDERR : RESP_OK, line, tag, 2);
             end
-          end
-        endcase
+            default: begin
+              if (wait_ptl[line]) begin
+                send_rsp(RSP_COMP, RESP_OK, line, tag, 2);
+              end
+              if (after_snoop) begin
+                fail($sformatf("line %0d: SnpResp without data, then cancelled WriteBack data", line
+                     ));
+                owner_bridge[line] = 1'b0;
+              end
+            end
+          endcase
+        end
       end
     end
 
