@@ -68,9 +68,6 @@ Missed or unmeasured targets
 Design gaps
 -----------
 
-* rim_trk counts a fill as done at its command, not when rim_lbuf writes the
-  row. A snoop of a row whose write is still queued is excluded only by an
-  assertion in rim_lbuf.
 * The end of a link drain does not wait for a SnpResp still queued in
   rim_snp.
 * Pieces of bursts accepted before a drain can take trackers after the link

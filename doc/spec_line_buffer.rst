@@ -93,6 +93,21 @@ their rows, since a read that was answered before the reset may still return
 its data on R. They free no DAT credits, because the reset gives the mesh its
 credits anew.
 
+Fill reports
+------------
+
+Every fill writes its row two cycles after it leaves its bank's queue, and
+the bank reports that write to rim_trk on ``lbuf_trk_fill_done`` in the same
+cycle. Each bank reports at most one fill per cycle, so the Large build can
+report two. A read of the row that the tracker starts after the report sees
+the fill. rim_trk counts a fill as done only at its report (see
+:doc:`spec_trackers`).
+
+A fill whose row was overwritten by a newer W piece while it was queued leaves
+the queue without writing the row and is not reported. This cannot happen in
+the bridge, because rim_trk frees no tracker whose fill is still queued, so no
+new piece reaches that row first.
+
 Errors in the row
 -----------------
 

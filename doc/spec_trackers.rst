@@ -56,7 +56,8 @@ Tracker states
      - Its request was refused with RetryAck and it waits for a CreditGrant
        from that home.
    * - ``TRK_FILL``
-     - The CompData of its ReadUnique is being written into the row.
+     - The CompData of its ReadUnique is queued in rim_lbuf, and the tracker
+       waits for the report of its row write (see `Fills`_).
    * - ``TRK_OWNED``
      - It owns the line and its row holds the complete line, but it has not
        committed.
@@ -153,8 +154,8 @@ A write piece whose byte mask does not cover all 64 bytes is
        :doc:`spec_line_buffer`).
    * - 4
      - ``TRK_OWNED``
-     - When the fill is complete, CompAck is sent. The tracker waits for
-       commit permission.
+     - When rim_lbuf reports the row write, CompAck is sent. The tracker
+       waits for commit permission.
    * - 5 to 8
      - ``TRK_COMMITTED`` to ``TRK_DONE``
      - As steps 4 to 7 of a full-line write.
@@ -210,7 +211,8 @@ buffer and its row receives the whole line.
      - The tracker sends ReadUnique.
    * - 2
      - ``TRK_WAIT_GRANT``, ``TRK_FILL``
-     - CompData arrives and fills the whole row.
+     - CompData arrives and fills the whole row. The tracker waits for the
+       report of the row write.
    * - 3
      - ``TRK_OWNED``
      - CompAck is sent. The tracker waits for commit permission.
@@ -298,6 +300,9 @@ A tracker is freed when all of these hold.
   taken by the link. Freed earlier, the tracker would let the next tracker on
   its line send a request that reaches the home ahead of that data. The gap is
   widest in the Small build, where a line leaves as two DAT flits.
+* No fill of its row is still queued in rim_lbuf. A read's fabric data is
+  written to the row even when it was passed to rim_rd on the bypass, and the
+  next tracker of the row must not receive that write's report.
 * Any line that it supplied to a snoop has been taken by the link as
   SnpRespData. rim_snp reports the supply on ``snp_trk_supply_done`` in the
   cycle after the link takes that line, for the same reason.
@@ -322,6 +327,27 @@ pieces on one line are performed in arrival order, whatever their streams or
 kinds. A write piece's data is still written to its own row while it is
 chained. A read chained behind a read waits as well, which is allowed to be
 slow.
+
+Fills
+-----
+
+CompData that a tracker takes is written to its row by a fill command to
+rim_lbuf in the next cycle. The fill waits in the queue of its line-buffer bank
+behind earlier fills, and behind W pieces and reads of the bank that rank above
+it, so its row write can come several cycles later. rim_lbuf reports each row
+write on ``lbuf_trk_fill_done``, one report per bank per cycle, in the cycle of
+the write.
+
+A tracker counts a fill as done only at that report. It stays in ``TRK_FILL``
+until then, and only then becomes ``TRK_OWNED`` (or ``TRK_ATOMIC`` with
+permission), sends CompAck and may commit. A snoop, a write-back and the atomic
+ALU therefore never read a row whose fill is still queued. rim_lbuf keeps an
+assertion that no snoop read meets a queued write of its row.
+
+A tracker has at most one fill in flight. A tracker whose fill is still queued
+sends no request and is not freed. A snoop that reaches a tracker in
+``TRK_FILL`` releases the line at once, but the request that re-acquires it
+waits for the report of the earlier fill.
 
 Commit
 ------
@@ -348,8 +374,8 @@ no CompAck, and the piece fails (see :doc:`spec_errors`).
 
 * After the Comp of a MakeUnique, CompAck may be sent at once, because the
   row already holds the full line.
-* After the CompData of a ReadUnique, CompAck is sent when the fill is
-  complete (both DAT flits in the Small build).
+* After the CompData of a ReadUnique, CompAck is sent once rim_lbuf reports
+  the row write of the fill (see `Fills`_).
 * A tracker that already has commit permission when its grant arrives commits
   first and sends CompAck after the commit. An atomic sends it after its ALU
   row write.

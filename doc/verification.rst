@@ -54,7 +54,9 @@ Unit testbenches
    * - ``test-trk_snp``
      - rim_trk with rim_snp: the life of every kind of piece, chains, the
        CompAck rule, grants refused with an error, snoop decisions, retry
-       and grant, late responses
+       and grant, late responses, and a model of the line buffer's bank
+       queues that writes each row only at its reported fill, with snoops and
+       commits next to the fill write (test_fill_race)
    * - ``test-snp``, ``test-req``
      - the line CAM and snoop flow, and the oldest-first and kept-grant rules
    * - ``test-order``
@@ -63,7 +65,8 @@ Unit testbenches
    * - ``test-lbuf``
      - row writes and fills, every read kind, ECC errors injected into the
        array, poison rules, the WritePtl data of a poisoned partial write,
-       both builds with and without the macro models
+       the report of each fill's row write, both builds with and without the
+       macro models
    * - ``test-atom``, ``test-rd``
      - every atomic operation, size, byte order and alignment, and R order,
        lanes and responses

@@ -15,10 +15,11 @@ module rim_lbuf
     input  piece_data_t axi_lbuf_piece_data,
 
     // Fabric data
-    input  logic                   link_rx_dat_valid,
-    input  dat_line_t              link_rx_dat_line,
-    input  fill_cmd_t              trk_lbuf_fill,
-    output logic      [NumBanks:0] lbuf_link_dat_free,
+    input  logic                     link_rx_dat_valid,
+    input  dat_line_t                link_rx_dat_line,
+    input  fill_cmd_t                trk_lbuf_fill,
+    output logic      [  NumBanks:0] lbuf_link_dat_free,
+    output trk_ref_t  [NumBanks-1:0] lbuf_trk_fill_done,
 
     // Atomic reads and writes
     input  lbuf_read_t  atom_lbuf_read,
@@ -324,6 +325,7 @@ module rim_lbuf
         .fill_crowded     (bank_fill_crowded[bank]),
         .fill_pop_out     (bank_fill_pop[bank]),
         .fill_count_out   (bank_fill_count[bank]),
+        .fill_done_out    (lbuf_trk_fill_done[bank]),
         .snoop_read_valid (bank_snoop_read[bank]),
         .snoop_read_idx   (snp_lbuf_read.idx),
         .snoop_read_hazard(bank_snoop_hazard[bank]),

@@ -22,6 +22,7 @@ module rim_lbuf_bank
     output logic                                  fill_crowded,
     output logic                                  fill_pop_out,
     output logic        [FillQueueCountWidth-1:0] fill_count_out,
+    output trk_ref_t                              fill_done_out,
 
     // Snoop reads, never refused
     input  logic     snoop_read_valid,
@@ -535,6 +536,10 @@ module rim_lbuf_bank
       fill_s2_row_q <= merge_row;
     end
   end
+
+  // Report each fill in the cycle of its row write
+  assign fill_done_out.valid = fill_s2_valid_q;
+  assign fill_done_out.idx   = fill_s2_idx_q;
 
   // The W queue takes no kills, and only the fill queue head is examined
   /* verilator lint_off UNUSEDSIGNAL */

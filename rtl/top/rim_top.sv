@@ -158,6 +158,7 @@ module rim_top
   logic                              link_trk_comp_ack_ready;
   logic                              trk_link_protocol_error;
   fill_cmd_t                         trk_lbuf_fill;
+  trk_ref_t        [   NumBanks-1:0] lbuf_trk_fill_done;
   rd_data_cmd_t                      trk_rd_data;
   lbuf_dat_read_t                    trk_lbuf_wb;
   logic                              lbuf_trk_wb_ready;
@@ -327,6 +328,7 @@ module rim_top
       .trk_link_protocol_error (trk_link_protocol_error),
       .trk_lbuf_fill           (trk_lbuf_fill),
       .trk_rd_data             (trk_rd_data),
+      .lbuf_trk_fill_done      (lbuf_trk_fill_done),
       .trk_lbuf_wb             (trk_lbuf_wb),
       .lbuf_trk_wb_ready       (lbuf_trk_wb_ready),
       .lbuf_link_wb_valid      (lbuf_link_wb_valid),
@@ -385,6 +387,7 @@ module rim_top
       .link_rx_dat_line     (link_rx_dat_line),
       .trk_lbuf_fill        (trk_lbuf_fill),
       .lbuf_link_dat_free   (lbuf_link_dat_free),
+      .lbuf_trk_fill_done   (lbuf_trk_fill_done),
       .lbuf_link_dat_pending(lbuf_link_dat_pending),
       .link_reset           (link_reset),
       .atom_lbuf_read       (atom_lbuf_read),

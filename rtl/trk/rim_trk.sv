@@ -71,9 +71,10 @@ module rim_trk
     input  logic            link_trk_comp_ack_ready,
     output logic            trk_link_protocol_error,
 
-    // Fabric data commands
-    output fill_cmd_t    trk_lbuf_fill,
-    output rd_data_cmd_t trk_rd_data,
+    // Fabric data commands and row writes
+    output fill_cmd_t                   trk_lbuf_fill,
+    output rd_data_cmd_t                trk_rd_data,
+    input  trk_ref_t     [NumBanks-1:0] lbuf_trk_fill_done,
 
     // Write-back and WritePtl data
     output lbuf_dat_read_t trk_lbuf_wb,
@@ -134,6 +135,7 @@ module rim_trk
   trk_vec_t       sent_hit;
   trk_vec_t       snoop_hit;
   trk_vec_t       supply_done_hit;
+  trk_vec_t       fill_done_hit;
   trk_vec_t       written_hit;
   trk_vec_t       rd_done_hit;
 
@@ -154,6 +156,10 @@ module rim_trk
     sent_hit = decode_ref(req_trk_sent[0]) | decode_ref(req_trk_sent[1]);
     snoop_hit = decode_ref(snoop_ref);
     supply_done_hit = decode_ref(snp_trk_supply_done);
+    fill_done_hit = '0;
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      fill_done_hit = fill_done_hit | decode_ref(lbuf_trk_fill_done[bank]);
+    end
     written_hit = decode_ref(atom_trk_written);
     rd_done_hit = decode_ref(rd_trk_done);
   end
@@ -270,6 +276,7 @@ module rim_trk
       entry_event[index].escalate = snp_trk_escalate[index];
       entry_event[index].rsp_hit = {rsp_hit[1][index], rsp_hit[0][index]};
       entry_event[index].dat_hit = dat_hit[index];
+      entry_event[index].fill_done = fill_done_hit[index];
       entry_event[index].snoop = snoop_hit[index];
       entry_event[index].supply_done = supply_done_hit[index];
       entry_event[index].written = written_hit[index];

@@ -182,6 +182,13 @@ module rim_trk_array
       d.supply_wait = 1'b1;
     end
 
+    // Track the fill until its row write
+    // A tracker with a fill still queued in rim_lbuf neither requests again
+    // nor is freed, so it has at most one fill in flight, and the next
+    // report of its row is the one it waits for.
+    d.fill_pending = (q.fill_pending && !ev.fill_done) ||
+        (ev.dat_hit && (dat_answer.mode != FILL_DROP));
+
     // Commit-time write-back request
     if ((d.state == TRK_COMMITTED) && (q.state != TRK_COMMITTED)) begin
       d.opcode = REQ_WRITE_BACK_FULL;
@@ -264,7 +271,8 @@ module rim_trk_array
 
     // Levels for the next cycle
     d.want = !sh.reset && (d.ack == ACK_NONE) &&
-        (((d.state == TRK_REQUEST) && (d.hold == '0) && ((d.opcode == REQ_EVICT) || !sh.drain)) ||
+        (((d.state == TRK_REQUEST) && (d.hold == '0) && !d.fill_pending &&
+          ((d.opcode == REQ_EVICT) || !sh.drain)) ||
          (d.state == TRK_COMMITTED));
     d.commit_ready = (d.state == TRK_OWNED) &&
         ((d.kind == KIND_WRITE_FULL) || (d.kind == KIND_WRITE_PARTIAL));
@@ -383,8 +391,8 @@ module rim_trk_array
 
       free_request_out[index] = (q.state == TRK_DONE) && q.unlisted &&
           ((q.kind != KIND_READ) || q.rd_done) && !q.supply_wait && (q.ack == ACK_NONE) &&
-          !q.wb_inflight && !q.done_pending && !q.fail_pending && !q.rdrep_pending &&
-          !q.err_pending;
+          !q.wb_inflight && !q.fill_pending && !q.done_pending && !q.fail_pending &&
+          !q.rdrep_pending && !q.err_pending;
       park_out[index] = &marked_of(q.mark);
       unpark_out[index] = (q.state == TRK_FREE) && q.parked && !(&marked_of(q.mark)) &&
           !q.err_pending;

@@ -55,12 +55,13 @@ module rim_trk_checker
     input logic           link_lbuf_wb_ready,
 
     // Events
-    input rd_data_cmd_t trk_rd_data,
-    input trk_ref_t     trk_atom_start,
-    input trk_ref_t     trk_atom_cancel,
-    input trk_ref_t     atom_trk_written,
-    input trk_ref_t     rd_trk_done,
-    input logic         link_reset,
+    input rd_data_cmd_t                trk_rd_data,
+    input trk_ref_t     [NumBanks-1:0] lbuf_trk_fill_done,
+    input trk_ref_t                    trk_atom_start,
+    input trk_ref_t                    trk_atom_cancel,
+    input trk_ref_t                    atom_trk_written,
+    input trk_ref_t                    rd_trk_done,
+    input logic                        link_reset,
 
     // Tracker registers and the free pool
     input entry_t         entry     [NumTrackers],
@@ -479,6 +480,33 @@ module rim_trk_checker
       (!trk_order_fail.valid || (!free_vec[trk_order_fail.idx] && trk_order_fail.error)))
   else $error("rim_trk: order event for a free tracker");
 
+  // Fill before ownership
+  // A row write reported by rim_lbuf belongs to the tracker's one fill in
+  // flight, and no tracker owns, commits or runs the ALU on a row whose fill
+  // is still queued.
+  trk_vec_t fill_stray_vec;
+  trk_vec_t fill_early_vec;
+
+  always_comb begin
+    fill_stray_vec = '0;
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      if (lbuf_trk_fill_done[bank].valid && !entry[lbuf_trk_fill_done[bank].idx].fill_pending) begin
+        fill_stray_vec[lbuf_trk_fill_done[bank].idx] = 1'b1;
+      end
+    end
+    for (int unsigned index = 0; index < NumTrackers; index++) begin
+      fill_early_vec[index] = entry[index].fill_pending &&
+          ((entry[index].state == TRK_OWNED) || (entry[index].state == TRK_ATOMIC) ||
+           (entry[index].state == TRK_COMMITTED));
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) fill_stray_vec == '0)
+  else $error("rim_trk: row write reported for a tracker without a fill in flight");
+
+  assert property (@(posedge clk) disable iff (!rst_n) fill_early_vec == '0)
+  else $error("rim_trk: line owned while its fill is still queued");
+
   // Cases worth seeing
   cover property (@(posedge clk) disable iff (!rst_n)
       snp_trk_snoop.valid && order_trk_grant[0].valid &&
@@ -542,6 +570,7 @@ bind rim_trk rim_trk_checker u_rim_trk_checker (
     .lbuf_link_wb_header    (lbuf_link_wb_header),
     .link_lbuf_wb_ready     (link_lbuf_wb_ready),
     .trk_rd_data            (trk_rd_data),
+    .lbuf_trk_fill_done     (lbuf_trk_fill_done),
     .trk_atom_start         (trk_atom_start),
     .trk_atom_cancel        (trk_atom_cancel),
     .atom_trk_written       (atom_trk_written),

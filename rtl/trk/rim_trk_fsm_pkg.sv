@@ -68,6 +68,7 @@ package rim_trk_fsm_pkg;
     v.dat_current = ev.dat_hit && (sh.dat_gen == q.gen) && !v.marked[q.gen];
     v.dat_stray = ev.dat_hit && !v.dat_current && !v.marked[sh.dat_gen];
     v.dat_err = sh.dat_err;
+    v.fill_landed = !q.fill_pending || ev.fill_done;
 
     // Chain v.wake
     v.wake = (sh.free_event.valid && (sh.free_event.idx == q.pred)) ||
@@ -385,9 +386,16 @@ package rim_trk_fsm_pkg;
       end
 
       // Fill of a ReadUnique grant
+      // The line counts as owned only once rim_lbuf reports the row write, so
+      // no commit, CompAck or snoop supply can reach a row whose fill waits in
+      // a bank queue.
       TRK_FILL: begin
         if (ev.snoop) begin
           act_release = 1'b1;
+        end else if (!v.fill_landed) begin
+          if (v.fail_now) begin
+            d.failed = 1'b1;
+          end
         end else if (v.fail_now || q.failed) begin
           act_evict = 1'b1;
         end else if (q.perm) begin

@@ -78,41 +78,42 @@ module tb_rim_lbuf;
     bit          one_bank;
   } phase_t;
 
-  logic                        clk;
-  logic                        rst_n;
+  logic                          clk;
+  logic                          rst_n;
 
   // Design ports
-  logic                        lbuf_trk_wpiece_ready;
-  trk_ref_t                    trk_lbuf_wpiece;
-  piece_data_t                 axi_lbuf_piece_data;
-  logic                        link_rx_dat_valid;
-  dat_line_t                   link_rx_dat_line;
-  fill_cmd_t                   trk_lbuf_fill;
-  logic           [NumBanks:0] lbuf_link_dat_free;
-  logic                        link_reset;
-  logic                        lbuf_link_dat_pending;
-  lbuf_read_t                  atom_lbuf_read;
-  logic                        lbuf_atom_read_ready;
-  logic                        lbuf_atom_data_valid;
-  trk_idx_t                    lbuf_atom_data_idx;
-  line_word_t                  lbuf_atom_data;
-  lbuf_write_t                 atom_lbuf_write;
-  logic                        lbuf_atom_write_ready;
-  lbuf_dat_read_t              snp_lbuf_read;
-  logic                        lbuf_link_snp_valid;
-  dat_line_t                   lbuf_link_snp_dat;
-  logic                        link_lbuf_snp_ready;
-  lbuf_dat_read_t              trk_lbuf_wb;
-  logic                        lbuf_trk_wb_ready;
-  logic                        lbuf_link_wb_valid;
-  dat_line_t                   lbuf_link_wb_dat;
-  logic                        link_lbuf_wb_ready;
-  lbuf_read_t                  rd_lbuf_read;
-  logic                        lbuf_rd_read_ready;
-  logic                        lbuf_rd_data_valid;
-  trk_idx_t                    lbuf_rd_data_idx;
-  line_word_t                  lbuf_rd_data;
-  err_event_t                  lbuf_ras_error;
+  logic                          lbuf_trk_wpiece_ready;
+  trk_ref_t                      trk_lbuf_wpiece;
+  piece_data_t                   axi_lbuf_piece_data;
+  logic                          link_rx_dat_valid;
+  dat_line_t                     link_rx_dat_line;
+  fill_cmd_t                     trk_lbuf_fill;
+  logic           [  NumBanks:0] lbuf_link_dat_free;
+  trk_ref_t       [NumBanks-1:0] lbuf_trk_fill_done;
+  logic                          link_reset;
+  logic                          lbuf_link_dat_pending;
+  lbuf_read_t                    atom_lbuf_read;
+  logic                          lbuf_atom_read_ready;
+  logic                          lbuf_atom_data_valid;
+  trk_idx_t                      lbuf_atom_data_idx;
+  line_word_t                    lbuf_atom_data;
+  lbuf_write_t                   atom_lbuf_write;
+  logic                          lbuf_atom_write_ready;
+  lbuf_dat_read_t                snp_lbuf_read;
+  logic                          lbuf_link_snp_valid;
+  dat_line_t                     lbuf_link_snp_dat;
+  logic                          link_lbuf_snp_ready;
+  lbuf_dat_read_t                trk_lbuf_wb;
+  logic                          lbuf_trk_wb_ready;
+  logic                          lbuf_link_wb_valid;
+  dat_line_t                     lbuf_link_wb_dat;
+  logic                          link_lbuf_wb_ready;
+  lbuf_read_t                    rd_lbuf_read;
+  logic                          lbuf_rd_read_ready;
+  logic                          lbuf_rd_data_valid;
+  trk_idx_t                      lbuf_rd_data_idx;
+  line_word_t                    lbuf_rd_data;
+  err_event_t                    lbuf_ras_error;
 
   rim_lbuf #(
       .UseMacros(UseMacros)
@@ -126,6 +127,7 @@ module tb_rim_lbuf;
       .link_rx_dat_line     (link_rx_dat_line),
       .trk_lbuf_fill        (trk_lbuf_fill),
       .lbuf_link_dat_free   (lbuf_link_dat_free),
+      .lbuf_trk_fill_done   (lbuf_trk_fill_done),
       .lbuf_link_dat_pending(lbuf_link_dat_pending),
       .atom_lbuf_read       (atom_lbuf_read),
       .lbuf_atom_read_ready (lbuf_atom_read_ready),
@@ -178,6 +180,7 @@ module tb_rim_lbuf;
   int unsigned    outstanding         [NumRows];
   bit             fill_error_open     [NumRows];
   bit             fill_open           [NumRows];
+  int unsigned    fills_unreported    [NumRows];
 
   // Expected outputs and events
   expected_line_t snoop_expect        [      $];
@@ -205,6 +208,7 @@ module tb_rim_lbuf;
   int unsigned    stat_injections;
   int unsigned    stat_stalls;
   int unsigned    stat_dead_fills;
+  int unsigned    stat_fill_reports;
   int unsigned    stat_urgent_pieces;
   int unsigned    stat_fill_first;
   int unsigned    stat_wb_held;
@@ -622,6 +626,7 @@ module tb_rim_lbuf;
       end
       if (trk_lbuf_fill.valid && (trk_lbuf_fill.mode != FILL_DROP)) begin
         fill_open[trk_lbuf_fill.idx] = 1'b1;
+        fills_unreported[trk_lbuf_fill.idx]++;
         if (atom_lbuf_write.valid && !atom_write_taken &&
             (atom_lbuf_write.idx == trk_lbuf_fill.idx)) begin
           atom_write_overtaken = 1'b1;
@@ -641,6 +646,23 @@ module tb_rim_lbuf;
           end
           default: stat_drops++;
         endcase
+      end
+
+      // Row writes of fills
+      // A fill that a newer W piece overwrote while queued reports nothing.
+      for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+        if (lbuf_trk_fill_done[bank].valid) begin
+          trk_idx_t row;
+          row = lbuf_trk_fill_done[bank].idx;
+          rim_check::check(bank_of(row) == bank_t'(bank), $sformatf(
+                           "fill of row %0d reported by bank %0d", row, bank));
+          rim_check::check(fills_unreported[row] > 0, $sformatf(
+                           "row write reported for row %0d without a fill", row));
+          if (fills_unreported[row] > 0) begin
+            fills_unreported[row]--;
+          end
+          stat_fill_reports++;
+        end
       end
 
       // Outputs
@@ -1289,6 +1311,72 @@ module tb_rim_lbuf;
     $display("%s: WritePtl poison %b, R data poison %b", TestName, sent.poison, word.poison);
   endtask
 
+  // A fill reported in the cycle of its row write
+  // Snoop reads of another row hold the bank's read port, so the merging fill
+  // waits in the queue. A snoop read of the filled row in the cycle after the
+  // report, the earliest a tracker can act on it, must see the fabric line.
+  task automatic directed_fill_report();
+    line_word_t  word;
+    trk_idx_t    row;
+    trk_idx_t    other_row;
+    int unsigned waited;
+    bit          reported;
+
+    $display("%s: directed fill report", TestName);
+    row = trk_idx_t'(10 * NumBanks);
+    other_row = trk_idx_t'(12 * NumBanks);
+    link_lbuf_snp_ready = 1'b1;
+    link_lbuf_wb_ready = 1'b1;
+    do_piece(other_row, '1, '0, random_line());
+    do_piece(row, 64'h0000_0000_00FF_00FF, '0, random_line());
+    do_data_read(other_row, word);
+    do_data_read(row, word);
+
+    // Hold the read port while the fill is commanded
+    @(negedge clk);
+    snp_lbuf_read = '{valid: 1'b1, idx: other_row, header: random_header(DAT_SNP_RESP_DATA)};
+    link_rx_dat_valid = 1'b1;
+    link_rx_dat_line = '{
+        header: random_header(DAT_COMP_DATA),
+        byte_mask: '0,
+        poison: 8'b0001_0000,
+        data: random_line()
+    };
+    dat_credits -= BeatsPerLine;
+    @(negedge clk);
+    link_rx_dat_valid = 1'b0;
+    trk_lbuf_fill = '{valid: 1'b1, idx: row, mode: FILL_MERGE, data_error: 1'b0};
+    @(negedge clk);
+    trk_lbuf_fill = '0;
+    reported = 1'b0;
+    waited = 0;
+    repeat (4) begin
+      reported = reported ||
+          (lbuf_trk_fill_done[bank_of(row)].valid && (lbuf_trk_fill_done[bank_of(row)].idx == row));
+      waited++;
+      @(negedge clk);
+    end
+    snp_lbuf_read = '0;
+    rim_check::check(!reported, "fill reported while the read port was held");
+
+    // Snoop the row in the cycle after its report
+    while (!(lbuf_trk_fill_done[bank_of(
+        row
+    )].valid && (lbuf_trk_fill_done[bank_of(
+        row
+    )].idx == row)) && (waited < 20)) begin
+      waited++;
+      @(negedge clk);
+    end
+    rim_check::check(waited < 20, "fill never reported");
+    @(negedge clk);
+    snp_lbuf_read = '{valid: 1'b1, idx: row, header: random_header(DAT_SNP_RESP_DATA)};
+    @(negedge clk);
+    snp_lbuf_read = '0;
+    drain();
+    $display("%s: fill reported %0d cycles after its command", TestName, waited + 1);
+  endtask
+
   // A cancelled atomic write overtaken by the fill of the re-acquired line
   // A fill of another row of the bank holds the write port, so an atomic write
   // presented then waits while the fill of its own row is commanded. The row
@@ -1510,6 +1598,7 @@ module tb_rim_lbuf;
       outstanding[row] = 0;
       fill_error_open[row] = 1'b0;
       fill_open[row] = 1'b0;
+      fills_unreported[row] = 0;
       ue_expect[row] = 0;
       for (int unsigned field = 0; field < NumFields; field++) begin
         model_flips[row][field] = '0;
@@ -1697,6 +1786,7 @@ module tb_rim_lbuf;
     directed_poison();
     directed_fill_error();
     directed_write_ptl_poison();
+    directed_fill_report();
     directed_atomic_overtaken();
     drain();
     directed_link_reset();
@@ -1766,7 +1856,8 @@ module tb_rim_lbuf;
     $display(
         "%s: bank 0 saw %0d dead fills, %0d cycles of W pieces raised, %0d of fills first, %0d of write-backs held",
         TestName, stat_dead_fills, stat_urgent_pieces, stat_fill_first, stat_wb_held);
-    $display("%s: %0d lines freed their DAT credits", TestName, stat_credit_lines);
+    $display("%s: %0d lines freed their DAT credits, %0d fills reported their row write", TestName,
+             stat_credit_lines, stat_fill_reports);
     rim_check::check(stat_merge_fills > 100 && stat_snoops > 100 && stat_injections > 50,
                      "too little traffic of some kind to trust the run");
     rim_check::check(

@@ -46,6 +46,8 @@ module tb_trk_snp;
   int                                timeout_base;
   int                                late_delay;
   int                                percent_evict_slow;
+  int                                percent_snoop_at_ack;
+  int                                fill_delay_max;
   bit                                drain_test;
   int                                drain_reset_delay;
   bit                                expect_escalation;
@@ -93,6 +95,7 @@ module tb_trk_snp;
   logic                              link_trk_comp_ack_ready;
   logic                              trk_link_protocol_error;
   fill_cmd_t                         trk_lbuf_fill;
+  trk_ref_t        [   NumBanks-1:0] lbuf_trk_fill_done;
   rd_data_cmd_t                      trk_rd_data;
   lbuf_dat_read_t                    trk_lbuf_wb;
   logic                              lbuf_trk_wb_ready;
@@ -164,6 +167,7 @@ module tb_trk_snp;
       .trk_link_protocol_error (trk_link_protocol_error),
       .trk_lbuf_fill           (trk_lbuf_fill),
       .trk_rd_data             (trk_rd_data),
+      .lbuf_trk_fill_done      (lbuf_trk_fill_done),
       .trk_lbuf_wb             (trk_lbuf_wb),
       .lbuf_trk_wb_ready       (lbuf_trk_wb_ready),
       .lbuf_link_wb_valid      (lbuf_link_wb_valid),
@@ -282,6 +286,9 @@ module tb_trk_snp;
   int refused_comps = 0;
   int refused_fills = 0;
   int refused_late = 0;
+  int snoops_near_fill = 0;
+  int commits_near_fill = 0;
+  int fills_waited = 0;
 
   function automatic void fail(string message);
     errors++;
@@ -557,6 +564,12 @@ module tb_trk_snp;
             order_committed[idx]  = 1'b1;
             pieces[seq].performed = 1'b1;
             shadow_committed[idx] = 1'b1;
+            if (fills_queued_of[idx] > 0) begin
+              fail($sformatf("tracker %0d committed while its fill is queued", idx));
+            end
+            if ((fill_cycle[idx] != 0) && (cycle <= fill_cycle[idx] + 2)) begin
+              commits_near_fill++;
+            end
           end
           GRANT_START: begin
             order_started[idx] = 1'b1;
@@ -984,6 +997,71 @@ module tb_trk_snp;
     rd_trk_done <= done;
   end
 
+  // Fill queues of the line buffer banks
+  // A fill writes its row at least two cycles after its command, and later
+  // when other accesses hold its bank, in command order per bank. The row
+  // model changes only at that write, which rim_lbuf reports to the tracker.
+  typedef struct {
+    int         idx;
+    fill_mode_e mode;
+    line_data_t data;
+    longint     due;
+  } queued_fill_t;
+
+  localparam int unsigned FillWriteCycles = 2;
+
+  queued_fill_t fill_queue     [   NumBanks] [$];
+  queued_fill_t fill_written   [   NumBanks];
+  int           fills_queued_of[NumTrackers];
+
+  function automatic void queue_fill(int idx, fill_mode_e mode, line_data_t data);
+    queued_fill_t entry;
+    int           bank;
+    bank = idx % NumBanks;
+    entry.idx = idx;
+    entry.mode = mode;
+    entry.data = data;
+    entry.due = cycle + FillWriteCycles + $urandom_range(fill_delay_max);
+    if ((fill_queue[bank].size() != 0) && (fill_queue[bank][$].due >= entry.due)) begin
+      entry.due = fill_queue[bank][$].due + 1;
+    end
+    if (entry.due > cycle + FillWriteCycles) begin
+      fills_waited++;
+    end
+    fill_queue[bank].push_back(entry);
+    fills_queued_of[idx]++;
+  endfunction
+
+  always @(negedge clk) begin
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      trk_ref_t written;
+      written = '0;
+      if (rst_n && (fill_queue[bank].size() != 0) && (fill_queue[bank][0].due <= cycle)) begin
+        fill_written[bank] = fill_queue[bank].pop_front();
+        written.valid = 1'b1;
+        written.idx = trk_idx_t'(fill_written[bank].idx);
+      end
+      lbuf_trk_fill_done[bank] <= written;
+    end
+  end
+
+  // Write the row of a reported fill
+  function automatic void fill_rows();
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      if (lbuf_trk_fill_done[bank].valid) begin
+        queued_fill_t entry;
+        entry = fill_written[bank];
+        if (entry.mode == FILL_MERGE) begin
+          row_data[entry.idx] = merge(entry.data, row_data[entry.idx], row_mask[entry.idx]);
+        end else begin
+          row_data[entry.idx] = entry.data;
+        end
+        fill_cycle[entry.idx] = cycle;
+        fills_queued_of[entry.idx]--;
+      end
+    end
+  endfunction
+
   // ----------------------------------------------------------------------
   // Shadow of the snoop decision table
   // ----------------------------------------------------------------------
@@ -1225,6 +1303,10 @@ module tb_trk_snp;
         snoop_wb_after++;
       end
       expect_snoop(snp_trk_snoop.idx);
+      if ((fills_queued_of[snp_trk_snoop.idx] > 0) ||
+          ((fill_cycle[snp_trk_snoop.idx] != 0) && (cycle <= fill_cycle[snp_trk_snoop.idx] + 8))) begin
+        snoops_near_fill++;
+      end
       if (decision_check && !shadow_doubt[snp_trk_snoop.idx]) begin
         if (trk_atom_cancel.valid != expect_cancel) begin
           fail($sformatf(
@@ -1427,13 +1509,8 @@ module tb_trk_snp;
       if (!dat_last_valid || (trk_idx_t'(int'(dat_last.header.txn_id) % NumTrackers) != trk_lbuf_fill.idx)) begin
         fail("fill command without its data line");
       end
-      unique case (trk_lbuf_fill.mode)
-        FILL_FULL: row_data[idx] = dat_last.data;
-        FILL_MERGE: row_data[idx] = merge(dat_last.data, row_data[idx], row_mask[idx]);
-        default: ;
-      endcase
       if (trk_lbuf_fill.mode != FILL_DROP) begin
-        fill_cycle[idx] = cycle;
+        queue_fill(idx, trk_lbuf_fill.mode, dat_last.data);
       end
     end else if (dat_last_valid) begin
       fail("fabric data without a fill command");
@@ -1528,6 +1605,15 @@ module tb_trk_snp;
       end else begin
         open_acks[tag]--;
         wait_ack[grant_line[tag]] = 1'b0;
+
+        // Take the line back at once now and then, right behind the grant
+        if (owner_bridge[grant_line[tag]] && (owner_tag[grant_line[tag]] == tag) &&
+            !snoop_open[grant_line[tag]] && (snoop_credits > 0) && chance(
+                percent_snoop_at_ack
+            )) begin
+          send_snoop(grant_line[tag]);
+          snoop_credits--;
+        end
         if ((trk_req_gen[idx] == gen_t'(tag / NumTrackers)) && !shadow_doubt[idx] &&
             !pieces[trk_seq[idx]].failed) begin
           if (grant_is_fill[tag] && !(fill_cycle[idx] > grant_delivered[tag])) begin
@@ -1551,6 +1637,10 @@ module tb_trk_snp;
     // buffer, and the link drops it while traffic is stopped.
     if (trk_lbuf_wb.valid && lbuf_trk_wb_ready) begin
       wb_data_t entry;
+      if ((trk_lbuf_wb.header.opcode != DAT_WRITE_BACK_CANCEL) &&
+          (fills_queued_of[trk_lbuf_wb.idx] > 0)) begin
+        fail($sformatf("tracker %0d: data of a row whose fill is queued", trk_lbuf_wb.idx));
+      end
       entry.header = trk_lbuf_wb.header;
       entry.idx = trk_lbuf_wb.idx;
       entry.seq = trk_seq[entry.idx];
@@ -1649,6 +1739,9 @@ module tb_trk_snp;
     if (snp_link_resp.valid && link_snp_resp_ready) begin
       snoop_answered(snoop_line[snp_link_resp.txn_id], 1'b0, '0);
     end
+    if (snp_lbuf_read.valid && (fills_queued_of[snp_lbuf_read.idx] > 0)) begin
+      fail($sformatf("snoop data read of row %0d while its fill is queued", snp_lbuf_read.idx));
+    end
     if (snp_lbuf_read.valid) begin
       snoop_answered(snoop_line[snp_lbuf_read.header.txn_id], 1'b1, row_data[snp_lbuf_read.idx]);
       snoop_lines_held++;
@@ -1667,6 +1760,9 @@ module tb_trk_snp;
         wb_timeouts_of[idx] = 0;
         seq = trk_seq[idx];
         frees_seen++;
+        if (fills_queued_of[idx] > 0) begin
+          fail($sformatf("tracker %0d freed while its fill is queued", idx));
+        end
         if (seq < 0) begin
           fail($sformatf("tracker %0d freed twice", idx));
         end else begin
@@ -1729,6 +1825,9 @@ module tb_trk_snp;
         escalations++;
       end
     end
+
+    // Row writes of this cycle, after every read of it
+    fill_rows();
 
     // Home work for the next cycle
     home_serve();
@@ -1805,6 +1904,8 @@ module tb_trk_snp;
     timeout_base = 2000;
     late_delay = 0;
     percent_evict_slow = 0;
+    percent_snoop_at_ack = 0;
+    fill_delay_max = 3;
     drain_test = 1'b0;
     drain_reset_delay = 0;
     expect_escalation = 1'b0;
@@ -1934,6 +2035,21 @@ module tb_trk_snp;
         lbuf_delay_max = 8;
         latency_min = 5;
         latency_max = 20;
+      end
+      "test_fill_race": begin
+        num_pieces = 3000;
+        num_lines = 16;
+        percent_read = 10;
+        percent_partial = 50;
+        percent_atomic = 20;
+        percent_relaxed = 30;
+        percent_snoop = 10;
+        percent_snoop_at_ack = 50;
+        percent_commit_on_snoop = 80;
+        percent_commit_hold = 20;
+        fill_delay_max = 12;
+        latency_min = 4;
+        latency_max = 16;
       end
       "test_drain_timeout": begin
         percent_read = 20;
@@ -2103,6 +2219,11 @@ module tb_trk_snp;
           fail("no failed piece reported");
         end
       end
+      "test_fill_race": begin
+        if ((snoops_near_fill == 0) || (commits_near_fill == 0) || (fills_waited == 0)) begin
+          fail("no snoop or commit next to a fill write, or no fill held in its bank");
+        end
+      end
       "test_chain_data": begin
         if (chain_data_waits == 0) begin
           fail("no chained piece waited for write-back data in the line buffer");
@@ -2149,6 +2270,9 @@ module tb_trk_snp;
     $display("[%0d] write-back data that a chained piece waited for %0d", cycle, chain_data_waits);
     $display("[%0d] grants refused with an error: Comp %0d, CompData %0d, late %0d", cycle,
              refused_comps, refused_fills, refused_late);
+    $display(
+        "[%0d] fills held in their bank %0d, snoops next to a fill %0d, commits next to one %0d",
+        cycle, fills_waited, snoops_near_fill, commits_near_fill);
   endfunction
 
   function automatic bit all_quiet();
