@@ -85,9 +85,13 @@ Design gaps
   not been run again.
 * ERR_PARKED is logged for every parked tracker, since no threshold register
   exists.
-* A RetryAck to an Evict, which the home never sends, makes the tracker send
-  the Evict again instead of reporting a link protocol violation. This was
-  found by reading rim_trk and is not covered by a test.
+* A RetryAck to a WriteBackFull, which the home never sends either, makes the
+  tracker wait for a CreditGrant and send the WriteBackFull again instead of
+  reporting a link protocol violation, as it now does for an Evict. This was
+  found by reading rim_trk and is not covered by a test. The home model of the
+  tracker testbench follows the coherent-port chapter and refuses neither
+  request, so the resend path of a WriteBackFull is no longer exercised
+  there.
 * rim_link reports one error event per cycle. When a parity error and a
   protocol violation are found in one cycle, only the parity error is logged.
 * ``RegIrqStatus`` can set bits 0, 14 and 15 if an error event arrives with
@@ -125,6 +129,9 @@ reports them without failing, while any other survivor fails the run.
        which the interface leaves free, so no test written from the
        specification can see it. It is not equivalent cycle by cycle.
    * - M25
-     - rim_trk marks an Evict as cancelled when it is sent. The flag is read
-       only when the Evict gets a RetryAck, which the home never sends (see
-       the design gaps above).
+     - rim_trk marks an Evict as cancelled when it is sent. The flag was read
+       only when the Evict got a RetryAck. A RetryAck to an Evict is now a
+       link protocol violation that ends the Evict whatever the flag holds,
+       so nothing reads the flag in the Evict states and the fault changes no
+       output. It has not been proved equivalent with eqy, and the table's
+       two waivers are spent.

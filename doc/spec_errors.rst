@@ -187,6 +187,8 @@ these is a link protocol violation.
 * A Small-build DAT flit whose ``beat`` is not the one expected, so that the
   second flit of a message does not follow its first.
 * A response that is neither expected nor late.
+* A response other than Comp to an Evict, a RetryAck included, because the
+  home never refuses an Evict.
 
 The mesh's obligations on credits and on the link acknowledge, given in
 :doc:`spec_coherent_port`, are not checked.

@@ -75,7 +75,8 @@ Tracker states
    * - ``TRK_WRITE_PTL``
      - An escalated write's WritePtl is in progress.
    * - ``TRK_EVICT``
-     - Evict is sent and it waits for Comp.
+     - Evict is sent and it waits for Comp. Its first response ends the wait
+       (see `Retry and credit grants`_).
    * - ``TRK_DONE``
      - Its work on the mesh is done. It waits to leave its lists, or for its
        R beats to be sent.
@@ -392,6 +393,13 @@ outstanding state, joins the retry list of that home in ``TRK_RETRY_WAIT`` and
 waits for a CreditGrant. The protocol rules for grants are given in
 :doc:`spec_coherent_port`. When a grant is assigned to the tracker, it returns
 to ``TRK_REQUEST`` and resends its request with ``credited`` set.
+
+The home never refuses an Evict. A tracker in ``TRK_EVICT`` ends its wait at
+the first response of its tag. A Comp ends it normally. Any other response,
+a RetryAck included, is a link protocol violation and is reported through the
+same path as every other unexpected message, which starts the link drain (see
+:doc:`spec_errors`). The Evict is not sent again, and the tracker goes to
+``TRK_DONE``, so the drain does not wait for a Comp that will not come.
 
 Tags and generations
 --------------------

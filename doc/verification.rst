@@ -54,9 +54,10 @@ Unit testbenches
    * - ``test-trk_snp``
      - rim_trk with rim_snp: the life of every kind of piece, chains, the
        CompAck rule, grants refused with an error, snoop decisions, retry
-       and grant, late responses, and a model of the line buffer's bank
-       queues that writes each row only at its reported fill, with snoops and
-       commits next to the fill write (test_fill_race)
+       and grant, late responses, a model of the line buffer's bank queues
+       that writes each row only at its reported fill, with snoops and
+       commits next to the fill write (test_fill_race), and a refused Evict
+       that starts the drain (test_evict_retry)
    * - ``test-snp``, ``test-req``
      - the line CAM and snoop flow, and the oldest-first and kept-grant rules
    * - ``test-order``

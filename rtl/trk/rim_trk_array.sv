@@ -107,14 +107,14 @@ module rim_trk_array
     end
 
     // Answer a RetryAck
-    // A write-back or Evict whose line a snoop took meanwhile needs no resend,
-    // and a drain fails a refused ownership request instead of waiting.
+    // A write-back whose line a snoop took meanwhile needs no resend, and a
+    // drain fails a refused ownership request instead of waiting.
     if (act_retry) begin
       if (v.failed_now && (q.state == TRK_WAIT_GRANT)) begin
         d.state = TRK_DONE;
-      end else if (q.wb_cancel && ((q.state == TRK_WRITE_BACK) || (q.state == TRK_EVICT))) begin
+      end else if (q.wb_cancel && (q.state == TRK_WRITE_BACK)) begin
         d.state = TRK_DONE;
-      end else if (sh.drain && (q.state != TRK_WRITE_BACK) && (q.state != TRK_EVICT)) begin
+      end else if (sh.drain && (q.state != TRK_WRITE_BACK)) begin
         if (v.is_read) begin
           act_read_fail = 1'b1;
         end else begin

@@ -345,7 +345,6 @@ package rim_trk_fsm_pkg;
         if (ev.sent) begin
           unique case (q.opcode)
             REQ_WRITE_BACK_FULL: d.state = TRK_WRITE_BACK;
-            REQ_EVICT: d.state = TRK_EVICT;
             REQ_WRITE_PTL: d.state = TRK_WRITE_PTL;
             default: d.state = TRK_WAIT_GRANT;
           endcase
@@ -354,8 +353,6 @@ package rim_trk_fsm_pkg;
             snoop_answer.result = SNOOP_SUPPLY_WB_SENT;
             d.wb_cancel = 1'b1;
             act_supply = 1'b1;
-          end else if (ev.snoop && (q.opcode == REQ_EVICT)) begin
-            d.wb_cancel = 1'b1;
           end
           if (v.fail_now) begin
             d.failed = 1'b1;
@@ -364,10 +361,7 @@ package rim_trk_fsm_pkg;
           snoop_answer.result = SNOOP_SUPPLY;
           d.state = TRK_DONE;
           act_supply = 1'b1;
-        end else if (ev.snoop && (q.opcode == REQ_EVICT)) begin
-          snoop_answer.result = SNOOP_RELEASE;
-          d.state = TRK_DONE;
-        end else if ((q.opcode == REQ_WRITE_BACK_FULL) || (q.opcode == REQ_EVICT)) begin
+        end else if (q.opcode == REQ_WRITE_BACK_FULL) begin
           if (v.timeout) begin
             d.timeout_logged = 1'b1;
             new_err = ERR_WB_TIMEOUT;
@@ -572,15 +566,13 @@ package rim_trk_fsm_pkg;
       end
 
       // Evict outstanding
+      // The first response ends the Evict. The home never refuses an Evict,
+      // so any response other than Comp is reported as a protocol violation.
       TRK_EVICT: begin
         if (v.rsp_valid) begin
-          if (v.rsp_opcode == RSP_COMP) begin
-            rsp_used = 1'b1;
-            d.state  = TRK_DONE;
-          end else if (v.rsp_opcode == RSP_RETRY_ACK) begin
-            rsp_used  = 1'b1;
-            act_retry = 1'b1;
-          end
+          rsp_used  = 1'b1;
+          rsp_error = (v.rsp_opcode != RSP_COMP);
+          d.state   = TRK_DONE;
         end else if (v.timeout) begin
           d.timeout_logged = 1'b1;
           new_err = ERR_WB_TIMEOUT;

@@ -11,7 +11,7 @@ if [ ${#tests[@]} -eq 0 ]; then
   tests=(test_full_writes test_partial_writes test_reads test_atomics test_snoops
          test_snoop_writeback test_escalation test_retry test_errors test_grant_errors test_late
          test_park test_drain_reset test_drain_timeout test_drain_timeout:5 test_random
-         test_chain_data test_fill_race)
+         test_chain_data test_fill_race test_evict_retry)
 fi
 read -r -a seeds <<< "${SEEDS:-1}"
 [ "$builds" = both ] && builds="large small"

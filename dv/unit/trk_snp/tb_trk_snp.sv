@@ -46,9 +46,11 @@ module tb_trk_snp;
   int                                timeout_base;
   int                                late_delay;
   int                                percent_evict_slow;
+  int                                percent_evict_retry;
   int                                percent_snoop_at_ack;
   int                                fill_delay_max;
   bit                                drain_test;
+  bit                                drain_on_error;
   int                                drain_reset_delay;
   bit                                expect_escalation;
   bit                                expect_parking;
@@ -286,9 +288,13 @@ module tb_trk_snp;
   int refused_comps = 0;
   int refused_fills = 0;
   int refused_late = 0;
+  int evict_retries = 0;
   int snoops_near_fill = 0;
   int commits_near_fill = 0;
   int fills_waited = 0;
+  int evict_retry_idx = -1;
+  longint evict_retry_cycle = -1;
+  longint protocol_error_cycle = -1;
 
   function automatic void fail(string message);
     errors++;
@@ -734,6 +740,7 @@ module tb_trk_snp;
       resp_err_e     err;
       bit            refused;
       bit            served;
+      bit            refusable;
       request = home_requests[position];
       line = request.line;
       tag = tag_value(request.gen, request.idx);
@@ -743,7 +750,9 @@ module tb_trk_snp;
         continue;
       end
       // Refuse a new request, owing a credit grant
-      if (!request.credited && chance(percent_retry)) begin
+      // A WriteBackFull or an Evict is never refused.
+      refusable = (request.opcode != REQ_WRITE_BACK_FULL) && (request.opcode != REQ_EVICT);
+      if (!request.credited && refusable && chance(percent_retry)) begin
         send_rsp(RSP_RETRY_ACK, RESP_OK, line, tag, 1);
         grant_due[home_of(line_addr_of(line))].push_back(cycle + 20 + $urandom_range(60));
         served = 1'b1;
@@ -825,15 +834,24 @@ module tb_trk_snp;
             end
           end
           default: begin
-            if (owner_bridge[line] && (owner_tag[line] % NumTrackers == request.idx)) begin
-              owner_bridge[line] = 1'b0;
-            end
-            // Answer some Evicts after their completion timeout
-            if (chance(percent_evict_slow)) begin
-              send_rsp(RSP_COMP, RESP_OK, line, tag, late_delay);
-              slow_evicts++;
+            if (!link_drain && (evict_retries == 0) && chance(percent_evict_retry)) begin
+              // Refuse one Evict, which the protocol forbids
+              send_rsp(RSP_RETRY_ACK, RESP_OK, line, tag, 1);
+              evict_retries++;
+              evict_retry_idx   = request.idx;
+              evict_retry_cycle = cycle;
             end else begin
-              send_rsp(RSP_COMP, RESP_OK, line, tag, 1);
+              if (owner_bridge[line] && (owner_tag[line] % NumTrackers == request.idx)) begin
+                owner_bridge[line] = 1'b0;
+              end
+
+              // Answer some Evicts after their completion timeout
+              if (chance(percent_evict_slow)) begin
+                send_rsp(RSP_COMP, RESP_OK, line, tag, late_delay);
+                slow_evicts++;
+              end else begin
+                send_rsp(RSP_COMP, RESP_OK, line, tag, 1);
+              end
             end
             served = 1'b1;
           end
@@ -1074,6 +1092,7 @@ module tb_trk_snp;
   bit            shadow_supplied [NumTrackers];
   bit            shadow_doubt    [NumTrackers];
   bit            escalated_seen  [NumTrackers];
+  bit            evict_sent      [NumTrackers];
   bit            expect_valid;
   int            expect_idx;
   snoop_result_e expect_result;
@@ -1089,6 +1108,7 @@ module tb_trk_snp;
     shadow_supplied[idx] = 1'b0;
     shadow_doubt[idx] = 1'b0;
     escalated_seen[idx] = 1'b0;
+    evict_sent[idx] = 1'b0;
     start_before_grant[idx] = 1'b0;
   endfunction
 
@@ -1424,7 +1444,13 @@ module tb_trk_snp;
         home_requests.push_back(request);
         unique case (request.opcode)
           REQ_WRITE_BACK_FULL: shadow_wb_sent[idx] = 1'b1;
-          REQ_EVICT: shadow_held[idx] = 1'b0;
+          REQ_EVICT: begin
+            shadow_held[idx] = 1'b0;
+            if (evict_sent[idx]) begin
+              fail($sformatf("tracker %0d sent its Evict again", idx));
+            end
+            evict_sent[idx] = 1'b1;
+          end
           REQ_WRITE_PTL: write_ptl_sent++;
           default: ;
         endcase
@@ -1796,7 +1822,17 @@ module tb_trk_snp;
     // Errors
     if (trk_link_protocol_error) begin
       protocol_errors++;
-      fail("unexpected message reported");
+      if ((evict_retry_idx >= 0) && (protocol_error_cycle < 0)) begin
+        protocol_error_cycle = cycle;
+        if (cycle > evict_retry_cycle + 8) begin
+          fail($sformatf(
+               "RetryAck to an Evict reported %0d cycles after it was sent",
+               cycle - evict_retry_cycle
+               ));
+        end
+      end else begin
+        fail("unexpected message reported");
+      end
     end
     if (trk_ras_error.valid) begin
       if (trk_ras_error.code == ERR_LATE_RESPONSE) begin
@@ -1904,9 +1940,11 @@ module tb_trk_snp;
     timeout_base = 2000;
     late_delay = 0;
     percent_evict_slow = 0;
+    percent_evict_retry = 0;
     percent_snoop_at_ack = 0;
     fill_delay_max = 3;
     drain_test = 1'b0;
+    drain_on_error = 1'b0;
     drain_reset_delay = 0;
     expect_escalation = 1'b0;
     expect_parking = 1'b0;
@@ -2050,6 +2088,18 @@ module tb_trk_snp;
         fill_delay_max = 12;
         latency_min = 4;
         latency_max = 16;
+      end
+      "test_evict_retry": begin
+        percent_nderr = 4;
+        percent_read = 20;
+        percent_partial = 30;
+        percent_atomic = 10;
+        percent_snoop = 5;
+        percent_evict_retry = 30;
+        num_lines = 32;
+        drain_test = 1'b1;
+        drain_on_error = 1'b1;
+        decision_check = 1'b0;
       end
       "test_drain_timeout": begin
         percent_read = 20;
@@ -2224,6 +2274,15 @@ module tb_trk_snp;
           fail("no snoop or commit next to a fill write, or no fill held in its bank");
         end
       end
+      "test_evict_retry": begin
+        if ((evict_retries == 0) || (protocol_error_cycle < 0)) begin
+          fail($sformatf(
+               "Evicts refused %0d, protocol error reported %0d",
+               evict_retries,
+               protocol_error_cycle >= 0
+               ));
+        end
+      end
       "test_chain_data": begin
         if (chain_data_waits == 0) begin
           fail("no chained piece waited for write-back data in the line buffer");
@@ -2273,6 +2332,8 @@ module tb_trk_snp;
     $display(
         "[%0d] fills held in their bank %0d, snoops next to a fill %0d, commits next to one %0d",
         cycle, fills_waited, snoops_near_fill, commits_near_fill);
+    $display("[%0d] Evicts refused %0d, protocol errors %0d", cycle, evict_retries,
+             protocol_errors);
   endfunction
 
   function automatic bit all_quiet();
@@ -2432,7 +2493,17 @@ module tb_trk_snp;
 
     // Drain and reset the link in mid-traffic
     if (drain_test) begin
-      wait (presented >= num_pieces / 2);
+      if (drain_on_error) begin
+        // Drain when the link reports the refused Evict
+        while ((protocol_error_cycle < 0) && (presented < num_pieces)) begin
+          @(negedge clk);
+        end
+        if (protocol_error_cycle < 0) begin
+          fail("no protocol error to start the drain");
+        end
+      end else begin
+        wait (presented >= num_pieces / 2);
+      end
       @(negedge clk);
 
       // Start a drain that will time out while a committed line waits for
