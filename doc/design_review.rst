@@ -45,9 +45,11 @@ First review
      - CompAck only after the fill, and after the commit (the ALU row write for
        an atomic) when the tracker already has permission. No snoop waits for
        a commit. A snoop before an atomic's ALU write releases the line and the
-       result is discarded.
+       result is discarded. The fill counts as done only when rim_lbuf reports
+       its row write.
      - test_atomic_escalated_contended, test_partial_snoop_after_compack,
-       test_small_four_data_snoops, the pipeline model
+       test_small_four_data_snoops, the pipeline model, test_fill_race in the
+       tracker testbench
    * - 4
      - A home refuses tracker T1 and later sends its only CreditGrant, which a
        new request to that home spends. T1 waits until it times out and fences
