@@ -85,6 +85,10 @@ Late responses are discarded by rim_trk, not by rim_link, so
 ``test-trk_snp`` covers them. Each unit target runs both builds, and
 ``test-<unit>-large`` or ``test-<unit>-small`` runs one.
 
+``test-trk_snp`` runs seed 1 of every test and seed 5 of test_drain_timeout.
+test_drain_timeout was also run once at seeds 2 to 12 in the Small build and
+6 to 12 in the Large build, outside the list, and every run passed.
+
 Every unit testbench has a cycle watchdog that fails a run which reaches its
 cycle limit without a verdict, with a ``FAIL watchdog`` line. The limit is a
 few times the longest passing run, and ``+WATCHDOG=<cycles>`` changes it. The

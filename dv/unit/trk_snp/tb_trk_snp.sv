@@ -8,6 +8,7 @@ module tb_trk_snp;
 
   localparam int unsigned MaxStreams = (NumStreams < 8) ? NumStreams : 8;
   localparam int unsigned Watchdog = 150000;
+  localparam int unsigned DrainLostLines = 3;
 
   // Clock and reset
   logic   clk = 1'b0;
@@ -2508,10 +2509,12 @@ module tb_trk_snp;
 
       // Start a drain that will time out while a committed line waits for
       // its write-back
+      // Wait for several such lines, because one alone can finish its
+      // write-back in the cycles before the reset.
       if (drain_reset_delay != 0) begin
         deadline = cycle + 4000;
         expect_lost_lines();
-        while ((lost_total() == 0) && (cycle < deadline)) begin
+        while ((lost_total() < DrainLostLines) && (cycle < deadline)) begin
           @(negedge clk);
           expect_lost_lines();
         end
