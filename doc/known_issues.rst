@@ -50,14 +50,6 @@ of the design gaps listed below. Every other test of both lists passes.
        ``ERR_LINK_PARITY`` is logged and ``RegErrorOverflow`` stays clear. One
        or two cycles apart, both are logged.
 
-Failures at seeds outside the lists
------------------------------------
-
-* The tracker testbench's test_drain_timeout, Large build, seed 5 (the list
-  runs seed 1) hangs: after a link reset in mid-drain one piece of 4,000 is
-  never freed, and the cycle watchdog ends the run. Seeds 2 to 4 pass, and
-  seeds 2 to 5 pass in the Small build. The cause is not yet found.
-
 Top-level ECC coverage
 ----------------------
 
@@ -209,6 +201,34 @@ Formal proofs
   then fails ``make formal`` until it is brought up to date.
 * Every proof runs at two or four trackers and two streams, not at a build's
   size.
+* The end of a link drain does not wait for a SnpResp still queued in
+  rim_snp.
+* Pieces of bursts accepted before a drain can take trackers after the link
+  reset while the link is still down, and wait for it. How rim_order's burst
+  records, already answered at the reset, treat them has not been checked.
+* The retry rules rely on the mesh delivering one home's RSP messages in
+  order. The count of unanswered requests sent without a credit, which the
+  message model needs without that order, is not implemented. The message
+  model was not run again with the order rule in its place, and the two
+  grant tests keep to the in-order rule, so the case of a CreditGrant that
+  overtakes its RetryAck is not run.
+* The pipeline model still completes WriteBack data as valid when a snoop
+  meets its first flit. It has not been changed to the load point that the
+  coherent-port chapter gives for a snoop crossing a write-back, and it has
+  not been run again.
+* ERR_PARKED is logged for every parked tracker, since no threshold register
+  exists.
+* A RetryAck to a WriteBackFull, which the home never sends either, makes the
+  tracker wait for a CreditGrant and send the WriteBackFull again instead of
+  reporting a link protocol violation, as it now does for an Evict. This was
+  found by reading rim_trk and is not covered by a test. The home model of the
+  tracker testbench follows the coherent-port chapter and refuses neither
+  request, so the resend path of a WriteBackFull is no longer exercised
+  there.
+* rim_link reports one error event per cycle. When a parity error and a
+  protocol violation are found in one cycle, only the parity error is logged.
+* ``RegIrqStatus`` can set bits 0, 14 and 15 if an error event arrives with
+  one of those codes. No unit sends such a code, and no test covers it.
 
 Testbench weaknesses
 --------------------
@@ -245,6 +265,9 @@ reports them without failing, while any other survivor fails the run.
        which the interface leaves free, so no test written from the
        specification can see it. It is not equivalent cycle by cycle.
    * - M25
-     - rim_trk marks an Evict as cancelled when it is sent. The flag is read
-       only when the Evict gets a RetryAck, which the home never sends (see
-       the design gaps above).
+     - rim_trk marks an Evict as cancelled when it is sent. The flag was read
+       only when the Evict got a RetryAck. A RetryAck to an Evict is now a
+       link protocol violation that ends the Evict whatever the flag holds,
+       so nothing reads the flag in the Evict states and the fault changes no
+       output. It has not been proved equivalent with eqy, and the table's
+       two waivers are spent.

@@ -211,6 +211,8 @@ these is a link protocol violation.
   grant. rim_link finds it with the count per home given under retry and
   credit grants in :doc:`spec_coherent_port`, and the check is made only
   while no link error has been found since the link came up.
+* A response other than Comp to an Evict, a RetryAck included, because the
+  home never refuses an Evict.
 
 The mesh's obligations on credits and on the link acknowledge, given in
 :doc:`spec_coherent_port`, are not checked.
@@ -277,6 +279,10 @@ without a timeout. The bridge then drops ``rim_mesh_link_req`` and waits in
 * Snoop data and WriteBack data still queued in the line buffer are dropped,
   and a CompAck still waiting for the link is dropped. None of them is sent
   after the link comes up again.
+* WriteBack or WritePtl data that rim_trk had already loaded for the line
+  buffer when the reset came is still accepted after the reset. The link takes
+  the line while it is closed and drops it, and only then is the tracker
+  freed (see the freeing rules in :doc:`spec_trackers`).
 
 The link then goes to ``LINK_DOWN``. It comes up again, unless ``hold_down``
 is set, once every lost line is logged, so that its stream is fenced before

@@ -63,7 +63,10 @@ Unit testbenches
    * - ``test-trk_snp``
      - rim_trk with rim_snp: the life of every kind of piece, chains, the
        CompAck rule, grants refused with an error, snoop decisions, retry
-       and grant, late responses
+       and grant, late responses, a model of the line buffer's bank queues
+       that writes each row only at its reported fill, with snoops and
+       commits next to the fill write (test_fill_race), and a refused Evict
+       that starts the drain (test_evict_retry)
    * - ``test-snp``, ``test-req``
      - the line CAM and snoop flow with the snoops still to answer, and the
        oldest-first and kept-grant rules
@@ -73,7 +76,9 @@ Unit testbenches
        reset, and the catch-up rate after a stall
    * - ``test-lbuf``
      - row writes and fills, every read kind, ECC errors injected into the
-       array, poison rules, both builds with and without the macro models
+       array, poison rules, the WritePtl data of a poisoned partial write,
+       the report of each fill's row write, both builds with and without the
+       macro models
    * - ``test-atom``, ``test-rd``
      - every atomic operation, size, byte order and alignment, and R order,
        lanes and responses, also for read records cut part way by a link
@@ -102,6 +107,10 @@ testbench.
 Late responses are discarded by rim_trk, not by rim_link, so
 ``test-trk_snp`` covers them. Each unit target runs both builds, and
 ``test-<unit>-large`` or ``test-<unit>-small`` runs one.
+
+``test-trk_snp`` runs seed 1 of every test and seed 5 of test_drain_timeout.
+test_drain_timeout was also run once at seeds 2 to 12 in the Small build and
+6 to 12 in the Large build, outside the list, and every run passed.
 
 Every unit testbench has a cycle watchdog that fails a run which reaches its
 cycle limit without a verdict, with a ``FAIL watchdog`` line. The limit is a

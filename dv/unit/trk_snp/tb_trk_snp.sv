@@ -7,7 +7,8 @@ module tb_trk_snp;
   import rim_pkg::*;
 
   localparam int unsigned MaxStreams = (NumStreams < 8) ? NumStreams : 8;
-  localparam int unsigned Watchdog = 400000;
+  localparam int unsigned Watchdog = 150000;
+  localparam int unsigned DrainLostLines = 3;
 
   // Clock and reset
   logic   clk = 1'b0;
@@ -46,7 +47,11 @@ module tb_trk_snp;
   int                                timeout_base;
   int                                late_delay;
   int                                percent_evict_slow;
+  int                                percent_evict_retry;
+  int                                percent_snoop_at_ack;
+  int                                fill_delay_max;
   bit                                drain_test;
+  bit                                drain_on_error;
   int                                drain_reset_delay;
   bit                                expect_escalation;
   bit                                expect_parking;
@@ -93,6 +98,7 @@ module tb_trk_snp;
   logic                              link_trk_comp_ack_ready;
   logic                              trk_link_protocol_error;
   fill_cmd_t                         trk_lbuf_fill;
+  trk_ref_t        [   NumBanks-1:0] lbuf_trk_fill_done;
   rd_data_cmd_t                      trk_rd_data;
   lbuf_dat_read_t                    trk_lbuf_wb;
   logic                              lbuf_trk_wb_ready;
@@ -164,6 +170,7 @@ module tb_trk_snp;
       .trk_link_protocol_error (trk_link_protocol_error),
       .trk_lbuf_fill           (trk_lbuf_fill),
       .trk_rd_data             (trk_rd_data),
+      .lbuf_trk_fill_done      (lbuf_trk_fill_done),
       .trk_lbuf_wb             (trk_lbuf_wb),
       .lbuf_trk_wb_ready       (lbuf_trk_wb_ready),
       .lbuf_link_wb_valid      (lbuf_link_wb_valid),
@@ -282,6 +289,13 @@ module tb_trk_snp;
   int refused_comps = 0;
   int refused_fills = 0;
   int refused_late = 0;
+  int evict_retries = 0;
+  int snoops_near_fill = 0;
+  int commits_near_fill = 0;
+  int fills_waited = 0;
+  int evict_retry_idx = -1;
+  longint evict_retry_cycle = -1;
+  longint protocol_error_cycle = -1;
 
   function automatic void fail(string message);
     errors++;
@@ -557,6 +571,12 @@ module tb_trk_snp;
             order_committed[idx]  = 1'b1;
             pieces[seq].performed = 1'b1;
             shadow_committed[idx] = 1'b1;
+            if (fills_queued_of[idx] > 0) begin
+              fail($sformatf("tracker %0d committed while its fill is queued", idx));
+            end
+            if ((fill_cycle[idx] != 0) && (cycle <= fill_cycle[idx] + 2)) begin
+              commits_near_fill++;
+            end
           end
           GRANT_START: begin
             order_started[idx] = 1'b1;
@@ -721,6 +741,7 @@ module tb_trk_snp;
       resp_err_e     err;
       bit            refused;
       bit            served;
+      bit            refusable;
       request = home_requests[position];
       line = request.line;
       tag = tag_value(request.gen, request.idx);
@@ -730,7 +751,9 @@ module tb_trk_snp;
         continue;
       end
       // Refuse a new request, owing a credit grant
-      if (!request.credited && chance(percent_retry)) begin
+      // A WriteBackFull or an Evict is never refused.
+      refusable = (request.opcode != REQ_WRITE_BACK_FULL) && (request.opcode != REQ_EVICT);
+      if (!request.credited && refusable && chance(percent_retry)) begin
         send_rsp(RSP_RETRY_ACK, RESP_OK, line, tag, 1);
         grant_due[home_of(line_addr_of(line))].push_back(cycle + 20 + $urandom_range(60));
         served = 1'b1;
@@ -812,15 +835,24 @@ module tb_trk_snp;
             end
           end
           default: begin
-            if (owner_bridge[line] && (owner_tag[line] % NumTrackers == request.idx)) begin
-              owner_bridge[line] = 1'b0;
-            end
-            // Answer some Evicts after their completion timeout
-            if (chance(percent_evict_slow)) begin
-              send_rsp(RSP_COMP, RESP_OK, line, tag, late_delay);
-              slow_evicts++;
+            if (!link_drain && (evict_retries == 0) && chance(percent_evict_retry)) begin
+              // Refuse one Evict, which the protocol forbids
+              send_rsp(RSP_RETRY_ACK, RESP_OK, line, tag, 1);
+              evict_retries++;
+              evict_retry_idx   = request.idx;
+              evict_retry_cycle = cycle;
             end else begin
-              send_rsp(RSP_COMP, RESP_OK, line, tag, 1);
+              if (owner_bridge[line] && (owner_tag[line] % NumTrackers == request.idx)) begin
+                owner_bridge[line] = 1'b0;
+              end
+
+              // Answer some Evicts after their completion timeout
+              if (chance(percent_evict_slow)) begin
+                send_rsp(RSP_COMP, RESP_OK, line, tag, late_delay);
+                slow_evicts++;
+              end else begin
+                send_rsp(RSP_COMP, RESP_OK, line, tag, 1);
+              end
             end
             served = 1'b1;
           end
@@ -869,6 +901,7 @@ module tb_trk_snp;
     int          seq;
     int          line;
     bit          current;
+    bit          stale;
     line_data_t  data;
     line_mask_t  mask;
     longint      due;
@@ -983,6 +1016,71 @@ module tb_trk_snp;
     rd_trk_done <= done;
   end
 
+  // Fill queues of the line buffer banks
+  // A fill writes its row at least two cycles after its command, and later
+  // when other accesses hold its bank, in command order per bank. The row
+  // model changes only at that write, which rim_lbuf reports to the tracker.
+  typedef struct {
+    int         idx;
+    fill_mode_e mode;
+    line_data_t data;
+    longint     due;
+  } queued_fill_t;
+
+  localparam int unsigned FillWriteCycles = 2;
+
+  queued_fill_t fill_queue     [   NumBanks] [$];
+  queued_fill_t fill_written   [   NumBanks];
+  int           fills_queued_of[NumTrackers];
+
+  function automatic void queue_fill(int idx, fill_mode_e mode, line_data_t data);
+    queued_fill_t entry;
+    int           bank;
+    bank = idx % NumBanks;
+    entry.idx = idx;
+    entry.mode = mode;
+    entry.data = data;
+    entry.due = cycle + FillWriteCycles + $urandom_range(fill_delay_max);
+    if ((fill_queue[bank].size() != 0) && (fill_queue[bank][$].due >= entry.due)) begin
+      entry.due = fill_queue[bank][$].due + 1;
+    end
+    if (entry.due > cycle + FillWriteCycles) begin
+      fills_waited++;
+    end
+    fill_queue[bank].push_back(entry);
+    fills_queued_of[idx]++;
+  endfunction
+
+  always @(negedge clk) begin
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      trk_ref_t written;
+      written = '0;
+      if (rst_n && (fill_queue[bank].size() != 0) && (fill_queue[bank][0].due <= cycle)) begin
+        fill_written[bank] = fill_queue[bank].pop_front();
+        written.valid = 1'b1;
+        written.idx = trk_idx_t'(fill_written[bank].idx);
+      end
+      lbuf_trk_fill_done[bank] <= written;
+    end
+  end
+
+  // Write the row of a reported fill
+  function automatic void fill_rows();
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      if (lbuf_trk_fill_done[bank].valid) begin
+        queued_fill_t entry;
+        entry = fill_written[bank];
+        if (entry.mode == FILL_MERGE) begin
+          row_data[entry.idx] = merge(entry.data, row_data[entry.idx], row_mask[entry.idx]);
+        end else begin
+          row_data[entry.idx] = entry.data;
+        end
+        fill_cycle[entry.idx] = cycle;
+        fills_queued_of[entry.idx]--;
+      end
+    end
+  endfunction
+
   // ----------------------------------------------------------------------
   // Shadow of the snoop decision table
   // ----------------------------------------------------------------------
@@ -995,6 +1093,7 @@ module tb_trk_snp;
   bit            shadow_supplied [NumTrackers];
   bit            shadow_doubt    [NumTrackers];
   bit            escalated_seen  [NumTrackers];
+  bit            evict_sent      [NumTrackers];
   bit            expect_valid;
   int            expect_idx;
   snoop_result_e expect_result;
@@ -1010,6 +1109,7 @@ module tb_trk_snp;
     shadow_supplied[idx] = 1'b0;
     shadow_doubt[idx] = 1'b0;
     escalated_seen[idx] = 1'b0;
+    evict_sent[idx] = 1'b0;
     start_before_grant[idx] = 1'b0;
   endfunction
 
@@ -1224,6 +1324,10 @@ module tb_trk_snp;
         snoop_wb_after++;
       end
       expect_snoop(snp_trk_snoop.idx);
+      if ((fills_queued_of[snp_trk_snoop.idx] > 0) ||
+          ((fill_cycle[snp_trk_snoop.idx] != 0) && (cycle <= fill_cycle[snp_trk_snoop.idx] + 8))) begin
+        snoops_near_fill++;
+      end
       if (decision_check && !shadow_doubt[snp_trk_snoop.idx]) begin
         if (trk_atom_cancel.valid != expect_cancel) begin
           fail($sformatf(
@@ -1341,7 +1445,13 @@ module tb_trk_snp;
         home_requests.push_back(request);
         unique case (request.opcode)
           REQ_WRITE_BACK_FULL: shadow_wb_sent[idx] = 1'b1;
-          REQ_EVICT: shadow_held[idx] = 1'b0;
+          REQ_EVICT: begin
+            shadow_held[idx] = 1'b0;
+            if (evict_sent[idx]) begin
+              fail($sformatf("tracker %0d sent its Evict again", idx));
+            end
+            evict_sent[idx] = 1'b1;
+          end
           REQ_WRITE_PTL: write_ptl_sent++;
           default: ;
         endcase
@@ -1426,13 +1536,8 @@ module tb_trk_snp;
       if (!dat_last_valid || (trk_idx_t'(int'(dat_last.header.txn_id) % NumTrackers) != trk_lbuf_fill.idx)) begin
         fail("fill command without its data line");
       end
-      unique case (trk_lbuf_fill.mode)
-        FILL_FULL: row_data[idx] = dat_last.data;
-        FILL_MERGE: row_data[idx] = merge(dat_last.data, row_data[idx], row_mask[idx]);
-        default: ;
-      endcase
       if (trk_lbuf_fill.mode != FILL_DROP) begin
-        fill_cycle[idx] = cycle;
+        queue_fill(idx, trk_lbuf_fill.mode, dat_last.data);
       end
     end else if (dat_last_valid) begin
       fail("fabric data without a fill command");
@@ -1527,6 +1632,15 @@ module tb_trk_snp;
       end else begin
         open_acks[tag]--;
         wait_ack[grant_line[tag]] = 1'b0;
+
+        // Take the line back at once now and then, right behind the grant
+        if (owner_bridge[grant_line[tag]] && (owner_tag[grant_line[tag]] == tag) &&
+            !snoop_open[grant_line[tag]] && (snoop_credits > 0) && chance(
+                percent_snoop_at_ack
+            )) begin
+          send_snoop(grant_line[tag]);
+          snoop_credits--;
+        end
         if ((trk_req_gen[idx] == gen_t'(tag / NumTrackers)) && !shadow_doubt[idx] &&
             !pieces[trk_seq[idx]].failed) begin
           if (grant_is_fill[tag] && !(fill_cycle[idx] > grant_delivered[tag])) begin
@@ -1546,15 +1660,20 @@ module tb_trk_snp;
     end
 
     // Write-back and WritePtl data into the line buffer
-    if (trk_lbuf_wb.valid && lbuf_trk_wb_ready && link_closed) begin
-      stale_dropped++;
-    end else if (trk_lbuf_wb.valid && lbuf_trk_wb_ready) begin
+    // Data handed over after a link reset still passes through the line
+    // buffer, and the link drops it while traffic is stopped.
+    if (trk_lbuf_wb.valid && lbuf_trk_wb_ready) begin
       wb_data_t entry;
+      if ((trk_lbuf_wb.header.opcode != DAT_WRITE_BACK_CANCEL) &&
+          (fills_queued_of[trk_lbuf_wb.idx] > 0)) begin
+        fail($sformatf("tracker %0d: data of a row whose fill is queued", trk_lbuf_wb.idx));
+      end
       entry.header = trk_lbuf_wb.header;
       entry.idx = trk_lbuf_wb.idx;
       entry.seq = trk_seq[entry.idx];
       entry.line = (entry.seq >= 0) ? pieces[entry.seq].line : -1;
-      entry.current = (entry.seq >= 0) &&
+      entry.stale = link_closed;
+      entry.current = (entry.seq >= 0) && !entry.stale &&
           (gen_t'(trk_lbuf_wb.header.txn_id / NumTrackers) == trk_req_gen[entry.idx]);
       entry.data = row_data[entry.idx];
       entry.mask = row_mask[entry.idx];
@@ -1580,64 +1699,75 @@ module tb_trk_snp;
       if (entry.header != lbuf_link_wb_header) begin
         fail("write-back data header differs from the queued command");
       end
-      if (entry.current) begin
-        data_queued[entry.line]--;
-        data_gone[entry.line] = cycle + BeatsPerLine;
-        foreach (history[entry.line][position]) begin
-          if ((history[entry.line][position] > entry.seq) &&
-              !pieces[history[entry.line][position]].freed) begin
-            chain_data_waits++;
-            break;
-          end
+      if (entry.stale) begin
+        if (!link_closed) begin
+          fail($sformatf(
+               "tracker %0d: data of the last link session left after the restart", entry.idx));
         end
-      end
-      tag  = entry.header.txn_id;
-      idx  = entry.idx;
-      line = -1;
-      for (int candidate = 0; candidate < memory.size(); candidate++) begin
-        if (wait_data_tag[candidate] == tag) begin
-          line = candidate;
-        end
-      end
-      if (line < 0) begin
-        fail($sformatf("data for tag %0d that the home does not wait for", tag));
+        stale_dropped++;
       end else begin
-        data = entry.data;
-        wait_data_tag[line] = -1;
-        after_snoop = (wb_after_snoop[line] == tag);
-        wb_after_snoop[line] = -1;
-        unique case (entry.header.opcode)
-          DAT_WRITE_BACK: begin
-            if (owner_bridge[line] && (owner_tag[line] == tag)) begin
-              memory[line] = data;
-              owner_bridge[line] = 1'b0;
-            end else if (after_snoop) begin
-              memory[line] = data;
-            end else begin
-              wb_dropped++;
+        if (entry.current) begin
+          data_queued[entry.line]--;
+          data_gone[entry.line] = cycle + BeatsPerLine;
+          foreach (history[entry.line][position]) begin
+            if ((history[entry.line][position] > entry.seq) &&
+                !pieces[history[entry.line][position]].freed) begin
+              chain_data_waits++;
+              break;
             end
           end
-          DAT_WRITE_PTL: begin
-            memory[line] = merge(memory[line], data, entry.mask);
-            send_rsp(RSP_COMP, chance(percent_nderr) ? RESP_NDERR : RESP_OK, line, tag, 2);
+        end
+        tag  = entry.header.txn_id;
+        idx  = entry.idx;
+        line = -1;
+        for (int candidate = 0; candidate < memory.size(); candidate++) begin
+          if (wait_data_tag[candidate] == tag) begin
+            line = candidate;
           end
-          default: begin
-            if (wait_ptl[line]) begin
-              send_rsp(RSP_COMP, RESP_OK, line, tag, 2);
+        end
+        if (line < 0) begin
+          fail($sformatf("data for tag %0d that the home does not wait for", tag));
+        end else begin
+          data = entry.data;
+          wait_data_tag[line] = -1;
+          after_snoop = (wb_after_snoop[line] == tag);
+          wb_after_snoop[line] = -1;
+          unique case (entry.header.opcode)
+            DAT_WRITE_BACK: begin
+              if (owner_bridge[line] && (owner_tag[line] == tag)) begin
+                memory[line] = data;
+                owner_bridge[line] = 1'b0;
+              end else if (after_snoop) begin
+                memory[line] = data;
+              end else begin
+                wb_dropped++;
+              end
             end
-            if (after_snoop) begin
-              fail($sformatf("line %0d: SnpResp without data, then cancelled WriteBack data", line
-                   ));
-              owner_bridge[line] = 1'b0;
+            DAT_WRITE_PTL: begin
+              memory[line] = merge(memory[line], data, entry.mask);
+              send_rsp(RSP_COMP, chance(percent_nderr) ? RESP_NDERR : RESP_OK, line, tag, 2);
             end
-          end
-        endcase
+            default: begin
+              if (wait_ptl[line]) begin
+                send_rsp(RSP_COMP, RESP_OK, line, tag, 2);
+              end
+              if (after_snoop) begin
+                fail($sformatf("line %0d: SnpResp without data, then cancelled WriteBack data", line
+                     ));
+                owner_bridge[line] = 1'b0;
+              end
+            end
+          endcase
+        end
       end
     end
 
     // Snoop answers at the home
     if (snp_link_resp.valid && link_snp_resp_ready) begin
       snoop_answered(snoop_line[snp_link_resp.txn_id], 1'b0, '0);
+    end
+    if (snp_lbuf_read.valid && (fills_queued_of[snp_lbuf_read.idx] > 0)) begin
+      fail($sformatf("snoop data read of row %0d while its fill is queued", snp_lbuf_read.idx));
     end
     if (snp_lbuf_read.valid) begin
       snoop_answered(snoop_line[snp_lbuf_read.header.txn_id], 1'b1, row_data[snp_lbuf_read.idx]);
@@ -1657,6 +1787,9 @@ module tb_trk_snp;
         wb_timeouts_of[idx] = 0;
         seq = trk_seq[idx];
         frees_seen++;
+        if (fills_queued_of[idx] > 0) begin
+          fail($sformatf("tracker %0d freed while its fill is queued", idx));
+        end
         if (seq < 0) begin
           fail($sformatf("tracker %0d freed twice", idx));
         end else begin
@@ -1690,7 +1823,17 @@ module tb_trk_snp;
     // Errors
     if (trk_link_protocol_error) begin
       protocol_errors++;
-      fail("unexpected message reported");
+      if ((evict_retry_idx >= 0) && (protocol_error_cycle < 0)) begin
+        protocol_error_cycle = cycle;
+        if (cycle > evict_retry_cycle + 8) begin
+          fail($sformatf(
+               "RetryAck to an Evict reported %0d cycles after it was sent",
+               cycle - evict_retry_cycle
+               ));
+        end
+      end else begin
+        fail("unexpected message reported");
+      end
     end
     if (trk_ras_error.valid) begin
       if (trk_ras_error.code == ERR_LATE_RESPONSE) begin
@@ -1719,6 +1862,9 @@ module tb_trk_snp;
         escalations++;
       end
     end
+
+    // Row writes of this cycle, after every read of it
+    fill_rows();
 
     // Home work for the next cycle
     home_serve();
@@ -1795,7 +1941,11 @@ module tb_trk_snp;
     timeout_base = 2000;
     late_delay = 0;
     percent_evict_slow = 0;
+    percent_evict_retry = 0;
+    percent_snoop_at_ack = 0;
+    fill_delay_max = 3;
     drain_test = 1'b0;
+    drain_on_error = 1'b0;
     drain_reset_delay = 0;
     expect_escalation = 1'b0;
     expect_parking = 1'b0;
@@ -1924,6 +2074,33 @@ module tb_trk_snp;
         lbuf_delay_max = 8;
         latency_min = 5;
         latency_max = 20;
+      end
+      "test_fill_race": begin
+        num_pieces = 3000;
+        num_lines = 16;
+        percent_read = 10;
+        percent_partial = 50;
+        percent_atomic = 20;
+        percent_relaxed = 30;
+        percent_snoop = 10;
+        percent_snoop_at_ack = 50;
+        percent_commit_on_snoop = 80;
+        percent_commit_hold = 20;
+        fill_delay_max = 12;
+        latency_min = 4;
+        latency_max = 16;
+      end
+      "test_evict_retry": begin
+        percent_nderr = 4;
+        percent_read = 20;
+        percent_partial = 30;
+        percent_atomic = 10;
+        percent_snoop = 5;
+        percent_evict_retry = 30;
+        num_lines = 32;
+        drain_test = 1'b1;
+        drain_on_error = 1'b1;
+        decision_check = 1'b0;
       end
       "test_drain_timeout": begin
         percent_read = 20;
@@ -2093,6 +2270,20 @@ module tb_trk_snp;
           fail("no failed piece reported");
         end
       end
+      "test_fill_race": begin
+        if ((snoops_near_fill == 0) || (commits_near_fill == 0) || (fills_waited == 0)) begin
+          fail("no snoop or commit next to a fill write, or no fill held in its bank");
+        end
+      end
+      "test_evict_retry": begin
+        if ((evict_retries == 0) || (protocol_error_cycle < 0)) begin
+          fail($sformatf(
+               "Evicts refused %0d, protocol error reported %0d",
+               evict_retries,
+               protocol_error_cycle >= 0
+               ));
+        end
+      end
       "test_chain_data": begin
         if (chain_data_waits == 0) begin
           fail("no chained piece waited for write-back data in the line buffer");
@@ -2139,6 +2330,11 @@ module tb_trk_snp;
     $display("[%0d] write-back data that a chained piece waited for %0d", cycle, chain_data_waits);
     $display("[%0d] grants refused with an error: Comp %0d, CompData %0d, late %0d", cycle,
              refused_comps, refused_fills, refused_late);
+    $display(
+        "[%0d] fills held in their bank %0d, snoops next to a fill %0d, commits next to one %0d",
+        cycle, fills_waited, snoops_near_fill, commits_near_fill);
+    $display("[%0d] Evicts refused %0d, protocol errors %0d", cycle, evict_retries,
+             protocol_errors);
   endfunction
 
   function automatic bit all_quiet();
@@ -2298,15 +2494,27 @@ module tb_trk_snp;
 
     // Drain and reset the link in mid-traffic
     if (drain_test) begin
-      wait (presented >= num_pieces / 2);
+      if (drain_on_error) begin
+        // Drain when the link reports the refused Evict
+        while ((protocol_error_cycle < 0) && (presented < num_pieces)) begin
+          @(negedge clk);
+        end
+        if (protocol_error_cycle < 0) begin
+          fail("no protocol error to start the drain");
+        end
+      end else begin
+        wait (presented >= num_pieces / 2);
+      end
       @(negedge clk);
 
       // Start a drain that will time out while a committed line waits for
       // its write-back
+      // Wait for several such lines, because one alone can finish its
+      // write-back in the cycles before the reset.
       if (drain_reset_delay != 0) begin
         deadline = cycle + 4000;
         expect_lost_lines();
-        while ((lost_total() == 0) && (cycle < deadline)) begin
+        while ((lost_total() < DrainLostLines) && (cycle < deadline)) begin
           @(negedge clk);
           expect_lost_lines();
         end
