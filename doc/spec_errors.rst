@@ -79,7 +79,8 @@ Error cases
      - none
      - none
      - ``ERR_PARKED``
-   * - Committed line not written back when the link is reset
+   * - Committed line not written back, or not supplied to a snoop, when the
+       link is reset
      - Its stream is fenced.
      - none, its B was already sent
      - ``ERR_LOST_LINE``
@@ -271,8 +272,9 @@ without a timeout. The bridge then drops ``rim_mesh_link_req`` and waits in
   burst that were not yet split are never performed (see :doc:`spec_ordering`
   for bursts at the link reset). The stream of
   every write or atomic that fails here is fenced, as during the drain.
-* A committed line whose WriteBack data was not sent is logged as
-  ``ERR_LOST_LINE`` and its stream is fenced. This log entry takes the place
+* A committed line whose WriteBack data was not sent, or whose SnpRespData
+  had not left the link, is logged as ``ERR_LOST_LINE`` and its stream is
+  fenced. This log entry takes the place
   of any other error its tracker had not yet reported. An atomic whose ALU
   has not yet written its row is not committed, so the reset fails it like
   any other unfinished write.

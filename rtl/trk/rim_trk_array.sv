@@ -224,8 +224,10 @@ module rim_trk_array
     // Committed line that a link reset loses
     // An atomic whose ALU has not written its row is not committed, so the
     // reset only fails it. WriteBack data still in rim_lbuf is dropped by the
-    // reset, so its line is lost as well.
-    lost_line = (q.state == TRK_COMMITTED) ||
+    // reset, so its line is lost as well, and so is a line whose SnpRespData
+    // the link has not yet taken.
+    lost_line = (q.supply_wait && !ev.supply_done) || act_supply ||
+        (q.state == TRK_COMMITTED) ||
         ((q.state == TRK_DONE) && ev.wb_leaving && !q.wb_cancel) ||
         ((q.state == TRK_WRITE_BACK) && !q.wb_cancel) ||
         ((q.state == TRK_WB_DATA) && !q.wb_cancel && !q.wb_inflight) ||

@@ -240,7 +240,6 @@ package rim_trk_fsm_pkg;
         if (q.opcode == REQ_EVICT) begin
           if (ev.sent) begin
             d.state = TRK_EVICT;
-            d.wb_cancel = 1'b0;
           end else if (ev.snoop) begin
             snoop_answer.result = SNOOP_RELEASE;
             d.state = TRK_DONE;
@@ -576,9 +575,6 @@ package rim_trk_fsm_pkg;
         end else if (v.timeout) begin
           d.timeout_logged = 1'b1;
           new_err = ERR_WB_TIMEOUT;
-        end
-        if (ev.snoop) begin
-          d.wb_cancel = 1'b1;
         end
       end
 
