@@ -73,6 +73,8 @@ def main():
     parser.add_argument("--units", required=True, help="unit=test,... e.g. order=test-order")
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--kind", choices=["control", "data"],
+                        help="draw every row of this class instead of half of each")
     args = parser.parse_args()
 
     units = dict(item.split("=") for item in args.units.split(","))
@@ -98,13 +100,14 @@ def main():
 
     # Shuffle each pool with shuf, seeded, so the draw can be repeated
     drawn = []
-    for kind in ("control", "data"):
+    kinds = (args.kind,) if args.kind else ("control", "data")
+    for kind in kinds:
         listing = "\n".join(f"{i}" for i in range(len(pools[kind])))
         seeded = subprocess.run(
             ["bash", "-c", f"shuf --random-source=<(yes {args.seed})"],
             input=listing, capture_output=True, text=True, check=True)
         picks = [int(v) for v in seeded.stdout.split()]
-        need = args.count // 2
+        need = args.count // len(kinds)
         for index in picks:
             if need == 0:
                 break
@@ -115,7 +118,8 @@ def main():
             drawn.append((unit, path, number, kind, text, new))
             need -= 1
 
-    next_id = len(rows) + 1
+    # Number after the highest id, since a row whose line is gone leaves the table
+    next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
     for unit, path, number, kind, text, new in drawn:
         rows.append({
             "id": f"M{next_id:02d}", "unit": unit, "file": str(path), "line": str(number),
