@@ -10,7 +10,7 @@ Failing tests
 
 A test that fails is named in ``dv/cases/known_failures.txt`` with its reason
 and described here, and ``make test`` then reports it as a known failure
-without failing. Six design-gap tests fail today in both builds, each on one
+without failing. Two design-gap tests fail today in both builds, each on one
 of the design gaps listed below. Every other test of both lists passes.
 
 .. list-table::
@@ -20,22 +20,6 @@ of the design gaps listed below. Every other test of both lists passes.
    * - Test
      - Seed
      - What fails
-   * - ``test_drain_snoop_at_end``
-     - 61
-     - A snoop that arrives 1 to 6 cycles before ``rim_mesh_link_req`` falls
-       gets no SnpResp, because the end of the drain does not wait for a
-       SnpResp still queued in rim_snp.
-   * - ``test_burst_across_link_reset``
-     - 62
-     - B of the page write failed by the link reset comes after 30 of its 64
-       W beats (Large) or 49 of its 128 (Small), and the rim_axi_in checker
-       then reports a write record reused while pieces are owed. The pieces
-       of bursts accepted before the drain are not finished at the reset.
-   * - ``test_grant_overtakes_retry``
-     - 63
-     - The CreditGrant that overtakes its RetryAck is kept and spent by the
-       refused write, which completes with OKAY. No protocol violation is
-       logged and the link is not reset.
    * - ``test_evict_retry_ack``
      - 64
      - The RetryAck to an Evict makes the tracker send the Evict again, so no
@@ -44,11 +28,6 @@ of the design gaps listed below. Every other test of both lists passes.
      - 65
      - The WritePtl data carries the line poison 0x6f instead of the W poison
        0x09.
-   * - ``test_link_two_errors``
-     - 66
-     - When the bad SNP parity and the RSP violation arrive in one cycle, only
-       ``ERR_LINK_PARITY`` is logged and ``RegErrorOverflow`` stays clear. One
-       or two cycles apart, both are logged.
 
 Failures at seeds outside the lists
 -----------------------------------

@@ -320,11 +320,14 @@ current design is named in ``dv/cases/known_failures.txt``.
        cycles from each fill to its CompAck.
    * - ``test_drain_snoop_at_end``
      - Large, Small
-     - A software drain waits for the Evict of one failed write, and a snoop
-       is sent 1 to 16 cycles after the Evict, one cycle later in each of 16
-       trials. Every snoop that arrives while ``rim_mesh_link_req`` is high
-       must get its SnpResp before the request falls, and at least one must
-       arrive in the last 3 cycles of a drain.
+     - A software drain waits for the Evict of one failed write in each of
+       16 trials. The even trials send no snoop and measure how many cycles
+       after the Evict ``rim_mesh_link_req`` falls. The odd trials send a
+       snoop that arrives 1 to 8 cycles before that measured end, one cycle
+       earlier in each trial. Every snoop that arrives while the request is
+       high must get its SnpResp before the request falls, no snoop may be
+       left open, and at least one must arrive within 3 cycles of the end
+       that the drain would have had without it.
    * - ``test_burst_across_link_reset``
      - Large, Small
      - A 4 KB write with one W beat every 12 cycles and a 4 KB read of the

@@ -279,11 +279,13 @@ class test_fill_snoop_bank_conflict extends rim_tb_gap_test;
 endclass
 
 // Snoops that arrive in the last cycles of a link drain
-// Each trial fails one write by a software drain. The drain ends after the
-// Comp of the write's Evict, and a snoop of an unrelated line is sent from 1
-// to 16 cycles after the Evict, one cycle later in each trial. Every snoop
-// that reaches the bridge while its link request is high must be answered
-// before the request falls.
+// Each trial fails one write by a software drain, and the drain ends after the
+// Comp of the write's Evict. Even trials send no snoop and measure the cycles
+// from the Evict to the fall of the link request. Odd trials send a snoop of
+// an unrelated line 1 to 8 cycles before that measured end, one cycle earlier
+// in each trial. The end of the drain must wait for the snoop's answer, so
+// every snoop that reaches the bridge while its link request is high is
+// answered before the request falls.
 class test_drain_snoop_at_end extends rim_tb_gap_test;
   localparam int unsigned Trials = 16;
   localparam int unsigned Home = 3;
@@ -295,10 +297,14 @@ class test_drain_snoop_at_end extends rim_tb_gap_test;
   int unsigned trial;
   int unsigned state;
   cycle_t trial_start;
+  cycle_t evict_cycle;
   cycle_t probe_due;
+  cycle_t drain_length;
+  bit drain_measured;
   int unsigned near_end;
   int unsigned probes_delivered;
   int unsigned probes_before_answered;
+  int unsigned delayed_ends;
   line_addr_t probe_line;
 
   function new(rim_tb_env env);
@@ -313,7 +319,11 @@ class test_drain_snoop_at_end extends rim_tb_gap_test;
 
   virtual function void start();
     probe_line = page_line(0, 1, 5);
-    next_phase($sformatf("%0d drains, each with a snoop near its end", Trials));
+    next_phase($sformatf("%0d drains, every second one with a snoop near its end", Trials));
+  endfunction
+
+  function bit snoop_trial();
+    return trial % 2 == 1;
   endfunction
 
   virtual function void advance();
@@ -352,8 +362,11 @@ class test_drain_snoop_at_end extends rim_tb_gap_test;
       2: begin
         evict = watch.find_tag(WIRE_REQ, REQ_EVICT, writes[$].pieces[0].tag, trial_start);
         if (evict != null) begin
-          probe_due = evict.cycle + trial;
-          state = 3;
+          evict_cycle = evict.cycle;
+
+          // Send one cycle ahead, because the snoop flit arrives in the next cycle
+          probe_due = evict_cycle + drain_length - (trial / 2 + 2);
+          state = snoop_trial() && drain_measured ? 3 : 4;
         end
       end
       3:
@@ -372,7 +385,17 @@ class test_drain_snoop_at_end extends rim_tb_gap_test;
       end
       4:
       if (env.home.link_resets == trial + 1 && env.link_up()) begin
-        report_trial();
+        if (!snoop_trial()) begin
+          drain_length   = env.link.req_fall_cycle - evict_cycle;
+          drain_measured = 1'b1;
+          rim_tb_log::info($sformatf(
+                           "trial %0d: no snoop, link request fell %0d cycles after the Evict",
+                           trial,
+                           drain_length
+                           ));
+        end else if (probes.size() != 0) begin
+          report_trial();
+        end
         trial++;
         state = 0;
         if (trial == Trials) begin
@@ -383,12 +406,14 @@ class test_drain_snoop_at_end extends rim_tb_gap_test;
     endcase
   endfunction
 
-  // Where the snoop fell against the end of the drain
+  // Where the snoop fell against the end the drain would have had without it
   function void report_trial();
     rim_tb_snp_out probe;
+    cycle_t expected_end;
     bit answered;
     probe = probes[$];
     answered = env.home.probes_answered > probes_before_answered;
+    expected_end = evict_cycle + drain_length;
     if (probe.sent_at == 0 || probe.sent_at >= env.link.req_fall_cycle) begin
       rim_tb_log::info($sformatf(
                        "trial %0d: the snoop did not arrive before the link request fell at %0d",
@@ -398,13 +423,17 @@ class test_drain_snoop_at_end extends rim_tb_gap_test;
       return;
     end
     probes_delivered++;
-    if (probe.sent_at + NearEnd >= env.link.req_fall_cycle) begin
+    if (probe.sent_at < expected_end && probe.sent_at + NearEnd >= expected_end) begin
       near_end++;
     end
+    if (env.link.req_fall_cycle > expected_end) begin
+      delayed_ends++;
+    end
     rim_tb_log::info($sformatf(
-                     "trial %0d: snoop arrived at %0d, link request fell at %0d, answered %0b",
+                     "trial %0d: snoop arrived at %0d, %0d cycles before the end without it, link request fell at %0d, answered %0b",
                      trial,
                      probe.sent_at,
+                     int'(expected_end) - int'(probe.sent_at),
                      env.link.req_fall_cycle,
                      answered
                      ));
@@ -421,18 +450,22 @@ class test_drain_snoop_at_end extends rim_tb_gap_test;
     end
     expect_true(env.home.link_resets == Trials, $sformatf(
                 "%0d link resets, expected %0d", env.home.link_resets, Trials));
-    expect_true(near_end > 0, $sformatf(
-                "set-up: no snoop arrived within %0d cycles of the link request falling", NearEnd));
+    expect_true(
+        near_end > 0, $sformatf(
+        "set-up: no snoop arrived within %0d cycles of the drain's end without snoops", NearEnd));
     expect_true(env.home.unanswered_at_link_reset == 0, $sformatf(
                 "%0d snoops reached the bridge and were not answered before the link went down",
                 env.home.unanswered_at_link_reset
                 ));
+    expect_true(env.home.snoops.size() == 0, $sformatf(
+                "%0d snoops are still open at the end", env.home.snoops.size()));
     rim_tb_log::info($sformatf(
-                     "drain snoop: %0d of %0d snoops reached the bridge, %0d within %0d cycles of the end",
+                     "drain snoop: %0d of %0d snoops reached the bridge, %0d within %0d cycles of the end, %0d drains ended later for them",
                      probes_delivered,
-                     Trials,
+                     Trials / 2,
                      near_end,
-                     NearEnd
+                     NearEnd,
+                     delayed_ends
                      ));
   endfunction
 endclass
