@@ -10,8 +10,8 @@ Failing tests
 
 A test that fails is named in ``dv/cases/known_failures.txt`` with its reason
 and described here, and ``make test`` then reports it as a known failure
-without failing. Two design-gap tests fail today in both builds, each on one
-of the design gaps listed below. Every other test of both lists passes.
+without failing. Two design-gap tests and one coverage-hole test fail today
+in both builds, each on one of the design gaps listed below. Every other test of both lists passes.
 
 .. list-table::
    :header-rows: 1
@@ -28,6 +28,14 @@ of the design gaps listed below. Every other test of both lists passes.
      - 65
      - The WritePtl data carries the line poison 0x6f instead of the W poison
        0x09.
+   * - ``test_snoop_evict_no_credit``
+     - 87
+     - The owned write that a fence fails waits for a REQ credit for its
+       Evict, and a snoop of its line in that time is answered with SnpResp.
+       Once REQ credits are given again the Evict is never sent, so the home
+       keeps the request open. The tracker chapter asks for the Evict, and
+       the interface chapter has the home answer an Evict that crossed a
+       snoop with Comp.
 
 Failures at seeds outside the lists
 -----------------------------------
@@ -116,25 +124,9 @@ has count 0 and is named in ``dv/cover/known_misses.txt``, so
 
    * - Cover point
      - Reason
-   * - ``fail_ordered_timeout``, ``fail_id_ordered_timeout``,
-       ``fail_relaxed_timeout``, ``logged_write_timeout``
-     - No top-level test lets a write or atomic time out while it waits for
-       its grant, so ``ERR_WRITE_TIMEOUT`` never reaches rim_ras.
-   * - ``fail_relaxed_nderr``
-     - No top-level test gives NDERR to the grant of a relaxed write.
-   * - ``fail_relaxed_drain``
-     - No top-level test starts a link drain while a relaxed write is
-       outstanding.
-   * - ``logged_wb_timeout``
-     - No top-level test holds back a CompDBIDResp past the timeout.
    * - ``logged_ecc_corrected``
      - No top-level test causes a correctable ECC error. Only the line
        buffer testbench injects one.
-   * - ``move_wait_order_to_done``
-     - No test fails an escalated write or atomic at its commit permission.
-   * - ``snoop_in_request``, ``snoop_in_evict``
-     - No test snoops a failed owned line while its Evict waits to be sent
-       or waits for its Comp.
    * - ``snoop_in_fill``, ``snoop_in_read_data``, ``snoop_in_write_ptl``
      - A home that keeps the protocol sends no such snoop (none before
        CompAck, none to a ReadOnce or to an escalated write), and the
@@ -156,6 +148,9 @@ Design gaps
   exists.
 * rim_lbuf sends line poison OR an uncorrectable error with WritePtl data,
   where the line buffer chapter asks for W poison.
+* A failed owned line whose Evict waits for a REQ credit, and which a snoop
+  takes with SnpResp in that time, never sends its Evict. Shown by
+  test_snoop_evict_no_credit.
 * A RetryAck to an Evict, which the home never sends, makes the tracker send
   the Evict again instead of reporting a link protocol violation. This was
   found by reading rim_trk and is not covered by a test.

@@ -367,6 +367,76 @@ In every test the homes also check that each snoop whose flit arrived while
 ``+CHECK_SNOOPS_AT_LINK_RESET=0`` turns the check off. A flit that the mesh
 sends in the cycle in which the request is already low is ignored by the
 bridge, and is not counted.
+
+Coverage-hole tests
+~~~~~~~~~~~~~~~~~~~
+
+These directed tests in ``dv/tests/rim_tb_tests_holes.svh`` reach the cover
+points that the other tests miss. Each checks its outcome against the
+register reference, the reference model and the homes, not only that the
+point is hit. Besides the knobs of the error and protocol tests, a home can
+delay its Comp of an Evict, and a test can close a tag at the homes that the
+bridge will never use again, such as the tag of a late grant that the bridge
+answered with CompAck and did not keep.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 12 56
+
+   * - Test
+     - Builds
+     - What it shows
+   * - ``test_write_timeout_ordered``, ``test_write_timeout_relaxed``,
+       ``test_write_timeout_id_ordered``
+     - Large, Small
+     - ``RegTimeoutBase`` is 200, and the home grants the victim write, which
+       is ordered, relaxed or ID-ordered, only after 1,500 cycles. The
+       victim must get SLVERR after two to three ticks, with
+       ``ERR_WRITE_TIMEOUT`` logged for its stream, tracker and line and its
+       stream fenced. An earlier write and a later relaxed write complete.
+       A later ordered write and a later write of the victim's pair own
+       their lines and fail at their permission, and an ID-ordered write of
+       another pair, sent 300 cycles after the victim, fails when its grant
+       comes after the fence. None leaves a byte at its home. The late Comp is counted in
+       ``RegLateResponses``, and a CPU store to the line then gets SnpResp
+       without data. After the fence clear an ordered write completes.
+   * - ``test_nderr_relaxed_grant``
+     - Large, Small
+     - NDERR on the Comp of a relaxed write while an ordered head of its
+       stream waits for a slow grant. The relaxed write fails with
+       ``ERR_NDERR`` and fences the stream, the head completes after it, a
+       later ordered write fails and a later relaxed write completes.
+   * - ``test_drain_relaxed_write``
+     - Large, Small
+     - A software drain starts while a relaxed write waits for its grant.
+       The write fails, leaves no byte at its home and fences its stream.
+       After the link is up again a relaxed write of the stream completes and
+       an ordered one fails until the fence is cleared.
+   * - ``test_wb_timeout``
+     - Large, Small
+     - ``RegTimeoutBase`` is 100, and the home holds the CompDBIDResp of a
+       committed write's WriteBackFull for 1,200 cycles. B is OKAY,
+       ``ERR_WB_TIMEOUT`` is logged while the write-back still waits, nothing
+       is fenced and no response counts as late. The write-back then
+       completes with valid data, and a read returns it.
+   * - ``test_escalated_fence``
+     - Large, Small
+     - A partial write is snooped at each of its four grants behind a slow
+       head, so it escalates and waits for commit permission. NDERR on the
+       head then fences the stream, and the escalated write must fail at its
+       permission without sending WritePtl.
+   * - ``test_snoop_evict_no_credit``
+     - Large, Small
+     - The mesh gives REQ credits one at a time, so the owned write that an
+       NDERR on its head fails has no credit for its Evict. A CPU store then
+       makes the home snoop the line, which must be answered with SnpResp
+       before the Evict leaves. The Evict must follow once credits are given.
+   * - ``test_snoop_evict_wait_comp``
+     - Large, Small
+     - The home answers the Evict of a failed owned line after 100 cycles,
+       and a snoop of the line reaches the bridge in that time. It must be
+       answered with SnpResp before the Comp arrives.
+
 Coverage
 --------
 
@@ -575,15 +645,17 @@ line is hit as soon as its block runs, whatever values it sees. The branch
 figure is the better guide. The lcov data counts every instance apart and
 gives 98.4% of 11,781 branch points, and the report prints that figure too.
 
-151 of the 165 cover points are hit. The 14 missed points are named in
-``dv/cover/known_misses.txt`` and described in :doc:`known_issues`. Eleven of
-them need top-level scenarios that no test has yet (write timeouts of each
-ordering class, NDERR and a drain on a relaxed write, a write-back timeout,
-a corrected ECC error, an escalated piece failing at its permission and a
-snoop meeting a failed line before and after its Evict is sent). The other
-three are snoops during a fill, during read data and during a WritePtl. A
-home that keeps the protocol never sends them, and the tracker testbench does
-not drive them.
+151 of the 165 cover points were hit when ``make coverage`` last ran over
+both lists, before the coverage-hole tests were added. Those tests hit ten of
+the 14 points then missed (write timeouts of each ordering class, NDERR and a
+drain on a relaxed write, a write-back timeout, an escalated piece failing at
+its permission, and a snoop meeting a failed line before and after its Evict
+is sent). This was checked in the coverage data files of those tests in both
+builds, not by a new run of ``make coverage``. The four points left are named
+in ``dv/cover/known_misses.txt`` and described in :doc:`known_issues`. One is
+a corrected ECC error at the top level. The other three are snoops during a
+fill, during read data and during a WritePtl. A home that keeps the protocol
+never sends them, and the tracker testbench does not drive them.
 
 Mutants
 -------

@@ -72,6 +72,7 @@ class rim_tb_hline;
   // Directed controls and counts
   int unsigned latency_override;
   int unsigned wb_latency_override;
+  int unsigned evict_latency_override;
   int unsigned snoop_on_ack;
   int unsigned snoop_on_ack_delay;
   bit snoop_on_ack_store;
@@ -742,8 +743,10 @@ class rim_tb_home;
                              )
                              ));
           end
-          send_rsp_at(rim_tb_log::now + (ln.wb_latency_override != 0 ? ln.wb_latency_override :
-                                         cfg.wb_latency), o);
+          send_rsp_at(
+              rim_tb_log::now + (ln.wb_latency_override != 0 ? ln.wb_latency_override :
+                                         cfg.wb_latency),
+              o);
         end
         tags[tag].dbid_sent = 1'b1;
         if (rng.chance(cfg.cpu_snoop_at_wbf_pct)) begin
@@ -779,8 +782,10 @@ class rim_tb_home;
                       rim_pkg::RSP_RETRY_ACK, m.home, tag, OUT_PLAIN));
           return;
         end
-        send_rsp_at(rim_tb_log::now + cfg.comp_latency, make_rsp(
-                    rim_pkg::RSP_COMP, m.home, tag, OUT_FINAL_COMP));
+        send_rsp_at(
+            rim_tb_log::now + (ln.evict_latency_override != 0 ?
+                                       ln.evict_latency_override : cfg.comp_latency),
+            make_rsp(rim_pkg::RSP_COMP, m.home, tag, OUT_FINAL_COMP));
       end
       default: begin
         if (m.opcode > rim_pkg::REQ_WRITE_PTL) begin
@@ -993,6 +998,13 @@ class rim_tb_home;
           "snoop answer for %s with no CPU operation waiting", rim_tb_line_name(ln.line_addr)));
     end
     process_line(ln);
+  endfunction
+
+  // Forget a tag that the bridge will never use again
+  // A late grant is answered with CompAck but the line is not kept, and no
+  // Evict follows, so only the test knows when the tag is over.
+  function void forget_tag(int unsigned tag);
+    finish_tag(tag);
   endfunction
 
   local function void finish_tag(int unsigned tag);

@@ -1493,6 +1493,9 @@ class rim_tb_test_factory;
         if (t == null) begin
           t = rim_tb_gaps_factory::create(env);
         end
+        if (t == null) begin
+          t = rim_tb_holes_factory::create(env);
+        end
         return t;
       end
     endcase

@@ -42,8 +42,9 @@ simulation models of the ASAP7 register-file macros.
   every unit to the mesh model and back to B and R, with snoops, retries,
   credit grants, escalation, NDERR fences, timeouts, poison, ECC errors and
   the link drain and reset (`make test-top-large`, `make test-top-small`).
-  Every test in both builds' top-level lists passes, apart from six
-  design-gap tests that fail on gaps named in the known-issues list.
+  Every test in both builds' top-level lists passes, apart from two
+  design-gap tests and one coverage-hole test that fail on gaps named in the
+  known-issues list.
 - 28 of the 30 mutants in the table are killed or proved equivalent
   (`make mutants`). Two survive and are listed.
 - The two rumur protocol models pass (`make model`, outside CI).
@@ -82,7 +83,7 @@ says what a line and a branch are and gives the figures per unit.
 |---|---|---|---|
 | lines of the design | 90% | 99.9% (3,463 of 3,468) | `make coverage` |
 | branches of the design | 90% | 99.5% (1,258 of 1,264) | `make coverage` |
-| cover points of the test plan | all | 151 of 165, 14 listed as known misses | `make coverage` |
+| cover points of the test plan | all | 151 of 165 at the last full run, 4 listed as known misses now | `make coverage` |
 
 ## CI time
 
