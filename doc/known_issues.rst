@@ -10,8 +10,8 @@ Failing tests
 
 A test that fails is named in ``dv/cases/known_failures.txt`` with its reason
 and described here, and ``make test`` then reports it as a known failure
-without failing. Six design-gap tests fail today in both builds, each on one
-of the design gaps listed below. Every other test of both lists passes.
+without failing. Two design-gap tests and one coverage-hole test fail today
+in both builds, each on one of the design gaps listed below. Every other test of both lists passes.
 
 .. list-table::
    :header-rows: 1
@@ -20,22 +20,6 @@ of the design gaps listed below. Every other test of both lists passes.
    * - Test
      - Seed
      - What fails
-   * - ``test_drain_snoop_at_end``
-     - 61
-     - A snoop that arrives 1 to 6 cycles before ``rim_mesh_link_req`` falls
-       gets no SnpResp, because the end of the drain does not wait for a
-       SnpResp still queued in rim_snp.
-   * - ``test_burst_across_link_reset``
-     - 62
-     - B of the page write failed by the link reset comes after 30 of its 64
-       W beats (Large) or 49 of its 128 (Small), and the rim_axi_in checker
-       then reports a write record reused while pieces are owed. The pieces
-       of bursts accepted before the drain are not finished at the reset.
-   * - ``test_grant_overtakes_retry``
-     - 63
-     - The CreditGrant that overtakes its RetryAck is kept and spent by the
-       refused write, which completes with OKAY. No protocol violation is
-       logged and the link is not reset.
    * - ``test_evict_retry_ack``
      - 64
      - The RetryAck to an Evict makes the tracker send the Evict again, so no
@@ -44,11 +28,14 @@ of the design gaps listed below. Every other test of both lists passes.
      - 65
      - The WritePtl data carries the line poison 0x6f instead of the W poison
        0x09.
-   * - ``test_link_two_errors``
-     - 66
-     - When the bad SNP parity and the RSP violation arrive in one cycle, only
-       ``ERR_LINK_PARITY`` is logged and ``RegErrorOverflow`` stays clear. One
-       or two cycles apart, both are logged.
+   * - ``test_snoop_evict_no_credit``
+     - 87
+     - The owned write that a fence fails waits for a REQ credit for its
+       Evict, and a snoop of its line in that time is answered with SnpResp.
+       Once REQ credits are given again the Evict is never sent, so the home
+       keeps the request open. The tracker chapter asks for the Evict, and
+       the interface chapter has the home answer an Evict that crossed a
+       snoop with Comp.
 
 Top-level ECC coverage
 ----------------------
@@ -129,25 +116,9 @@ has count 0 and is named in ``dv/cover/known_misses.txt``, so
 
    * - Cover point
      - Reason
-   * - ``fail_ordered_timeout``, ``fail_id_ordered_timeout``,
-       ``fail_relaxed_timeout``, ``logged_write_timeout``
-     - No top-level test lets a write or atomic time out while it waits for
-       its grant, so ``ERR_WRITE_TIMEOUT`` never reaches rim_ras.
-   * - ``fail_relaxed_nderr``
-     - No top-level test gives NDERR to the grant of a relaxed write.
-   * - ``fail_relaxed_drain``
-     - No top-level test starts a link drain while a relaxed write is
-       outstanding.
-   * - ``logged_wb_timeout``
-     - No top-level test holds back a CompDBIDResp past the timeout.
    * - ``logged_ecc_corrected``
      - No top-level test causes a correctable ECC error. Only the line
        buffer testbench injects one.
-   * - ``move_wait_order_to_done``
-     - No test fails an escalated write or atomic at its commit permission.
-   * - ``snoop_in_request``, ``snoop_in_evict``
-     - No test snoops a failed owned line while its Evict waits to be sent
-       or waits for its Comp.
    * - ``snoop_in_fill``, ``snoop_in_read_data``, ``snoop_in_write_ptl``
      - A home that keeps the protocol sends no such snoop (none before
        CompAck, none to a ReadOnce or to an escalated write), and the
@@ -169,6 +140,9 @@ Design gaps
   exists.
 * rim_lbuf sends line poison OR an uncorrectable error with WritePtl data,
   where the line buffer chapter asks for W poison.
+* A failed owned line whose Evict waits for a REQ credit, and which a snoop
+  takes with SnpResp in that time, never sends its Evict. Shown by
+  test_snoop_evict_no_credit.
 * A RetryAck to an Evict, which the home never sends, makes the tracker send
   the Evict again instead of reporting a link protocol violation. This was
   found by reading rim_trk and is not covered by a test.
