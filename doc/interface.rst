@@ -585,6 +585,8 @@ cycle.
        :doc:`spec_coherent_port`).
    * - A snoop and an Evict of the same line crossing
      - SnpResp. The home answers the Evict with Comp.
+   * - A snoop of a failed piece's owned line before its Evict is sent
+     - SnpResp, and no Evict is sent for that line.
    * - A snoop and a grant of the same line
      - Cannot meet, because the home sends no snoop before the CompAck.
    * - A CreditGrant and the reallocation of the refused tracker

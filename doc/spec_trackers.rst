@@ -284,7 +284,9 @@ piece has gone.
        CompAck and the line is released with Evict. A response with an error
        that grants nothing ends the wait without CompAck.
    * - Owns the line, uncommitted
-     - Sends Evict and waits in ``TRK_EVICT`` for Comp.
+     - Sends Evict and waits in ``TRK_EVICT`` for Comp. A snoop that takes
+       the line before the Evict is sent is answered with SnpResp, and the
+       Evict is then not sent, because the bridge no longer holds the line.
    * - Read with data on its way to R
      - Its remaining beats are answered with SLVERR.
 

@@ -438,8 +438,9 @@ answered with CompAck and did not keep.
      - Large, Small
      - The mesh gives REQ credits one at a time, so the owned write that an
        NDERR on its head fails has no credit for its Evict. A CPU store then
-       makes the home snoop the line, which must be answered with SnpResp
-       before the Evict leaves. The Evict must follow once credits are given.
+       makes the home snoop the line, which must be answered with SnpResp.
+       No Evict may follow once credits are given, because the snoop took
+       the line.
    * - ``test_snoop_evict_wait_comp``
      - Large, Small
      - The home answers the Evict of a failed owned line after 100 cycles,

@@ -637,7 +637,8 @@ endclass
 // The mesh gives REQ credits one at a time, so that the bridge holds none
 // when the owned write fails. A CPU store to the line then makes the home
 // snoop the bridge before the Evict can leave, and the credit is given only
-// once the snoop is answered.
+// once the snoop is answered. The SnpResp gives the line up, so no Evict
+// follows.
 class test_snoop_evict_no_credit extends rim_tb_evict_snoop_test;
   localparam int unsigned HoldCycles = 40;
   localparam int unsigned EvictBound = 200;
@@ -722,16 +723,16 @@ class test_snoop_evict_no_credit extends rim_tb_evict_snoop_test;
         end
       end
       6: begin
+        // Expect no Evict, since the SnpResp gave the line up
+        // The home model closes an owned tag only at its Evict, so close it
+        // here once the wait is over.
         e = watch.find_tag(WIRE_REQ, REQ_EVICT, owned.pieces[0].tag, 0);
         if (e != null) begin
+          rim_tb_log::error("test", "an Evict was sent for a line a snoop had taken");
           next_phase("Evict sent");
         end else if (env.now > phase_cycle + EvictBound) begin
-          // Close the tag at the home, so that the rest of the test still runs
-          rim_tb_log::error(
-              "test", $sformatf(
-              "no Evict of the failed line within %0d cycles of the REQ credits", EvictBound));
           env.home.forget_tag(owned.pieces[0].tag);
-          next_phase("Evict missing, its tag closed at the home");
+          next_phase("no Evict after the snoop, its tag closed at the home");
         end
       end
       default: clear_and_rewrite(7);
