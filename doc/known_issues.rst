@@ -24,11 +24,23 @@ Failures at seeds outside the lists
 Top-level ECC coverage
 ----------------------
 
-At the top level the ECC paths are exercised only by
-test_fill_uncorrectable_poison, which covers an uncorrectable error found by
-a fill. That test flips stored bits through a simulation-only hook into the
-RAM wrapper's array. Corrected errors, and errors found by snoop, write-back,
-atomic and R reads, are exercised only by the unit testbench of rim_lbuf.
+At the top level a corrected and an uncorrectable error are each tested for
+SnpRespData, WriteBack data, the atomic ALU and R data (the eight
+``test_ecc_*`` tests), and an uncorrectable error for a fill
+(test_fill_uncorrectable_poison). Every flip goes through a simulation-only
+hook into the RAM wrapper's array. These cases are
+not covered at the top level:
+
+* A corrected error found by a fill.
+* An error in the byte mask word or the poison word of a row, which only the
+  unit testbench of rim_lbuf injects.
+* An uncorrectable error found by WritePtl data.
+* Two errors found in one cycle, which ``RegEccCorrected`` and
+  ``RegEccUncorrected`` count once.
+
+The ECC tests wait a fixed 40 cycles after the row is complete before they
+flip the bits. A later row write would make the tests fail rather than pass
+wrongly.
 
 Open questions
 --------------

@@ -261,6 +261,49 @@ after the first WriteBack data flit must get SnpResp.
        and four cycles, and get their B while the reads go on. The test
        fails if the reads did not take at least 0.9 allocations per cycle.
 
+ECC tests
+~~~~~~~~~
+
+No port can cause a line buffer bit error, so the ECC tests flip stored bits
+through the simulation-only hook of ``dv/tb/rim_tb_lbuf_flip.svh``, which
+writes the RAM wrapper's array by hierarchical reference. Each test flips one
+data bit, or two, of word 3 of one tracker row while the row holds a complete
+line that nothing has read, and then lets exactly one read of that row find
+the error. A corrected word must reach the mesh or R with its original data.
+An uncorrectable word must leave poisoned, and its data is not compared. The
+register reference (``rim_tb_ras_ref``) then gives ``RegIrqStatus``, the
+first-error log with the row's tracker, ``RegErrorOverflow`` and both ECC
+counters, which the test reads over APB. The counter of the error's kind must
+read one and the other zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Read that finds the error
+     - Set-up
+   * - SnpRespData
+     - The bridge gets one REQ credit, so a committed full-line write cannot
+       send its WriteBackFull. A CPU load then snoops the line, and the write
+       must answer with SnpRespData and never write back.
+   * - WriteBack data
+     - A full-line write waits 200 cycles for its grant. The bits are flipped
+       in that wait, and the WriteBack data after the commit is the first
+       read of the row.
+   * - atomic ALU
+     - An eight-byte AtomicLoad ADD on word 3 waits behind a slow head of its
+       stream. The bits are flipped after its fill, and the ALU read is the
+       first read of the row. The original value on R and the result word
+       must carry the poison of an uncorrectable error.
+   * - R data
+     - Two reads of one ARID, the first held 400 cycles at its home. The
+       second read's data is written to its row, the bits are flipped, and R
+       reads the row once the first read has returned.
+
+Each case runs as ``test_ecc_<read>_corrected`` and
+``test_ecc_<read>_uncorrectable``, with ``<read>`` one of ``snoop``,
+``writeback``, ``atomic`` and ``read``, in both builds.
+
 Mutants
 -------
 

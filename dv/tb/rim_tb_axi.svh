@@ -528,11 +528,11 @@ class rim_tb_axi;
           break;
         end
         ob = int'(byte_addr[rim_pkg::LineOffsetWidth-1:0]);
-        if (vif.rdata[8*j+:8] !== p.read_data[8*ob+:8]) begin
+        if (vif.rdata[8*j+:8] !== p.read_data[8*ob+:8] && !p.ecc_unknown[ob/8]) begin
           bad_bytes++;
         end
         poison_lanes[j/8] = 1'b1;
-        poison_expected[j/8] = p.read_poison[ob/8];
+        poison_expected[j/8] = p.read_poison[ob/8] | p.ecc_poison[ob/8];
       end
       rim_tb_log::check(
           bad_bytes == 0, "axi", $sformatf(
@@ -610,8 +610,13 @@ class rim_tb_axi;
     for (int unsigned k = 0; k < n; k++) begin
       lane = (int'(t.addr % t.data_bytes()) + k);
       expected[8*lane+:8] = p.read_data[8*(o+k)+:8];
+
+      // Take the returned byte of a word whose stored bits were lost
+      if (p.ecc_unknown[(o+k)/8]) begin
+        expected[8*lane+:8] = vif.rdata[8*lane+:8];
+      end
       poison_lanes[lane/8] = 1'b1;
-      poison_expected[lane/8] = p.read_poison[(o+k)/8];
+      poison_expected[lane/8] = p.read_poison[(o+k)/8] | p.ecc_poison[(o+k)/8];
     end
     rim_tb_log::check(
         vif.rdata === expected, "axi", $sformatf(

@@ -71,6 +71,7 @@ class rim_tb_hline;
 
   // Directed controls and counts
   int unsigned latency_override;
+  int unsigned read_latency_override;
   int unsigned wb_latency_override;
   int unsigned snoop_on_ack;
   int unsigned snoop_on_ack_delay;
@@ -367,7 +368,9 @@ class rim_tb_home;
               ln.bridge_owned = 1'b0;
             end
             case (op.kind)
-              OP_READ_ONCE: op.due = op.arrival + cfg.read_latency;
+              OP_READ_ONCE:
+              op.due = op.arrival + (ln.read_latency_override != 0 ?
+                                     ln.read_latency_override : cfg.read_latency);
               OP_WRITE_PTL: op.due = op.arrival + cfg.wb_latency;
               default: op.due = op.arrival + ownership_latency(ln);
             endcase
@@ -705,8 +708,10 @@ class rim_tb_home;
                              )
                              ));
           end
-          send_rsp_at(rim_tb_log::now + (ln.wb_latency_override != 0 ? ln.wb_latency_override :
-                                         cfg.wb_latency), o);
+          send_rsp_at(
+              rim_tb_log::now + (ln.wb_latency_override != 0 ? ln.wb_latency_override :
+                                         cfg.wb_latency),
+              o);
         end
         tags[tag].dbid_sent = 1'b1;
         if (rng.chance(cfg.cpu_snoop_at_wbf_pct)) begin
@@ -845,6 +850,10 @@ class rim_tb_home;
       expected = rim_tb_merge(ln.grant_data, p.data, p.mask);
       expected_poison = rim_tb_merge_poison(ln.grant_poison, p.wpoison, p.mask);
     end
+
+    // Leave out words whose stored bits were lost to an uncorrectable error
+    expected_poison = expected_poison | p.ecc_poison;
+    expected = rim_tb_merge(expected, data, rim_tb_word_lanes(p.ecc_unknown));
     if (data != expected) begin
       int unsigned bad;
       int first_bad;
@@ -1144,13 +1153,15 @@ class rim_tb_home;
         rim_tb_log::check(
             mask == t.piece.mask, "data", $sformatf(
             "WritePtl of %s: byte mask 0x%0h, expected 0x%0h", t.piece.name(), mask, t.piece.mask));
-        rim_tb_log::check(rim_tb_lanes_equal(data, t.piece.data, t.piece.mask), "data", $sformatf(
+        rim_tb_log::check(rim_tb_lanes_equal(
+                          data, t.piece.data, t.piece.mask & ~rim_tb_word_lanes(t.piece.ecc_unknown)
+                          ), "data", $sformatf(
                           "WritePtl of %s: data differs under the byte mask", t.piece.name()));
-        rim_tb_log::check(poison == t.piece.wpoison, "data", $sformatf(
+        rim_tb_log::check(poison == (t.piece.wpoison | t.piece.ecc_poison), "data", $sformatf(
                           "WritePtl of %s: poison 0x%0h, expected W poison 0x%0h",
                           t.piece.name(),
                           poison,
-                          t.piece.wpoison
+                          t.piece.wpoison | t.piece.ecc_poison
                           ));
         ln.mem = rim_tb_merge(ln.mem, data, mask);
         ln.poison = rim_tb_merge_poison(ln.poison, poison, mask);

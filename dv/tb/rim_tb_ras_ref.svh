@@ -19,6 +19,11 @@ class rim_tb_ras_ref;
   int unsigned logged;
   bit overflow_unknown;
 
+  // ECC counters, compared only when a test asks for it
+  bit check_ecc_counts;
+  int unsigned ecc_corrected;
+  int unsigned ecc_uncorrected;
+
   // Whether an event of this code fills the first-error log
   static function bit is_logged(rim_pkg::err_code_e code);
     return code != rim_pkg::ERR_ECC_CORRECTED && code != rim_pkg::ERR_LATE_RESPONSE;
@@ -30,6 +35,12 @@ class rim_tb_ras_ref;
   function void event_seen(rim_pkg::err_code_e code, int stream, int tracker,
                            rim_pkg::line_addr_t line_addr, bit line_known);
     status_must[code] = 1'b1;
+    if (code == rim_pkg::ERR_ECC_CORRECTED) begin
+      ecc_corrected++;
+    end
+    if (code == rim_pkg::ERR_ECC_UNCORRECTED) begin
+      ecc_uncorrected++;
+    end
     if (!is_logged(code)) begin
       return;
     end
@@ -121,6 +132,16 @@ class rim_tb_ras_ref;
     if (!overflow_unknown) begin
       void'(apb.read_check(rim_pkg::RegErrorOverflow, 32'(logged > 1), 32'h1,
                            {"RegErrorOverflow ", when}));
+    end
+
+    // ECC counters
+    if (check_ecc_counts) begin
+      void'(apb.read_check(
+          rim_pkg::RegEccCorrected, 32'(ecc_corrected), '1, {"RegEccCorrected ", when}
+      ));
+      void'(apb.read_check(
+          rim_pkg::RegEccUncorrected, 32'(ecc_uncorrected), '1, {"RegEccUncorrected ", when}
+      ));
     end
 
     // Fences and the summary bit

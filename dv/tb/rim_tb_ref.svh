@@ -460,6 +460,27 @@ class rim_tb_ref;
     ln.cpu_written[cpu] = 1'b1;
   endfunction
 
+  // A write's word lost its stored bits to an uncorrectable error
+  // The word leaves the bridge poisoned with unknown data, so its lanes are no
+  // longer compared and the poison of every later version is recomputed.
+  function void ecc_word_lost(rim_tb_piece p, int unsigned word);
+    rim_tb_line  ln;
+    rim_tb_piece q;
+    ln = get_line(p.line_addr);
+    p.ecc_poison[word] = 1'b1;
+    p.ecc_unknown[word] = 1'b1;
+    ln.lanes = ln.lanes & ~rim_tb_word_lanes(rim_pkg::line_poison_t'(1) << word);
+    ln.ver_poison[p.version][word] = 1'b1;
+    for (int v = p.version + 1; v <= ln.last_version(); v++) begin
+      q = ln.ver_piece[v];
+      if (q == null || q.kind == rim_pkg::KIND_ATOMIC) begin
+        ln.ver_poison[v] = ln.ver_poison[v-1];
+      end else begin
+        ln.ver_poison[v] = rim_tb_merge_poison(ln.ver_poison[v-1], q.wpoison, q.mask);
+      end
+    end
+  endfunction
+
   // Compare the homes' memory with the reference at the end
   function void final_check(rim_pkg::line_addr_t line_addr, rim_pkg::line_data_t data,
                             rim_pkg::line_poison_t poison);

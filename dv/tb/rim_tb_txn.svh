@@ -34,6 +34,10 @@ class rim_tb_piece;
   bit escalated;
   bit final_comp;
 
+  // Words a line buffer error left poisoned, and those whose data is lost
+  rim_pkg::line_poison_t ecc_poison;
+  rim_pkg::line_poison_t ecc_unknown;
+
   // Read data given by the home
   bit read_data_valid;
   rim_pkg::line_data_t read_data;
@@ -44,6 +48,8 @@ class rim_tb_piece;
 
   function new();
     uid = next_uid++;
+    ecc_poison = '0;
+    ecc_unknown = '0;
   endfunction
 
   function bit is_write();

@@ -114,6 +114,15 @@ function automatic rim_pkg::line_data_t rim_tb_merge(
   return (data & bits) | (base & ~bits);
 endfunction
 
+// Byte lanes of a set of 64-bit words
+function automatic rim_pkg::line_mask_t rim_tb_word_lanes(rim_pkg::line_poison_t words);
+  rim_pkg::line_mask_t lanes;
+  for (int w = 0; w < rim_pkg::WordsPerLine; w++) begin
+    lanes[8*w+:8] = {8{words[w]}};
+  end
+  return lanes;
+endfunction
+
 // Recompute line poison from a fill and the piece's W poison
 function automatic rim_pkg::line_poison_t rim_tb_merge_poison(
     rim_pkg::line_poison_t fill, rim_pkg::line_poison_t wpoison, rim_pkg::line_mask_t mask);

@@ -1429,6 +1429,9 @@ class rim_tb_test_factory;
         if (t == null) begin
           t = rim_tb_protocol_factory::create(env);
         end
+        if (t == null) begin
+          t = rim_tb_ecc_factory::create(env);
+        end
         return t;
       end
     endcase
