@@ -27,14 +27,16 @@ Top-level ECC coverage
 At the top level a corrected and an uncorrectable error are each tested for
 SnpRespData, WriteBack data, the atomic ALU and R data (the eight
 ``test_ecc_*`` tests), and an uncorrectable error for a fill
-(test_fill_uncorrectable_poison). Every flip goes through a simulation-only
-hook into the RAM wrapper's array. These cases are
+(test_fill_uncorrectable_poison). test_random_stress adds single-bit flips in
+any live row and two-bit flips in waiting full-line writes. Every flip goes
+through a simulation-only hook into the RAM wrapper's array. These cases are
 not covered at the top level:
 
 * A corrected error found by a fill.
 * An error in the byte mask word or the poison word of a row, which only the
   unit testbench of rim_lbuf injects.
-* An uncorrectable error found by WritePtl data.
+* An uncorrectable error found by WritePtl data, which test_random_stress
+  reaches only when a flipped write escalates.
 * Two errors found in one cycle, which ``RegEccCorrected`` and
   ``RegEccUncorrected`` count once.
 
@@ -44,6 +46,13 @@ wrongly.
 
 Open questions
 --------------
+
+* The coherent-port chapter does not say whether a WriteBackFull or an Evict
+  spends a kept CreditGrant. The bridge sets ``credited`` on them and spends
+  the grant. The testbench takes only ReadOnce, ReadUnique, MakeUnique and
+  WritePtl as spending it, so a test in which a kept grant meets a
+  write-back fails. test_random_stress accepts both readings unless
+  ``+STRICT_KEPT_GRANT=1`` is given.
 
 * The 2,000-cycle recovery target after a fence clear gives no rate for the
   Small build. test_fence_target measures the Small rate (0.391 lines per

@@ -304,6 +304,104 @@ Each case runs as ``test_ecc_<read>_corrected`` and
 ``test_ecc_<read>_uncorrectable``, with ``<read>`` one of ``snoop``,
 ``writeback``, ``atomic`` and ``read``, in both builds.
 
+Random stress
+~~~~~~~~~~~~~
+
+test_random_stress mixes every feature of the bridge in one run. It generates
+traffic as the AXI queues drain and injects errors at random cycles, all from
+the seed. A transaction that an injected error can fail is marked so that
+SLVERR or OKAY is accepted for it, and every other transaction must complete
+with OKAY. A stream that an error fences gets no new traffic until its
+transactions are answered, and then the test clears its fence over APB and
+opens it again, 64 cycles later than the last answer so that the fence is
+already up. After a link drain and reset every stream is cleared the same way,
+and new traffic goes to fresh addresses. At the end the test drains the link
+if a grant was held back for ever, and reads ``RegIrqStatus`` and the ECC
+counters. Every status bit must have a cause that the run injected, and an
+uncorrectable error that left the bridge must have been counted.
+
+A flip of two bits is placed only in the row of a full-line write that waits
+for its grant, so its word must leave the bridge poisoned. The reference model
+then stops comparing that word's data and recomputes the line's poison. Once
+the write has left the bridge, the test puts the stored bits back if the row
+still holds them, and no word of any row is flipped twice, so flips never add
+up to an error the test did not intend.
+
+Each feature has a plusarg, which you set through ``RIM_TOP_PLUSARGS`` for
+``dv/run_top.sh``. Rates are per 10,000
+cycles and run only while traffic is generated. The single events happen in a
+share of the seeds, at a random point of the run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 60
+
+   * - Plusarg
+     - Default
+     - Feature
+   * - ``STRESS_TXNS``
+     - 500
+     - AXI bursts generated, atomics and the writes that race them included.
+       500 bursts make about 3,500 line pieces.
+   * - ``PCT_READ``, ``PCT_READ_OWN``
+     - 30, 40
+     - share of reads, and the share of those that read back the bytes of a
+       recent write of their stream
+   * - ``PCT_ATOMIC``, ``PCT_ATOMIC_RACE``
+     - 6, 30
+     - share of atomics (all four kinds, every size, both byte orders, every
+       ordering class), and the share of those raced by a partial write of
+       another stream to the same line
+   * - ``PCT_RELAXED``, ``PCT_ID_ORDERED``, ``PCT_PARTIAL``
+     - 15, 15, 25
+     - ordering classes of writes, and beats with partial strobes
+   * - ``PCT_LONG_BURST``
+     - 4
+     - bursts of up to 4 KB instead of 1 KB
+   * - ``PCT_PROTOCOL_ERROR``, ``PCT_POISON``
+     - 2, 3
+     - AXI protocol violations, and poisoned W words
+   * - ``FLIP1_RATE``, ``FLIP2_RATE``
+     - 30, 10
+     - line buffer flips of one bit in any live row, and of two bits in a
+       waiting full-line write
+   * - ``NDERR_RATE``
+     - 4
+     - NDERR on the next grant of a request that waits at its home
+   * - ``READ_TIMEOUT_RATE``
+     - 3
+     - a read whose CompData comes after its timeout
+   * - ``WRITE_TIMEOUT_RATE``
+     - 2
+     - a relaxed write whose grant never comes until the link is reset
+   * - ``RETRY_TIMEOUT_RATE``
+     - 2
+     - a refused request whose CreditGrant comes after its timeout. The home
+       refuses nothing else until then.
+   * - ``WB_TIMEOUT_RATE``
+     - 2
+     - a write whose CompDBIDResp comes after the write-back timeout
+   * - ``STARVE_RATE``
+     - 8
+     - 30 to 250 cycles without credits on one channel to the mesh
+   * - ``PCT_PARITY``, ``PCT_DBID_ERROR``, ``PCT_RESET``
+     - 25, 15, 20
+     - seeds with a parity error on a flit to the bridge, with NDERR on a
+       CompDBIDResp, and with a hardware reset in mid-traffic
+   * - ``CPU_LOAD_PCT``, ``CPU_STORE_PCT``
+     - 2, 1
+     - CPU producer-consumer loads and stores per CPU and cycle. 5% of held
+       lines are snooped.
+   * - ``STRICT_KEPT_GRANT``
+     - 0
+     - one makes a credited WriteBackFull or Evict an error, as in every other
+       test (see :doc:`known_issues`)
+
+The test also sets ``RegTimeoutBase`` to 500 cycles and the drain timeout to
+1,024 cycles, refuses 5% of requests with CreditGrants 20 to 400 cycles
+later, holds B and R ready low 30% of the time, and picks a mesh credit delay
+of 0 to 3 cycles per seed.
+
 Mutants
 -------
 

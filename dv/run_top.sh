@@ -88,8 +88,9 @@ run_one() {
   log=${build_dir}/logs/${name}_${seed}.log
   local t0 status
   t0=$(date +%s)
+  # RIM_TOP_PLUSARGS passes knobs to every test of the run
   timeout "${time_limit}" "${build_dir}/obj/Vrim_tb_top" +TEST="${name}" +SEED="${seed}" \
-    +verilator+seed+"${seed}" +verilator+rand+reset+2 >"${log}" 2>&1
+    +verilator+seed+"${seed}" +verilator+rand+reset+2 ${RIM_TOP_PLUSARGS:-} >"${log}" 2>&1
   status=$?
   grep -h -E "\] (throughput|read latency)" "${log}" | sed 's/^\[[0-9]*\] /    /'
   if [ "${status}" -eq 0 ] && grep -q "^RESULT PASS ${name}\$" "${log}"; then

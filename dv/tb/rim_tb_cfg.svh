@@ -68,6 +68,7 @@ class rim_tb_cfg;
   bit check_snoop_bound = 1'b1;
   bit allow_failures = 1'b0;
   bit check_tag_reuse = 1'b0;
+  bit kept_grant_any_request = 1'b0;
   int unsigned kept_grant_slack = 16;
 
   // Read the seed, the test name and knob overrides from plusargs

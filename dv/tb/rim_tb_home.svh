@@ -117,6 +117,7 @@ class rim_tb_port;
   cycle_t last_grant_at;
   int unsigned next_snoop_id;
   int unsigned force_retries;
+  bit no_random_retries;
   int unsigned grant_delay_override;
   bit hold_grants;
   int unsigned held_grants;
@@ -176,6 +177,8 @@ class rim_tb_home;
   int unsigned error_grants_delivered;
   cycle_t error_grant_delivered_at;
   int unsigned bad_dbids;
+  int unsigned retry_timeouts;
+  int unsigned early_releases;
 
   function new(rim_tb_cfg cfg, rim_tb_rng rng, rim_tb_ref refm, rim_tb_link link);
     this.cfg  = cfg;
@@ -561,6 +564,9 @@ class rim_tb_home;
       ports[h].force_retries--;
       return 1'b1;
     end
+    if (ports[h].no_random_retries) begin
+      return 1'b0;
+    end
     return rng.chance(cfg.pct_retry);
   endfunction
 
@@ -652,6 +658,20 @@ class rim_tb_home;
     end
   endfunction
 
+  // Drop a refused request that will never be resent
+  local function void forget_refused(int unsigned tag);
+    rim_tb_port port;
+    port = ports[rim_pkg::home_of(tags[tag].line_addr)];
+    foreach (port.retried[k]) begin
+      if (port.retried[k].tag == tag) begin
+        port.retried.delete(k);
+        break;
+      end
+    end
+    retry_timeouts++;
+    finish_tag(tag);
+  endfunction
+
   // A request from the bridge
   function void on_req(rim_pkg::req_msg_t m);
     rim_tb_hline ln;
@@ -670,9 +690,23 @@ class rim_tb_home;
                       "%s txn_id 0x%0h has bits above the tag", m.opcode.name(), tag));
     rim_tb_log::check(
         !m.credited || m.opcode inside {rim_pkg::REQ_READ_ONCE,
-                      rim_pkg::REQ_READ_UNIQUE, rim_pkg::REQ_MAKE_UNIQUE, rim_pkg::REQ_WRITE_PTL},
+                      rim_pkg::REQ_READ_UNIQUE, rim_pkg::REQ_MAKE_UNIQUE, rim_pkg::REQ_WRITE_PTL} ||
+            cfg.kept_grant_any_request,
         "link", $sformatf("%s with credited set", m.opcode.name()));
     ln = get_line(m.line_addr);
+
+    // A WriteBackFull or Evict may spend a kept grant where a test allows it
+    if (m.credited && m.opcode inside {rim_pkg::REQ_WRITE_BACK_FULL, rim_pkg::REQ_EVICT} &&
+        cfg.kept_grant_any_request) begin
+      rim_tb_log::check(ports[m.home].grants_delivered > ports[m.home].credited_seen, "retry",
+                        $sformatf(
+                        "credited %s tag 0x%0h to home %0d without a CreditGrant to spend",
+                        m.opcode.name(),
+                        m.txn_id,
+                        m.home
+                        ));
+      ports[m.home].credited_seen++;
+    end
     case (m.opcode)
       rim_pkg::REQ_WRITE_BACK_FULL: begin
         if (!tags.exists(
@@ -742,6 +776,28 @@ class rim_tb_home;
         if (m.opcode > rim_pkg::REQ_WRITE_PTL) begin
           rim_tb_log::error("link", $sformatf("REQ opcode %0d is reserved", m.opcode));
           return;
+        end
+        // A refused tag whose wait for its CreditGrant timed out may be reused
+        // for another line at once, because the RetryAck ended its outstanding
+        // state. The refused piece has failed, so it is finished here.
+        if (tags.exists(
+                tag
+            ) && tags[tag].active && tags[tag].refused && !m.credited &&
+                tags[tag].line_addr != m.line_addr) begin
+          forget_refused(tag);
+        end
+
+        // Take the release from a re-acquisition that overtook its SnpResp
+        // REQ and RSP are separate channels, so the request can arrive first
+        // while RSP credits are short. The SnpResp then only ends the snoop.
+        if (tags.exists(
+                tag
+            ) && tags[tag].active && tags[tag].line_addr == m.line_addr && tags[tag].grant_sent &&
+                !tags[tag].wbf_seen && ln.bridge_owned && ln.owner_tag == tag && snoop_pending(
+                m.line_addr
+            )) begin
+          early_releases++;
+          release_line(ln, tags[tag]);
         end
         if (tags.exists(
                 tag
@@ -996,17 +1052,7 @@ class rim_tb_home;
                               t.piece.name()
                               ));
           end
-          ln.bridge_owned = 1'b0;
-          ln.releases++;
-          if (ln.poison_on_release_set) begin
-            ln.poison_on_release_set = 1'b0;
-            ln.poison = ln.poison_on_release;
-          end
-          t.granted = 1'b0;
-          t.acked = 1'b0;
-          t.grant_sent = 1'b0;
-          t.piece.losses++;
-          refm.release_without_data(t.piece, "SnpResp");
+          release_line(ln, t);
         end
         snoop_done(ln);
       end
@@ -1014,6 +1060,31 @@ class rim_tb_home;
         rim_tb_log::error("link", $sformatf("bridge sent %s on RSP", m.opcode.name()));
       end
     endcase
+  endfunction
+
+  // The bridge released a held line without data
+  local function void release_line(rim_tb_hline ln, rim_tb_tag t);
+    ln.bridge_owned = 1'b0;
+    ln.releases++;
+    if (ln.poison_on_release_set) begin
+      ln.poison_on_release_set = 1'b0;
+      ln.poison = ln.poison_on_release;
+    end
+    t.granted = 1'b0;
+    t.acked = 1'b0;
+    t.grant_sent = 1'b0;
+    t.piece.losses++;
+    refm.release_without_data(t.piece, "SnpResp");
+  endfunction
+
+  // Whether a snoop of a line waits for the bridge's answer
+  local function bit snoop_pending(rim_pkg::line_addr_t line_addr);
+    foreach (snoops[k]) begin
+      if (snoops[k].delivered && snoops[k].line_addr == line_addr) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   // Start a CPU access to a line the bridge now holds

@@ -16,6 +16,11 @@ class rim_tb_lbuf_flip;
   int unsigned bank;
   int unsigned address;
   lbuf_row_bits_t bits;
+
+  // A restore flips only if the stored bits under the mask still match
+  bit conditional;
+  lbuf_row_bits_t match_mask;
+  lbuf_row_bits_t match_bits;
 endclass
 
 // Flips waiting for the testbench top
@@ -24,6 +29,8 @@ endclass
 class rim_tb_lbuf_inject;
   static rim_tb_lbuf_flip pending[$];
   static int unsigned applied;
+  static int unsigned restored;
+  static lbuf_row_bits_t last_row;
 
   // Queue flips of chosen code bits of one data word of a tracker row
   // Bits 0 to 63 are data bits and 64 to 71 check bits.
@@ -45,5 +52,27 @@ class rim_tb_lbuf_inject;
                      flip.address
                      ));
     pending.push_back(flip);
+  endfunction
+
+  // Queue a flip and return it, so that a later restore can undo it
+  static function rim_tb_lbuf_flip flip_bits(int unsigned tracker, int unsigned word,
+                                             int unsigned bits[$]);
+    flip_word(tracker, word, bits);
+    return pending[$];
+  endfunction
+
+  // Undo a flip if the word still holds the bits the flip left
+  // A row written since the flip holds a fresh code word, which is left alone.
+  static function void restore(rim_tb_lbuf_flip flip, int unsigned word, lbuf_row_bits_t row);
+    rim_tb_lbuf_flip undo;
+    undo = new();
+    undo.bank = flip.bank;
+    undo.address = flip.address;
+    undo.bits = flip.bits;
+    undo.conditional = 1'b1;
+    undo.match_mask = '0;
+    undo.match_mask[word*rim_pkg::CodeWidth+:rim_pkg::CodeWidth] = '1;
+    undo.match_bits = row & undo.match_mask;
+    pending.push_back(undo);
   endfunction
 endclass

@@ -100,6 +100,9 @@ module rim_tb_top;
   int unsigned flip_bank;
   int unsigned flip_address;
   lbuf_row_bits_t flip_bits;
+  bit flip_conditional;
+  lbuf_row_bits_t flip_match_mask;
+  lbuf_row_bits_t flip_match_bits;
 
   if (LbufRowBits != rim_lbuf_pkg::RowCodeWidth) begin : gen_flip_width_error
     $fatal(1, "the testbench row layout does not match the line buffer row width");
@@ -108,8 +111,15 @@ module rim_tb_top;
   for (genvar bank = 0; bank < NumBanks; bank++) begin : gen_flip
     always @(flip_count) begin
       if (flip_bank == bank) begin
-        dut.u_lbuf.gen_bank[bank].u_bank.u_ram.gen_array.memory_q[flip_address] =
-            dut.u_lbuf.gen_bank[bank].u_bank.u_ram.gen_array.memory_q[flip_address] ^ flip_bits;
+        if (flip_conditional && ((dut.u_lbuf.gen_bank[bank].u_bank.u_ram.gen_array.memory_q[
+            flip_address] & flip_match_mask) != flip_match_bits)) begin
+          rim_tb_lbuf_inject::restored--;
+        end else begin
+          dut.u_lbuf.gen_bank[bank].u_bank.u_ram.gen_array.memory_q[flip_address] =
+              dut.u_lbuf.gen_bank[bank].u_bank.u_ram.gen_array.memory_q[flip_address] ^ flip_bits;
+        end
+        rim_tb_lbuf_inject::last_row =
+            dut.u_lbuf.gen_bank[bank].u_bank.u_ram.gen_array.memory_q[flip_address];
       end
     end
   end
@@ -124,8 +134,15 @@ module rim_tb_top;
     flip_bank = flip.bank;
     flip_address = flip.address;
     flip_bits = flip.bits;
+    flip_conditional = flip.conditional;
+    flip_match_mask = flip.match_mask;
+    flip_match_bits = flip.match_bits;
     flip_count++;
-    rim_tb_lbuf_inject::applied++;
+    if (flip.conditional) begin
+      rim_tb_lbuf_inject::restored++;
+    end else begin
+      rim_tb_lbuf_inject::applied++;
+    end
   endfunction
 
   // Test sequence

@@ -11,11 +11,13 @@ package rim_tb_test_pkg;
   typedef class rim_tb_errors_factory;
   typedef class rim_tb_protocol_factory;
   typedef class rim_tb_ecc_factory;
+  typedef class rim_tb_stress_factory;
 
   `include "rim_tb_tests.svh"
   `include "rim_tb_tests_errors.svh"
   `include "rim_tb_tests_protocol.svh"
   `include "rim_tb_tests_ecc.svh"
+  `include "rim_tb_tests_stress.svh"
 
   /* verilator lint_on WIDTHTRUNC */
   /* verilator lint_on WIDTHEXPAND */

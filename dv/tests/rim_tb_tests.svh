@@ -1432,6 +1432,9 @@ class rim_tb_test_factory;
         if (t == null) begin
           t = rim_tb_ecc_factory::create(env);
         end
+        if (t == null) begin
+          t = rim_tb_stress_factory::create(env);
+        end
         return t;
       end
     endcase
