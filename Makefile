@@ -17,7 +17,7 @@ export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 endif
 
-.PHONY: all lint elab test test-unit test-top model mutants synth synth-unit clean \
+.PHONY: all lint elab test test-unit test-top model mutants regress synth synth-unit clean \
         $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix test-top-,$(BUILDS))
 
 all: lint test elab
@@ -69,6 +69,14 @@ MUTANT_TESTS := link=test-link-small
 mutants:
 	@python3 dv/mutants/run_mutants.py --units $(MUTANT_UNITS) --test-of $(MUTANT_TESTS) \
 	  --jobs $(MUTANT_JOBS)
+
+# Random stress on many seeds per build, outside CI
+# JOBS counts parallel simulations here, two unless you give it.
+SEEDS ?= 10
+REGRESS_JOBS = $(if $(filter command line environment,$(origin JOBS)),$(JOBS),2)
+
+regress:
+	@SEEDS=$(SEEDS) JOBS=$(REGRESS_JOBS) PLUSARGS="$(PLUSARGS)" dv/regress.sh
 
 # Protocol models, outside CI
 model:

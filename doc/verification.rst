@@ -34,6 +34,9 @@ You run every check from the repository root.
      - the mutant table, described below
    * - ``make model``
      - the two protocol models, outside CI (see :doc:`models`)
+   * - ``make regress``
+     - test_random_stress on many seeds of both builds, outside CI (see
+       `Random stress`_)
 
 Unit testbenches
 ----------------
@@ -327,8 +330,8 @@ the write has left the bridge, the test puts the stored bits back if the row
 still holds them, and no word of any row is flipped twice, so flips never add
 up to an error the test did not intend.
 
-Each feature has a plusarg, which you set through ``RIM_TOP_PLUSARGS`` for
-``dv/run_top.sh``. Rates are per 10,000
+Each feature has a plusarg. You set them through ``RIM_TOP_PLUSARGS`` for
+``dv/run_top.sh`` or ``PLUSARGS`` for ``make regress``. Rates are per 10,000
 cycles and run only while traffic is generated. The single events happen in a
 share of the seeds, at a random point of the run.
 
@@ -401,6 +404,17 @@ The test also sets ``RegTimeoutBase`` to 500 cycles and the drain timeout to
 1,024 cycles, refuses 5% of requests with CreditGrants 20 to 400 cycles
 later, holds B and R ready low 30% of the time, and picks a mesh credit delay
 of 0 to 3 cycles per seed.
+
+``make regress SEEDS=<n>`` builds each build once and runs the seeds 1 to
+*n* on it, ``JOBS`` at a time (two unless you give it). ``FIRST_SEED`` moves
+the range, and ``BUILDS`` selects the builds. It prints one line per seed with
+the verdict and the first error, then the count of passes and failures, and
+fails if any seed failed.
+
+.. code-block:: sh
+
+   make regress SEEDS=200 JOBS=2
+   make regress SEEDS=20 FIRST_SEED=500 BUILDS=small PLUSARGS=+STRESS_TXNS=300
 
 Mutants
 -------
