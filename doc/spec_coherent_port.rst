@@ -637,7 +637,9 @@ Snoop responses win over every other message on RSP and DAT. Every snoop is
 answered within ``SnoopAnswerBound`` (16) cycles, counted from the cycle in
 which its SNP flit arrives to the cycle in which the SnpResp, or the last flit
 of the SnpRespData, is sent, with up to three snoops queued ahead of it. Cycles
-in which the bridge holds no credit of the response's channel are not counted.
+in which the bridge holds fewer credits of the response's channel than the
+response has flits are not counted, because a DAT message starts only with
+credits for all of its flits.
 
 Snoops that cross a write-back
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -295,7 +295,8 @@ class rim_tb_home;
         if (!link.bridge_has_credit(ChRsp)) begin
           snoops[key].no_rsp_credit++;
         end
-        if (!link.bridge_has_credit(ChDat)) begin
+        // A DAT message starts only with credits for all its flits
+        if (!link.bridge_has_credits(ChDat, rim_pkg::BeatsPerLine)) begin
           snoops[key].no_dat_credit++;
         end
       end
@@ -571,7 +572,7 @@ class rim_tb_home;
   endfunction
 
   local function bit retry_stale(rim_tb_retry r);
-    return r.piece == null || r.piece.failed || r.piece.done;
+    return r.piece == null || r.piece.failed || r.piece.done || r.piece.retry_may_end;
   endfunction
 
   // Check the CreditGrant rules on a request

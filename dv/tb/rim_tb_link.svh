@@ -114,6 +114,11 @@ class rim_tb_link;
     return given[ch] > taken[ch];
   endfunction
 
+  // Whether the bridge holds the credits for a whole message of a channel
+  function bit bridge_has_credits(int unsigned ch, int unsigned flits);
+    return given[ch] >= taken[ch] + flits;
+  endfunction
+
   function void clear_credits();
     for (int ch = 0; ch < NumOutChannels; ch++) begin
       give_initial[ch] = 0;

@@ -34,6 +34,9 @@ class rim_tb_piece;
   bit escalated;
   bit final_comp;
 
+  // An injected error may end the piece's wait for a CreditGrant unseen
+  bit retry_may_end;
+
   // Words a line buffer error left poisoned, and those whose data is lost
   rim_pkg::line_poison_t ecc_poison;
   rim_pkg::line_poison_t ecc_unknown;
@@ -50,6 +53,7 @@ class rim_tb_piece;
     uid = next_uid++;
     ecc_poison = '0;
     ecc_unknown = '0;
+    retry_may_end = 1'b0;
   endfunction
 
   function bit is_write();

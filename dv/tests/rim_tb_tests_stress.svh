@@ -26,6 +26,7 @@ class test_random_stress extends rim_tb_test;
   localparam int unsigned DrainTimeoutSteps = 4;
   localparam int unsigned FenceSettleCycles = 64;
   localparam int unsigned ReportInterval = 5000;
+  localparam int unsigned FinishLimit = 20000;
 
   // Knobs
   int unsigned txn_count;
@@ -111,6 +112,9 @@ class test_random_stress extends rim_tb_test;
   int unsigned count_link_errors;
   int unsigned count_fence_clears;
   cycle_t last_report;
+  cycle_t finish_started;
+  int unsigned last_answers;
+  cycle_t last_answer_cycle;
 
   function new(rim_tb_env env);
     super.new(env);
@@ -164,7 +168,7 @@ class test_random_stress extends rim_tb_test;
     cfg.pct_empty_flit = 1;
     cfg.max_outstanding_writes = 64;
     cfg.max_outstanding_reads = 32;
-    cfg.max_cycles = knob("MAX_CYCLES", 400000);
+    cfg.max_cycles = knob("MAX_CYCLES", 150000);
 
     // The coherent-port chapter leaves open whether a WriteBackFull or an
     // Evict spends a kept CreditGrant, and the bridge lets them, so this test
@@ -241,13 +245,24 @@ class test_random_stress extends rim_tb_test;
     end
   endfunction
 
+  // Let a transaction fail, and its refused pieces leave their retry wait
+  // A fenced piece that waits for its CreditGrant can fail at its permission
+  // and free its tracker long before its B, so the home must not expect it to
+  // take the next grant.
+  function void let_fail(rim_tb_axi_txn t);
+    t.may_fail = 1'b1;
+    foreach (t.pieces[k]) begin
+      t.pieces[k].retry_may_end = 1'b1;
+    end
+  endfunction
+
   // Let every queued and outstanding transaction of a stream fail
   function void block_stream(int unsigned stream, string why);
     rim_tb_axi_txn found[$];
     all_txns(found);
     foreach (found[k]) begin
       if (found[k].user.stream == stream) begin
-        found[k].may_fail = 1'b1;
+        let_fail(found[k]);
       end
     end
     if (!is_blocked(stream)) begin
@@ -619,7 +634,7 @@ class test_random_stress extends rim_tb_test;
       return;
     end
     p = port.retried[$].piece;
-    p.txn.may_fail = 1'b1;
+    let_fail(p.txn);
     if (p.is_write()) begin
       block_stream(p.stream, $sformatf("the retry timeout of %s", p.name()));
     end
@@ -793,10 +808,12 @@ class test_random_stress extends rim_tb_test;
     link_went_down = 1'b0;
     link_resets_seen = env.home.link_resets;
     clear_all_op = null;
-    final_drain = 1'b0;
     cfg.allow_failures = 1'b1;
 
-    // A dropped response can also leave a wait to time out
+    // A dropped flit can also leave a wait to time out, or break the second
+    // half of a Small-build DAT message, which is a protocol violation
+    causes[ERR_LINK_PARITY] = 1'b1;
+    causes[ERR_LINK_PROTOCOL] = 1'b1;
     causes[ERR_LOST_LINE] = 1'b1;
     causes[ERR_WB_TIMEOUT] = 1'b1;
     causes[ERR_WRITE_TIMEOUT] = 1'b1;
@@ -804,7 +821,7 @@ class test_random_stress extends rim_tb_test;
     causes[ERR_LATE_RESPONSE] = 1'b1;
     all_txns(found);
     foreach (found[k]) begin
-      found[k].may_fail = 1'b1;
+      let_fail(found[k]);
     end
     for (int unsigned s = 0; s < cfg.stream_count; s++) begin
       blocked[s] = 1'b1;
@@ -909,9 +926,26 @@ class test_random_stress extends rim_tb_test;
     return n;
   endfunction
 
+  // Stop a run whose AXI answers stall, which CPU traffic hides from the stall watchdog
+  function void watch_answers();
+    int unsigned answers;
+    answers = env.axi.writes_answered + env.axi.reads_answered;
+    if (answers != last_answers || env.axi.idle()) begin
+      last_answers = answers;
+      last_answer_cycle = env.now;
+    end else if (env.now > last_answer_cycle + FinishLimit) begin
+      env.stop($sformatf(
+               "no AXI answer for %0d cycles with %0d transactions outstanding",
+               FinishLimit,
+               env.axi.outstanding()
+               ));
+    end
+  endfunction
+
   virtual function void advance();
     bit traffic;
     report_progress();
+    watch_answers();
     restore_flips();
     if (env.in_reset) begin
       return;
@@ -973,6 +1007,28 @@ class test_random_stress extends rim_tb_test;
 
   // Drain the link if a grant never came, then read the error registers
   function void finish_run();
+    if (finish_started == 0) begin
+      finish_started = env.now;
+      next_phase("every transaction generated, waiting for the traffic to end");
+    end
+
+    // Stop a run that does not settle, since CPU traffic hides it from the stall watchdog
+    if (env.now > finish_started + FinishLimit) begin
+      env.stop($sformatf(
+               {
+                 "no end %0d cycles after the last transaction was generated: %0d flips to ",
+                 "restore, AXI idle %0b, homes idle %0b, CPUs idle %0b, APB idle %0b, link up %0b"
+               },
+               FinishLimit,
+               flips.size(),
+               env.axi.idle(),
+               env.home.idle(),
+               env.cpu.idle(),
+               env.apb.idle(),
+               env.link_up()
+               ));
+      return;
+    end
     if (starve_channel >= 0 || flips.size() != 0) begin
       return;
     end
