@@ -1121,11 +1121,27 @@ class test_random_stress extends rim_tb_test;
   endfunction
 endclass
 
+// The same mix in 60 bursts, for seeds that make regress found at that size
+class test_random_stress_short extends test_random_stress;
+  function new(rim_tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    txn_count = knob("STRESS_TXNS", 60);
+  endfunction
+endclass
+
 class rim_tb_stress_factory;
   static function rim_tb_test create(rim_tb_env env);
     case (env.cfg.test_name)
       "test_random_stress": begin
         test_random_stress t = new(env);
+        return t;
+      end
+      "test_random_stress_short": begin
+        test_random_stress_short t = new(env);
         return t;
       end
       default: return null;
