@@ -8,13 +8,37 @@ design. Each line gives the reason.
 Failing tests
 -------------
 
-No test of the lists that ``make test`` runs fails. A test that fails is
-named in ``dv/cases/known_failures.txt`` with its reason and described here,
-and ``make test`` then reports it as a known failure without failing. That
-file holds no test today.
+A test that fails is named in ``dv/cases/known_failures.txt`` with its
+reason and described here, and ``make test`` then reports it as a known
+failure without failing.
+
+* test_random_stress seed 91 fails in both builds. A new request spends a
+  kept CreditGrant while a refused tracker has waited on the same home for
+  more than 16 cycles (see the first design fault under the next heading).
+  Seed 92 passes in both builds.
 
 Failures at seeds outside the lists
 -----------------------------------
+
+* test_random_stress fails at many seeds of ``make regress``, for the design
+  faults below. Each was sent for a fix with its seed, stimulus, expected
+  result and what was seen. The seeds and counts are in :doc:`verification`.
+
+  * A new request spends a kept CreditGrant while a refused tracker has
+    waited on the same home for more than 16 cycles, against the rule of
+    the coherent-port chapter. A refused read then times out in
+    TRK_RETRY_WAIT and returns SLVERR. This is the most frequent failure.
+  * After a parity error drains the link, B is sent for bursts whose W beats
+    have not all been taken, and pieces of bursts answered at the link reset
+    still request their lines, until ``rim_order_checker`` stops the run.
+  * During a drain after a parity error, SnpRespData, WriteBack data and R
+    data carry poison on exactly the words that take bytes from the second
+    DAT flit of a Small-build fill, with correct data.
+  * After a link reset one atomic was never answered (Small build).
+  * After a hardware reset and an NDERR fence, a ReadUnique came for a piece
+    whose burst the testbench had seen answered (Large build).
+  * After a hardware reset and a link reset, a read returned OKAY data for a
+    line whose home never sent it (Small build).
 
 * The tracker testbench's test_drain_timeout, Large build, seed 5 (the list
   runs seed 1) hangs: after a link reset in mid-drain one piece of 4,000 is
@@ -138,6 +162,24 @@ Testbench weaknesses
   poison checks would fail rather than pass wrongly.
 * test_grant_errors in the tracker testbench runs without the snoop decision
   check, because its late grants leave lines recalled at the home.
+* The stall watchdog of the top-level testbench counts CPU loads and stores
+  as progress, so a hang in a test with CPU traffic runs to the cycle limit.
+  test_random_stress stops itself after 20,000 cycles without an AXI answer
+  or without an end, but the other random tests do not.
+* test_random_stress accepts OKAY or SLVERR for every transaction that an
+  injected error can fail: the queued and outstanding transactions of a
+  stream from the injection until its fence is cleared, and every
+  transaction during a link drain. A wrong SLVERR among them is not caught.
+  It also skips the oldest-first grant checks for refused pieces of those
+  streams, because a fenced piece can leave its retry wait long before its
+  B tells the testbench.
+* test_random_stress flips two bits only in full-line writes that wait for
+  their grant, and does not model the poison of a two-bit flip that a fill,
+  a snoop of an uncommitted line or the atomic ALU would find.
+* The home model does not answer a late grant to a write that timed out, so
+  no test delays a write's grant past its timeout and then sends it. Write
+  timeouts in test_random_stress use grants that never come, which only a
+  link reset ends.
 
 Surviving mutants
 -----------------
