@@ -42,7 +42,8 @@ simulation models of the ASAP7 register-file macros.
   every unit to the mesh model and back to B and R, with snoops, retries,
   credit grants, escalation, NDERR fences, timeouts, poison, ECC errors and
   the link drain and reset (`make test-top-large`, `make test-top-small`).
-  Every test in both builds' top-level lists passes.
+  Every test in both builds' top-level lists passes, apart from
+  test_random_stress seed 91, a known failure.
 - 28 of the 30 mutants in the table are killed or proved equivalent
   (`make mutants`). Two survive and are listed.
 - The two rumur protocol models pass (`make model`, outside CI).
@@ -122,6 +123,7 @@ make test     # unit tests and top-level tests of both builds
 make elab     # Yosys elaboration checks on both builds
 make mutants  # the mutant table against the unit tests
 make model    # the rumur protocol models (needs the rumur package)
+make regress  # test_random_stress on many seeds per build, outside CI
 make synth    # unit synthesis and timing on ASAP7 (needs the OpenROAD flow scripts)
 ```
 
