@@ -8,42 +8,72 @@ design. Each line gives the reason.
 Failing tests
 -------------
 
-A test that fails is named in ``dv/cases/known_failures.txt`` with its
-reason and described here, and ``make test`` then reports it as a known
-failure without failing.
+A test that fails is named in ``dv/cases/known_failures.txt`` with its reason
+and described here, and ``make test`` then reports it as a known failure
+without failing. Six design-gap tests fail today in both builds, each on one
+of the design gaps listed below, and so does one seed of test_random_stress.
+Every other test of both lists passes.
 
-* test_random_stress seed 91 fails in both builds. A new request spends a
-  kept CreditGrant while a refused tracker has waited on the same home for
-  more than 16 cycles (see the first design fault under the next heading).
-  Seed 92 passes in both builds.
+.. list-table::
+   :header-rows: 1
+   :widths: 32 8 60
+
+   * - Test
+     - Seed
+     - What fails
+   * - ``test_drain_snoop_at_end``
+     - 61
+     - A snoop that arrives 1 to 6 cycles before ``rim_mesh_link_req`` falls
+       gets no SnpResp, because the end of the drain does not wait for a
+       SnpResp still queued in rim_snp.
+   * - ``test_burst_across_link_reset``
+     - 62
+     - B of the page write failed by the link reset comes after 30 of its 64
+       W beats (Large) or 49 of its 128 (Small), and the rim_axi_in checker
+       then reports a write record reused while pieces are owed. The pieces
+       of bursts accepted before the drain are not finished at the reset.
+   * - ``test_grant_overtakes_retry``
+     - 63
+     - The CreditGrant that overtakes its RetryAck is kept and spent by the
+       refused write, which completes with OKAY. No protocol violation is
+       logged and the link is not reset.
+   * - ``test_evict_retry_ack``
+     - 64
+     - The RetryAck to an Evict makes the tracker send the Evict again, so no
+       protocol violation is logged and the link is not reset.
+   * - ``test_write_ptl_poison``
+     - 65
+     - The WritePtl data carries the line poison 0x6f instead of the W poison
+       0x09.
+   * - ``test_link_two_errors``
+     - 66
+     - When the bad SNP parity and the RSP violation arrive in one cycle, only
+       ``ERR_LINK_PARITY`` is logged and ``RegErrorOverflow`` stays clear. One
+       or two cycles apart, both are logged.
+   * - ``test_random_stress``
+     - 91
+     - A new request spends a kept CreditGrant while a refused tracker has
+       waited on the same home for more than 16 cycles. Seed 92 passes.
 
 Failures at seeds outside the lists
 -----------------------------------
 
-* test_random_stress fails at many seeds of ``make regress``, for the design
-  faults below. Each was sent for a fix with its seed, stimulus, expected
-  result and what was seen. The seeds and counts are in :doc:`verification`.
+test_random_stress fails at many seeds of ``make regress`` for the design
+faults below. Each was sent for a fix with its seed, stimulus, expected result
+and what was seen. The counts are in :doc:`verification`.
 
-  * A new request spends a kept CreditGrant while a refused tracker has
-    waited on the same home for more than 16 cycles, against the rule of
-    the coherent-port chapter. A refused read then times out in
-    TRK_RETRY_WAIT and returns SLVERR. This is the most frequent failure.
-  * After a parity error drains the link, B is sent for bursts whose W beats
-    have not all been taken, and pieces of bursts answered at the link reset
-    still request their lines, until ``rim_order_checker`` stops the run.
-  * During a drain after a parity error, SnpRespData, WriteBack data and R
-    data carry poison on exactly the words that take bytes from the second
-    DAT flit of a Small-build fill, with correct data.
-  * After a link reset one atomic was never answered (Small build).
-  * After a hardware reset and an NDERR fence, a ReadUnique came for a piece
-    whose burst the testbench had seen answered (Large build).
-  * After a hardware reset and a link reset, a read returned OKAY data for a
-    line whose home never sent it (Small build).
-
-* The tracker testbench's test_drain_timeout, Large build, seed 5 (the list
-  runs seed 1) hangs: after a link reset in mid-drain one piece of 4,000 is
-  never freed, and the cycle watchdog ends the run. Seeds 2 to 4 pass, and
-  seeds 2 to 5 pass in the Small build. The cause is not yet found.
+* A new request spends a kept CreditGrant while a refused tracker has waited
+  on the same home for more than 16 cycles, against the rule of the
+  coherent-port chapter. A refused read then times out in TRK_RETRY_WAIT and
+  returns SLVERR.
+* After a parity error drains the link, B is sent for bursts whose W beats
+  have not all been taken, and pieces of bursts answered at the link reset
+  still request their lines (the gap of test_burst_across_link_reset).
+* After a link reset one atomic was never answered (Small build).
+* After a hardware reset and an NDERR fence, a ReadUnique came for a piece
+  whose burst the testbench had seen answered (Large build).
+* After a hardware reset and a link reset, a read returned OKAY data for a
+  line whose home never sent it (Small build).
 
 Top-level ECC coverage
 ----------------------
@@ -71,26 +101,21 @@ wrongly.
 Open questions
 --------------
 
-* The coherent-port chapter does not say whether a WriteBackFull or an Evict
-  spends a kept CreditGrant. The bridge sets ``credited`` on them and spends
-  the grant. The testbench takes only ReadOnce, ReadUnique, MakeUnique and
-  WritePtl as spending it, so a test in which a kept grant meets a
-  write-back fails. test_random_stress accepts both readings unless
-  ``+STRICT_KEPT_GRANT=1`` is given.
-
-* The 2,000-cycle recovery target after a fence clear gives no rate for the
-  Small build. test_fence_target measures the Small rate (0.391 lines per
-  cycle) and reports it without a limit.
+* The specification chapters do not yet state four rules that the
+  design-gap tests check: a CreditGrant from a home with no refusal
+  outstanding is an unexpected message (the errors chapter still says a
+  CreditGrant is never unexpected), a RetryAck to an Evict is an unexpected
+  message, every snoop that arrives before the link is taken down is answered
+  before it goes down, and the pieces of a burst failed by the link reset
+  never reach the mesh.
+* Which of a parity error and a protocol violation found in one cycle fills
+  the first-error log is not specified. test_link_two_errors accepts either.
 * No register shows how many trackers are parked. test_timeout_generations
   forces parking by marking more than three generations per tracker and
   checks ``ERR_PARKED``, but cannot check a parked count.
 * The order in which rim_req places new reads and new writes in its REQ
   slots is not specified, so test_read_flood_write_progress allows four
   cycles of slack in its bound.
-* The protocol models chapter lets snoop data pass between the two WriteBack
-  flits of a Small line, while the coherent-port chapter forbids any DAT flit
-  between them. The design and the link model follow the coherent-port
-  chapter.
 
 Missed or unmeasured targets
 ----------------------------
@@ -106,24 +131,115 @@ Missed or unmeasured targets
   that it is not inferred as one array.
 * rim_order meets the clock alone, with 343 ps to spare, but its commit grant
   is combinational from rim_trk's ``trk_order_commit_ready`` over 31 cells.
-  That path through both units is timed only in part by the unit runs.
+  That path through both units is timed only in part by the unit runs. A
+  register at the unit boundary keeps two commits per cycle, because rim_order
+  marks an entry resolved at its grant, but it moves the commit one cycle
+  after the snoop decision of the same cycle. The rule that a commit and a
+  snoop on one tracker in one cycle are decided for the commit would then
+  have to become a rule for the snoop, so no register is placed yet.
 * rim_order in the Large build reached technology mapping after 9 minutes
   with 2.2 GB of memory and was stopped unfinished after 18 minutes, so it
   has no figures. The other units of the Large build and rim_top as a whole
   have not been synthesized, no unit has been timed at the fast corner, and
   the layout (``make pnr``) does not exist.
-* Coverage and formal targets do not exist yet.
+* The coverage target does not exist yet.
 * CI misses its ten-minute aim. ``.ci/run`` from a clean clone took 1,755 s
   on a shared eight-core machine, mainly for the Verilator builds, the
   top-level tests and the mutant runs. It has not been timed on two cores,
   where it takes longer.
+* ``make ci`` calls ``make formal``, which does not exist yet, so CI stops
+  there until that target is added.
+* CI has not been timed since the tests were built with coverage. The parts
+  were timed on a shared eight-core machine with a load average of 12 to 20
+  from other work, as the README gives. The Large top-level build alone took
+  1,056 s and 1,261 s there, so the 30-minute aim is not shown to be met. A
+  run limited to two cores was not made.
+
+Missed cover points
+-------------------
+
+These cover points are missed by every test that ``make test`` runs. Each
+has count 0 and is named in ``dv/cover/known_misses.txt``, so
+``make coverage`` reports it without failing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Cover point
+     - Reason
+   * - ``fail_ordered_timeout``, ``fail_id_ordered_timeout``,
+       ``fail_relaxed_timeout``, ``logged_write_timeout``
+     - No top-level test lets a write or atomic time out while it waits for
+       its grant, so ``ERR_WRITE_TIMEOUT`` never reaches rim_ras.
+   * - ``fail_relaxed_nderr``
+     - No top-level test gives NDERR to the grant of a relaxed write.
+   * - ``fail_relaxed_drain``
+     - No top-level test starts a link drain while a relaxed write is
+       outstanding.
+   * - ``logged_wb_timeout``
+     - No top-level test holds back a CompDBIDResp past the timeout.
+   * - ``logged_ecc_corrected``
+     - No top-level test causes a correctable ECC error. Only the line
+       buffer testbench injects one.
+   * - ``move_wait_order_to_done``
+     - No test fails an escalated write or atomic at its commit permission.
+   * - ``snoop_in_request``, ``snoop_in_evict``
+     - No test snoops a failed owned line while its Evict waits to be sent
+       or waits for its Comp.
+   * - ``snoop_in_fill``, ``snoop_in_read_data``, ``snoop_in_write_ptl``
+     - A home that keeps the protocol sends no such snoop (none before
+       CompAck, none to a ReadOnce or to an escalated write), and the
+       tracker testbench does not drive one.
 
 Design gaps
 -----------
 
+* The tracker chapter says that a refused request passes through
+  ``TRK_REQUEST`` again and that a failed owned line waits in ``TRK_EVICT``.
+  rim_trk sends a refused request again straight from ``TRK_RETRY_WAIT``,
+  and a failed owned line goes to ``TRK_REQUEST`` to send its Evict first.
+  The cover points follow rim_trk.
+
 * rim_trk counts a fill as done at its command, not when rim_lbuf writes the
   row. A snoop of a row whose write is still queued is excluded only by an
   assertion in rim_lbuf.
+* ERR_PARKED is logged for every parked tracker, since no threshold register
+  exists.
+* rim_lbuf sends line poison OR an uncorrectable error with WritePtl data,
+  where the line buffer chapter asks for W poison.
+* A RetryAck to an Evict, which the home never sends, makes the tracker send
+  the Evict again instead of reporting a link protocol violation. This was
+  found by reading rim_trk and is not covered by a test.
+* A committed line that a snoop takes with SnpRespData is lost without a log
+  when the link reset drops that SnpRespData before the link has sent it. The
+  tracker is then in ``TRK_DONE`` waiting for the supply, or has its
+  WriteBack data cancelled, and rim_trk's lost-line rule at the link reset
+  counts neither as lost, so no ``ERR_LOST_LINE`` is logged and the stream is
+  not fenced although its B was sent. The drain now waits for every snoop
+  answer, so only a drain that ends by its timeout can do this, for example
+  when the mesh withholds DAT credits, or when a snoop that arrived in the
+  last cycles of such a drain is decided in ``LINK_DEACTIVATE``. This was
+  found by reading rim_trk and rim_snp and is not covered by a test.
+
+Formal proofs
+-------------
+
+* ``make formal`` is not yet called by ``.ci/run``, and ``.ci/run`` does not
+  check that ``sby`` and ``yices-smt2`` are installed.
+* The stream order of ``rim_order`` is proved only with two trackers. With four
+  trackers it is checked to 9 cycles after reset (``order_trackers4``).
+  ``abc pdr`` did not decide the four-tracker proof within 10 minutes on a
+  loaded shared machine, and the bounded check takes several times longer for
+  each cycle added, so 9 cycles is what fits in the time of ``make formal``.
+* The snoop bound proof covers the 5 cycles that ``rim_snp`` takes of the 16.
+  The link register, the row read and the DAT flits of a SnpRespData are
+  checked only by the top-level snoop-bound monitor.
+* The proofs of ``rim_list`` and ``rim_snp`` read internal registers for their
+  induction invariants. A change to those registers breaks the harness, which
+  then fails ``make formal`` until it is brought up to date.
+* Every proof runs at two or four trackers and two streams, not at a build's
+  size.
 * The end of a link drain does not wait for a SnpResp still queued in
   rim_snp.
 * Pieces of bursts accepted before a drain can take trackers after the link
@@ -141,11 +257,13 @@ Design gaps
   not been run again.
 * ERR_PARKED is logged for every parked tracker, since no threshold register
   exists.
-* rim_lbuf sends line poison OR an uncorrectable error with WritePtl data,
-  where the line buffer chapter asks for W poison.
-* A RetryAck to an Evict, which the home never sends, makes the tracker send
-  the Evict again instead of reporting a link protocol violation. This was
-  found by reading rim_trk and is not covered by a test.
+* A RetryAck to a WriteBackFull, which the home never sends either, makes the
+  tracker wait for a CreditGrant and send the WriteBackFull again instead of
+  reporting a link protocol violation, as it now does for an Evict. This was
+  found by reading rim_trk and is not covered by a test. The home model of the
+  tracker testbench follows the coherent-port chapter and refuses neither
+  request, so the resend path of a WriteBackFull is no longer exercised
+  there.
 * rim_link reports one error event per cycle. When a parity error and a
   protocol violation are found in one cycle, only the parity error is logged.
 * ``RegIrqStatus`` can set bits 0, 14 and 15 if an error event arrives with
@@ -154,12 +272,15 @@ Design gaps
 Testbench weaknesses
 --------------------
 
-* test_link_parity runs with failures allowed and never clears the fence
-  that the lost line sets, so it cannot catch wrongly failed traffic after the
-  restart. The fence itself is checked by test_drain_fences_stream.
-* test_fill_uncorrectable_poison waits a fixed 30 cycles for the write's row
-  to be written before it flips the bits. If the row write came later, the
-  poison checks would fail rather than pass wrongly.
+* test_fill_snoop_bank_conflict passes in both builds, so it does not show
+  the gap of a fill that rim_trk counts as done while rim_lbuf still queues
+  it. Its fills reach CompAck 6 to 32 cycles after the CompData in the Large
+  build and 5 to 8 in the Small build, so the banks do delay the fills, but
+  no snoop or write-back read met a queued fill, or the rim_lbuf assertion
+  would have failed the run. The gap stays covered by that assertion alone.
+* Every test checks that each snoop is answered before the link goes down,
+  but of the tests that reset the link only test_drain_snoop_at_end sends
+  snoops, so the check is exercised there alone.
 * test_grant_errors in the tracker testbench runs without the snoop decision
   check, because its late grants leave lines recalled at the home.
 * The stall watchdog of the top-level testbench counts CPU loads and stores
@@ -201,6 +322,9 @@ reports them without failing, while any other survivor fails the run.
        which the interface leaves free, so no test written from the
        specification can see it. It is not equivalent cycle by cycle.
    * - M25
-     - rim_trk marks an Evict as cancelled when it is sent. The flag is read
-       only when the Evict gets a RetryAck, which the home never sends (see
-       the design gaps above).
+     - rim_trk marks an Evict as cancelled when it is sent. The flag was read
+       only when the Evict got a RetryAck. A RetryAck to an Evict is now a
+       link protocol violation that ends the Evict whatever the flag holds,
+       so nothing reads the flag in the Evict states and the fault changes no
+       output. It has not been proved equivalent with eqy, and the table's
+       two waivers are spent.

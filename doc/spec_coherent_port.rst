@@ -508,25 +508,51 @@ Retry and credit grants
 
 A home may refuse a ReadOnce, ReadUnique, MakeUnique or WritePtl with RetryAck.
 It never refuses a WriteBackFull, an Evict or a request with ``credited`` set.
-A RetryAck ends the tag's outstanding state.
+A RetryAck ends the tag's outstanding state. A RetryAck to an Evict is a link
+protocol violation (see :doc:`spec_errors`).
 
 CreditGrants are counted per home and are not tied to a tracker.
 
 * A grant goes to the tracker that has waited longest on that home, in the
   order of their RetryAcks.
 * A grant that finds no waiting tracker, because its tracker was freed or
-  reallocated, is kept, and the next request to that home spends it.
+  reallocated, is kept, and the next request to that home that the home may
+  refuse spends it. A WriteBackFull or an Evict never spends a kept grant and
+  is never sent with ``credited`` set.
 * A new request never takes a kept grant while a refused tracker waits on the
   same home. A tracker that is refused while a grant is kept takes that grant
   at once.
 * A request that spends a grant is sent with ``credited`` set.
 
 Every RetryAck is followed by exactly one CreditGrant from the same home. The
-mesh delivers the RSP messages of one home in the order in which the home sent
-them, so a CreditGrant never overtakes the RetryAck that it answers. The bridge
-relies on this order. It does not count requests sent without a credit that
-are still unanswered, which the message model needs when the order is not
-kept (case 2 of :doc:`models`).
+mesh must deliver the RSP messages of one home in the order in which the home
+sent them, so a CreditGrant never overtakes the RetryAck that it answers. The
+rules above rely on this order, and the bridge does not count requests sent
+without a credit that are still unanswered, which the message model needs when
+the order is not kept (case 2 of :doc:`models`).
+
+The bridge checks the order. rim_link keeps a count per home of the RetryAcks
+received less the CreditGrants received, which is the number of that home's
+refusals still waiting for their grant. The two messages of one RSP flit are
+counted in slot order, slot 0 first.
+
+* A CreditGrant that arrives while the count of its home is zero has overtaken
+  its RetryAck, or answers no RetryAck at all. It is a link protocol violation
+  (see :doc:`spec_errors`). The grant is dropped and the count stays at zero.
+* Any other CreditGrant lowers the count by one and goes on to the retry rules
+  above. A grant whose tracker was freed or reallocated after its RetryAck
+  therefore finds a count above zero and is kept.
+* Every RetryAck that passes the incoming-message checks raises the count, also
+  one that is late or that rim_trk then finds unexpected, because the home
+  still owes its grant.
+* A parity error can drop a RetryAck, and its grant would then be reported as
+  a second violation. The check is therefore made only while no link error has
+  been found since the link came up. The drain that the first error starts
+  ends the link anyway.
+* The count of a home stops at ``2 * NumTrackers - 1``. A home that reaches it
+  is not checked again until the link reset.
+* The link reset and the hardware reset clear every count.
+
 Re-acquisitions after a loss win request arbitration over new requests.
 
 Request issue
@@ -640,6 +666,12 @@ of the SnpRespData, is sent, with up to three snoops queued ahead of it. Cycles
 in which the bridge holds fewer credits of the response's channel than the
 response has flits are not counted, because a DAT message starts only with
 credits for all of its flits.
+
+Every snoop whose SNP flit arrives while the link is in ``LINK_UP`` or
+``LINK_DRAIN`` is answered, and the answer leaves the bridge no later than
+the cycle in which ``rim_mesh_link_req`` falls. The end of a link drain waits
+for it, as given in :doc:`spec_errors`. Only the drain timeout can take the
+link down with a snoop unanswered.
 
 Snoops that cross a write-back
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -7,6 +7,15 @@ itself drain and reset the link without a chip reset. Every error event goes to
 rim_ras as ``err_event_t``, where it sets its interrupt status bit and is
 logged or counted as given in :doc:`interface`.
 
+No error event is dropped. rim_link sends at most one event of each code per
+cycle on two ports, one for ``ERR_LINK_PARITY`` and one for
+``ERR_LINK_PROTOCOL``, so a protocol violation found in the cycle of a parity
+error is reported beside it. Several flits with bad parity found in one cycle
+make one parity event, and several violations found in one cycle make one
+protocol event. rim_ras takes every event of a cycle. Each sets its status
+bit, and when more than one is logged in a cycle, the log takes the first and
+``RegErrorOverflow`` is set, as given in :doc:`interface`.
+
 Error cases
 -----------
 
@@ -70,7 +79,8 @@ Error cases
      - none
      - none
      - ``ERR_PARKED``
-   * - Committed line not written back when the link is reset
+   * - Committed line not written back, or not supplied to a snoop, when the
+       link is reset
      - Its stream is fenced.
      - none, its B was already sent
      - ``ERR_LOST_LINE``
@@ -141,13 +151,23 @@ permission decided in the cycle between may see it either way. An error that
 sets the fence in the cycle in which the clear reaches rim_order leaves it
 set.
 
+After the clear, the stream must return to full throughput within the bound
+given under performance targets in :doc:`overview`. In the Large build full
+throughput is the rate target for one stream of ordered full-line writes. The
+Small build has no rate target, so there full throughput is at least 0.9 of
+the rate that the same writes reach on the same stream without a fence. The
+rate is taken over the second half of the bound after the traffic starts,
+and test_fence_target measures the rate without a fence and the rate after
+the clear in one run.
+
 Tag generations and late responses
 ----------------------------------
 
 A response is expected when its ``txn_id`` is the tag of a tracker that waits
 for that response from the home in its ``home`` field. It is late when its
 ``txn_id`` names a tracker index and a generation that is marked outstanding
-(see :doc:`spec_trackers`). A CreditGrant is never late or unexpected.
+(see :doc:`spec_trackers`). A CreditGrant is never late. It is unexpected only
+when it overtakes its RetryAck, as given below.
 
 .. list-table::
    :header-rows: 1
@@ -185,8 +205,15 @@ these is a link protocol violation.
 * A ``txn_id`` with a bit set above the tag, in any message other than a
   CreditGrant.
 * A Small-build DAT flit whose ``beat`` is not the one expected, so that the
-  second flit of a message does not follow its first.
+  second flit of a message does not follow its first, or a second flit whose
+  ``txn_id`` or ``home`` differs from that of the first.
 * A response that is neither expected nor late.
+* A CreditGrant from a home none of whose RetryAcks is still waiting for its
+  grant. rim_link finds it with the count per home given under retry and
+  credit grants in :doc:`spec_coherent_port`, and the check is made only
+  while no link error has been found since the link came up.
+* A response other than Comp to an Evict, a RetryAck included, because the
+  home never refuses an Evict.
 
 The mesh's obligations on credits and on the link acknowledge, given in
 :doc:`spec_coherent_port`, are not checked.
@@ -213,14 +240,27 @@ While the link is in ``LINK_DRAIN`` the bridge behaves as follows.
 * Snoops are answered, and B and R are returned, as usual.
 * The stream of every write or atomic that the drain fails is fenced.
 
-The drain ends when no tracker waits for the mesh or holds a line and every
-snoop or write-back line that the line buffer has accepted has been sent, or
-when the drain timeout has passed since it began. A parity error can drop the
-only response a tracker waits for, such as the CompDBIDResp of a WriteBackFull.
-Such a tracker never becomes idle, and only the drain timeout ends the drain,
-so set ``drain_timeout`` no longer than your system can wait for the link. The timeout is ``drain_timeout``
-in ``RegLinkControl`` times 256 cycles, and zero waits for the trackers without
-a timeout. The bridge then drops ``rim_mesh_link_req`` and waits in
+The drain ends when all of these hold, or when the drain timeout has passed
+since it began.
+
+* No tracker waits for the mesh or holds a line.
+* Every snoop or write-back line that the line buffer has accepted has been
+  sent, the last flit of a Small-build line included.
+* Every snoop whose SNP flit arrived while the link was in ``LINK_UP`` or
+  ``LINK_DRAIN`` has been answered. A snoop is answered when its SnpResp, or
+  the last flit of its SnpRespData, is sent. The drain therefore also waits
+  in every cycle in which an SNP flit arrives or sits in the receive register
+  of rim_link, and while a snoop is in the snoop queue, in the snoop pipeline
+  or in the SnpResp queue, or has its SnpRespData still to be taken by the
+  link.
+
+A mesh that keeps sending snoops keeps the drain going until the drain
+timeout ends it. A parity error can drop the only response a tracker waits
+for, such as the CompDBIDResp of a WriteBackFull. Such a tracker never becomes
+idle, and only the drain timeout ends the drain, so set ``drain_timeout`` no
+longer than your system can wait for the link. The timeout is
+``drain_timeout`` in ``RegLinkControl`` times 256 cycles, and zero waits
+without a timeout. The bridge then drops ``rim_mesh_link_req`` and waits in
 ``LINK_DEACTIVATE`` for the acknowledge to fall, and the link reset in
 ``LINK_RESET`` follows.
 
@@ -228,16 +268,23 @@ a timeout. The bridge then drops ``rim_mesh_link_req`` and waits in
   and tag generation marks are cleared, and parked trackers return to the free
   list.
 * Every tracker is freed. Every piece that was not yet answered fails, and its
-  burst is answered with SLVERR in the normal per-ID order. The stream of
+  burst is answered with SLVERR in the normal per-ID order. Pieces of such a
+  burst that were not yet split are never performed (see :doc:`spec_ordering`
+  for bursts at the link reset). The stream of
   every write or atomic that fails here is fenced, as during the drain.
-* A committed line whose WriteBack data was not sent is logged as
-  ``ERR_LOST_LINE`` and its stream is fenced. This log entry takes the place
+* A committed line whose WriteBack data was not sent, or whose SnpRespData
+  had not left the link, is logged as ``ERR_LOST_LINE`` and its stream is
+  fenced. This log entry takes the place
   of any other error its tracker had not yet reported. An atomic whose ALU
   has not yet written its row is not committed, so the reset fails it like
   any other unfinished write.
 * Snoop data and WriteBack data still queued in the line buffer are dropped,
   and a CompAck still waiting for the link is dropped. None of them is sent
   after the link comes up again.
+* WriteBack or WritePtl data that rim_trk had already loaded for the line
+  buffer when the reset came is still accepted after the reset. The link takes
+  the line while it is closed and drops it, and only then is the tracker
+  freed (see the freeing rules in :doc:`spec_trackers`).
 
 The link then goes to ``LINK_DOWN``. It comes up again, unless ``hold_down``
 is set, once every lost line is logged, so that its stream is fenced before

@@ -93,6 +93,21 @@ their rows, since a read that was answered before the reset may still return
 its data on R. They free no DAT credits, because the reset gives the mesh its
 credits anew.
 
+Fill reports
+------------
+
+Every fill writes its row two cycles after it leaves its bank's queue, and
+the bank reports that write to rim_trk on ``lbuf_trk_fill_done`` in the same
+cycle. Each bank reports at most one fill per cycle, so the Large build can
+report two. A read of the row that the tracker starts after the report sees
+the fill. rim_trk counts a fill as done only at its report (see
+:doc:`spec_trackers`).
+
+A fill whose row was overwritten by a newer W piece while it was queued leaves
+the queue without writing the row and is not reported. This cannot happen in
+the bridge, because rim_trk frees no tracker whose fill is still queued, so no
+new piece reaches that row first.
+
 Errors in the row
 -----------------
 
@@ -107,10 +122,13 @@ Every read decodes every word it uses.
    * - Correctable error in any word
      - The word is corrected on the read path and an error of code
        ``ERR_ECC_CORRECTED`` is counted. The row itself is not rewritten.
-   * - Uncorrectable error in a data word, read for SnpRespData, WriteBack,
-       WritePtl or R data
+   * - Uncorrectable error in a data word, read for SnpRespData, WriteBack
+       or R data
      - The word is sent with its poison bit set and an error of code
        ``ERR_ECC_UNCORRECTED`` is logged.
+   * - Uncorrectable error in a data word, read for WritePtl data
+     - Logged as above. The word is sent with its poison bit set only if the
+       byte mask sends at least one of its bytes.
    * - Uncorrectable error in a data word, read by a fill
      - The word's W-poison bit is set in the row, so the poison survives any
        later re-fill. Logged as above.
@@ -156,6 +174,8 @@ The fill's poison of a word is its ``poison`` bit in the CompData, ORed with a
 ``RESP_DERR`` on the CompData. A full-line write has no fill, so
 its line poison is its W poison.
 
-The outgoing poison bits are the line poison for SnpRespData, WriteBack data
-and R data, and the W poison for WritePtl data, in every case ORed with any
-uncorrectable error found on the read.
+The outgoing poison bits of SnpRespData, WriteBack data and R data are the
+line poison, ORed with any uncorrectable error found on the read. WritePtl
+data carries only the piece's bytes, so its poison bits are the W poison,
+ORed with an uncorrectable error found in a word of which the byte mask sends
+at least one byte. The fill's poison never reaches WritePtl data.

@@ -22,7 +22,8 @@ You run every check from the repository root.
      - Verilator ``-Wall`` on the design alone and with its checkers, and
        slang, on both builds
    * - ``make test``
-     - the unit tests, then the top-level tests of both builds
+     - the top-level tests of both builds and the unit tests, each built
+       with coverage. ``make -j4 test`` runs four targets side by side.
    * - ``make test-unit``
      - the unit tests only
    * - ``make test-top-large``, ``make test-top-small``
@@ -30,8 +31,15 @@ You run every check from the repository root.
    * - ``make elab``
      - Yosys with ``read_slang`` on both builds, which fails on any latch,
        combinational loop, undriven or multiply driven net
+   * - ``make coverage``
+     - the coverage report of the data that the last ``make test`` left,
+       described below
    * - ``make mutants``
      - the mutant table, described below
+   * - ``make formal``
+     - the SymbiYosys proofs, described below
+   * - ``make ci``
+     - everything that CI runs, with the coverage report after the tests
    * - ``make model``
      - the two protocol models, outside CI (see :doc:`models`)
    * - ``make regress``
@@ -52,36 +60,60 @@ Unit testbenches
        double-bit errors of a sample), FIFO, both arbiters, the reset
        synchronizer, the RAM wrapper in both modes, the linked lists
    * - ``test-axi_in``
-     - burst splitting, strobe merge, protocol checks, held reads, against a
-       model of AXI burst addressing
+     - burst splitting, strobe merge, protocol checks, held reads, and write,
+       read and atomic bursts cut by a link reset, against a model of AXI
+       burst addressing
    * - ``test-trk_snp``
      - rim_trk with rim_snp: the life of every kind of piece, chains, the
        CompAck rule, grants refused with an error, snoop decisions, retry
-       and grant, late responses
+       and grant, late responses, a model of the line buffer's bank queues
+       that writes each row only at its reported fill, with snoops and
+       commits next to the fill write (test_fill_race), and a refused Evict
+       that starts the drain (test_evict_retry)
    * - ``test-snp``, ``test-req``
-     - the line CAM and snoop flow, and the oldest-first and kept-grant rules
+     - the line CAM and snoop flow with the snoops still to answer, and the
+       oldest-first and kept-grant rules
    * - ``test-order``
      - stream and pair lists, relaxed writes, reads, fences, burst records and
-       per-ID B order, and the catch-up rate after a stall
+       per-ID B order, B held for the burst's last W beat, also after a link
+       reset, and the catch-up rate after a stall
    * - ``test-lbuf``
      - row writes and fills, every read kind, ECC errors injected into the
-       array, poison rules, both builds with and without the macro models
+       array, poison rules, the WritePtl data of a poisoned partial write,
+       the report of each fill's row write, both builds with and without the
+       macro models
    * - ``test-atom``, ``test-rd``
      - every atomic operation, size, byte order and alignment, and R order,
-       lanes and responses
+       lanes and responses, also for read records cut part way by a link
+       reset
    * - ``test-link``
      - flit packing of both message slots and of both DAT flits of a Small
        line, parity on every channel, link credits both ways with the snoop
-       reserve, link activation, drain and reset, and the incoming-message
-       checks, against a mesh model written from the coherent port chapter
+       reserve, link activation, drain and reset with the wait for every
+       snoop that arrived, and the incoming-message checks with both error
+       events of a cycle reported, a CreditGrant that overtakes its RetryAck
+       and a second DAT flit that names another transaction, against a mesh
+       model written from the coherent port chapter
    * - ``test-ras``
      - the reset value, access type, byte strobes and side effects of every
-       register, the first-error log, overflow, counters, fence clears and the
-       interrupt, against a register model, from random initial flop values
+       register, the first-error log, overflow, counters, fence clears, the
+       interrupt and the codes without a status bit, against a register
+       model, from random initial flop values
+
+Every unit target is built and run by one rule in ``dv/unit/units.mk`` and
+the script ``dv/unit/run_unit.sh``. The unit's ``Makefile.inc`` gives its
+testbench, sources, Verilator options and its tests with their seeds as
+``test:seed`` pairs. ``TRK_SNP_SEEDS`` (default 1) sets the seeds of the
+tracker testbench and ``LBUF_SEED`` (default 1) that of the line buffer
+testbench.
 
 Late responses are discarded by rim_trk, not by rim_link, so
 ``test-trk_snp`` covers them. Each unit target runs both builds, and
 ``test-<unit>-large`` or ``test-<unit>-small`` runs one.
+
+``test-trk_snp`` runs seed 1 of every test and seed 5 of test_drain_timeout.
+test_drain_timeout was also run once at seeds 2 to 12 in the Small build and
+6 to 12 in the Large build, outside the list, and every run passed.
 
 Every unit testbench has a cycle watchdog that fails a run which reaches its
 cycle limit without a verdict, with a ``FAIL watchdog`` line. The limit is a
@@ -138,12 +170,14 @@ them, and every other transaction must be answered with OKAY.
        reaches its home, an ID-ordered write of another pair permitted before
        the error completes, and a later ordered write fails.
    * - ``test_fence_target``
-     - The fence bit is polled over APB and must be set within 32 cycles of
-       the NDERR, and a later write that owned its line before the error
-       fails. ``rim_irq`` rises after the error and falls when the status bit
-       is cleared. After the fence clear the Large build must write at least
-       0.9 lines per cycle between 1,000 and 2,000 cycles after the clear.
-       Other streams lose nothing.
+     - The same pages are first written to the stream with no fence, and
+       their rate is measured. Then the fence bit is polled over APB and must
+       be set within 32 cycles of the NDERR, and a later write that owned its
+       line before the error fails. ``rim_irq`` rises after the error and
+       falls when the status bit is cleared. After the fence clear the pages
+       are written again, and their rate between 1,000 and 2,000 cycles after
+       the clear must reach full throughput as the errors chapter defines it
+       for each build. Other streams lose nothing.
    * - ``test_timeout_generations``
      - A refused read times out while it waits for its CreditGrant. Then more
        reads time out with their ReadOnce outstanding than three per
@@ -162,7 +196,9 @@ them, and every other transaction must be answered with OKAY.
        the design through a simulation-only hook. It flips two stored bits of
        a partially written word in the write's row while the home holds back
        the grant, writing the RAM wrapper's array by hierarchical reference
-       (``dv/tb/rim_tb_lbuf_flip.svh`` and ``rim_tb_top``). The fill must
+       (``dv/tb/rim_tb_lbuf_flip.svh`` and ``rim_tb_top``). The same hook
+       copies the write's row out every cycle, and the bits are flipped as
+       soon as the row holds the W piece's bytes and byte mask. The fill must
        find the uncorrectable error and set the word's W poison. A CPU load
        takes the uncommitted line and a clean second fill follows, and the
        word must still be poisoned in the WriteBack data, at the home and in
@@ -263,6 +299,300 @@ after the first WriteBack data flit must get SnpResp.
        reach MakeUnique within the unloaded time plus the starvation limit
        and four cycles, and get their B while the reads go on. The test
        fails if the reads did not take at least 0.9 allocations per cycle.
+
+Design-gap tests
+~~~~~~~~~~~~~~~~
+
+These directed tests in ``dv/tests/rim_tb_tests_gaps.svh`` show the rules
+that close the design gaps in :doc:`known_issues`. They use the holds and
+knobs of the error and protocol tests, and a few more of the mesh and home
+models: a home can send a CreditGrant ahead of the RetryAck that it answers,
+answer an Evict with RetryAck, or send a snoop with no CPU operation behind
+it, and the mesh can send a SNP flit with bad parity or any RSP message. The
+AXI agent can space the W beats of one burst. A test that fails on the
+current design is named in ``dv/cases/known_failures.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 12 56
+
+   * - Test
+     - Builds
+     - What it shows
+   * - ``test_fill_snoop_bank_conflict``
+     - Large, Small
+     - Page writes, page reads and CPU snoops keep the line buffer banks
+       busy while partial writes receive their CompData. The first page
+       writes wait behind a slow head and then commit at the catch-up rate
+       as the first fills arrive. Relaxed partial
+       writes are snooped 0 to 6 cycles after their CompAck, and ordered
+       partial writes get their grant from 4 cycles before to 3 cycles after
+       the head of their stream. Every SnpRespData and WriteBack line must
+       equal the granted line merged with the piece. The test reports the
+       cycles from each fill to its CompAck.
+   * - ``test_drain_snoop_at_end``
+     - Large, Small
+     - A software drain waits for the Evict of one failed write, and a snoop
+       is sent 1 to 16 cycles after the Evict, one cycle later in each of 16
+       trials. Every snoop that arrives while ``rim_mesh_link_req`` is high
+       must get its SnpResp before the request falls, and at least one must
+       arrive in the last 3 cycles of a drain.
+   * - ``test_burst_across_link_reset``
+     - Large, Small
+     - A 4 KB write with one W beat every 12 cycles and a 4 KB read of the
+       same stream held behind it are cut by a software drain. Both get
+       SLVERR once, B only after every W beat is taken and R with all beats
+       and RLAST, and no request for their lines reaches the mesh after the
+       link reset. Traffic after the restart and after the fence clear
+       completes.
+   * - ``test_grant_overtakes_retry``
+     - Large, Small
+     - A home sends its CreditGrant two cycles ahead of the RetryAck that it
+       answers. The grant must be logged as ``ERR_LINK_PROTOCOL`` and start
+       the drain and reset, no credited request may spend it, and the refused
+       write and a write waiting for its grant fail once.
+   * - ``test_evict_retry_ack``
+     - Large, Small
+     - An NDERR on the stream head fails the owned write behind it, whose
+       Evict the home answers with RetryAck. The bridge must not send the
+       Evict again, must log ``ERR_LINK_PROTOCOL`` after the first error
+       ``ERR_NDERR`` and must drain and reset the link.
+   * - ``test_write_ptl_poison``
+     - Large, Small
+     - A partial write with W poison in two whole words is lost four times
+       on a line whose fills are poisoned in other words. Its WritePtl data
+       must carry the W poison, not the line poison, and the home and a read
+       back must show the line poison of the fill rule.
+   * - ``test_link_two_errors``
+     - Large, Small
+     - A SNP flit with bad parity and an RSP flit holding a CompAck reach the
+       bridge from 2 cycles apart one way to 2 the other, in one trial per
+       offset. Each time both events must be in ``RegIrqStatus``, the
+       first-error log must hold one of them with ``RegErrorOverflow`` set,
+       and the link is drained and reset once.
+
+In every test the homes also check that each snoop whose flit arrived while
+``rim_mesh_link_req`` was high is answered before the request falls, and
+``+CHECK_SNOOPS_AT_LINK_RESET=0`` turns the check off. A flit that the mesh
+sends in the cycle in which the request is already low is ignored by the
+bridge, and is not counted.
+Coverage
+--------
+
+Every testbench that ``make test`` builds is compiled with Verilator's
+``--coverage-line`` and ``--coverage-user``, and every test run writes its
+own data file under ``build/coverage/data/<target>``, with a list of the
+files that its target expects. ``make coverage`` then reads those files, so
+the tests run once and the same models serve both targets. It merges the
+data of both builds with ``verilator_coverage``, prints the figures per unit
+and in total, lists every cover point as hit or missed, and leaves these
+files in ``build/coverage``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - File
+     - Contents
+   * - ``merged.dat``
+     - the merged coverage data, which ``verilator_coverage --annotate`` can
+       lay over the sources
+   * - ``merged.info``
+     - the same data in lcov form (``verilator_coverage --write-info``)
+   * - ``report.txt``
+     - the printed figures and the cover points
+   * - ``missed.txt``
+     - every line and branch of the design that no test reached
+
+``make coverage`` fails when ``verilator_coverage`` is missing, when a target
+has left no data or a listed data file is missing or empty, when the data
+holds no line, branch or cover point of the design, when a cover property in
+``dv/cover`` is absent from the data, or on a miss that
+``dv/cover/known_misses.txt`` does not name. Run ``make test`` (or the test
+targets whose data you want) before it. A target that runs only some of its
+tests leaves only their data.
+
+Lines and branches
+~~~~~~~~~~~~~~~~~~
+
+Verilator 5.052 places a counter on every statement block of the design
+(the body of an ``always`` or ``initial`` block, each arm of an ``if`` and
+each ``case`` item) and on both arms of every condition operator ``?:``, in
+procedural code and in continuous assignments alike. Each counter records the
+source lines that it covers. The report counts the following.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Figure
+     - Meaning
+   * - Line
+     - A source line of the design that at least one counter covers. It is
+       hit when any counter that covers it is nonzero in any instance in
+       either build. Declarations, port lists and continuous assignments
+       without ``?:`` carry no counter and are not counted. The block of an
+       ``always_comb`` is evaluated at least once, so its lines outside any
+       branch are always hit.
+   * - Branch
+     - One arm of a decision: the ``if`` and the ``else`` arm of every
+       ``if`` (an absent ``else`` is an arm too, and the first arm of an
+       ``if`` with an ``else if`` chain is named ``elsif``), every ``case``
+       item, ``default`` included, and the two arms of every ``?:``. It is
+       keyed by file, line, column and arm, and hit when its counter is
+       nonzero in any instance in either build.
+
+The target is 90% of the lines and 90% of the branches of the design in
+total. The per-unit figures are reported without a target. The bound
+checkers (``*_checker.sv``) and the simulation models of the register-file
+macros (``rtl/common/models``) are not design and are left out, both by
+``dv/cover/rim_cover.vlt`` at build time and by the report.
+Every other exclusion is a line of ``dv/cover/exclusions.txt`` with its
+reason, and that file excludes nothing today.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points of the test plan are ``cover property`` statements in
+modules under ``dv/cover`` that are bound to units of the design, so the
+checker files and the design are untouched. Verilator records each as a user
+point, and the report reads the counts from the data, because
+``get_coverage()`` returns 0 in Verilator. Each point has a label of its own,
+since Verilator merges the points of a generate loop into one. The top-level
+builds bind every cover module. The unit builds of rim_trk with rim_snp,
+rim_req, rim_link and rim_ras bind the module of their unit, so a point is
+hit when a unit test or a top-level test reaches it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - Module
+     - Bound to
+     - Points
+   * - ``rim_trk_cover``
+     - rim_trk_array
+     - every tracker state (``state_*``), every move of the state machine
+       (``move_*``), a snoop meeting each state that holds a line address
+       (``snoop_in_*``), and escalation of a write and of an atomic
+   * - ``rim_top_cover``
+     - rim_top
+     - each ordering class failing by NDERR, by timeout, at a fence and in a
+       drain (``fail_*``), each atomic operation at each size
+       (``atomic_*``), each snoop answer, and each error code reaching
+       rim_ras (``logged_*``)
+   * - ``rim_req_cover``
+     - rim_req
+     - a CreditGrant arriving after its RetryAck (late) and before any
+       refused tracker waits at its home (early), and a kept grant spent
+   * - ``rim_link_cover``
+     - rim_link
+     - parity errors on RSP, SNP and DAT, and every incoming-message check
+   * - ``rim_ras_cover``
+     - rim_ras
+     - a read of every register and a write of every writable field
+
+A relaxed write is never failed by a fence, and the home never refuses an
+Evict, so those cases have no point. A missed point fails ``make coverage``
+unless ``dv/cover/known_misses.txt`` names it with its count and reason.
+
+Results
+~~~~~~~
+
+The figures below come from ``make coverage`` over the data of every target
+of ``make test`` on this branch, 192 data files from 32 targets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 21 21 21 21
+
+   * - Unit
+     - Lines hit
+     - Lines (%)
+     - Branches hit
+     - Branches (%)
+   * - atom
+     - 163 of 163
+     - 100.0
+     - 74 of 74
+     - 100.0
+   * - axi_in
+     - 363 of 363
+     - 100.0
+     - 136 of 136
+     - 100.0
+   * - common
+     - 166 of 166
+     - 100.0
+     - 66 of 66
+     - 100.0
+   * - lbuf
+     - 314 of 314
+     - 100.0
+     - 113 of 114
+     - 99.1
+   * - link
+     - 263 of 263
+     - 100.0
+     - 127 of 128
+     - 99.2
+   * - order
+     - 538 of 538
+     - 100.0
+     - 131 of 131
+     - 100.0
+   * - ras
+     - 154 of 154
+     - 100.0
+     - 81 of 81
+     - 100.0
+   * - rd
+     - 358 of 358
+     - 100.0
+     - 153 of 153
+     - 100.0
+   * - req
+     - 316 of 316
+     - 100.0
+     - 101 of 102
+     - 99.0
+   * - snp
+     - 153 of 153
+     - 100.0
+     - 80 of 80
+     - 100.0
+   * - trk
+     - 675 of 680
+     - 99.3
+     - 196 of 199
+     - 98.5
+   * - total
+     - 3,463 of 3,468
+     - 99.9
+     - 1,258 of 1,264
+     - 99.5
+
+The five missed lines are the two branches that follow. A timeout base of
+zero, which turns the timeouts off, is never written while a test runs, and
+no test sends a RetryAck to a tracker that failed while it waited for its
+grant. The other four missed branches are single arms of ``?:`` in rim_lbuf,
+rim_link, rim_req and rim_trk_select. ``build/coverage/missed.txt`` names
+each of them.
+
+The line figure is high partly because Verilator counts whole blocks, so a
+line is hit as soon as its block runs, whatever values it sees. The branch
+figure is the better guide. The lcov data counts every instance apart and
+gives 98.4% of 11,781 branch points, and the report prints that figure too.
+
+151 of the 165 cover points are hit. The 14 missed points are named in
+``dv/cover/known_misses.txt`` and described in :doc:`known_issues`. Eleven of
+them need top-level scenarios that no test has yet (write timeouts of each
+ordering class, NDERR and a drain on a relaxed write, a write-back timeout,
+a corrected ECC error, an escalated piece failing at its permission and a
+snoop meeting a failed line before and after its Evict is sent). The other
+three are snoops during a fill, during read data and during a WritePtl. A
+home that keeps the protocol never sends them, and the tracker testbench does
+not drive them.
 
 ECC tests
 ~~~~~~~~~
@@ -416,6 +746,65 @@ fails if any seed failed.
    make regress SEEDS=200 JOBS=2
    make regress SEEDS=20 FIRST_SEED=500 BUILDS=small PLUSARGS=+STRESS_TXNS=300
 
+Stress results
+^^^^^^^^^^^^^^
+
+``make regress`` was run with ``PLUSARGS=+STRESS_TXNS=60``, so that each seed
+took about 15 s in the Small build and 40 s in the Large build on the shared
+machine, two simulations at a time. The table gives what was run and what it
+found. A failing seed stops at its first error, so a seed is counted once
+under its first fault. The Small seeds and the Large seeds 1 to 32 ran on the
+testbench before the fixes listed below, and every failing seed was run again
+after them to sort it. The later Large seeds ran on the fixed testbench.
+Seeds that an assertion of the design stopped report no cycle count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 18 16 14 36
+
+   * - Build
+     - Seeds
+     - Cycles
+     - Passed
+     - Failed, by first fault
+   * - Small
+     - 1 to 200
+     - 1,066,211 in the 179 seeds that reached their end
+     - 165
+     - 35: 5 testbench faults, now fixed, 11 B before the W beats after a
+       link reset, 14 poison after a parity error, 2 kept grants passed to
+       new requests, 2 transactions never answered, 1 R data without
+       CompData
+   * - Large
+     - LARGE_SEEDS
+     - LARGE_CYCLES
+     - LARGE_PASS
+     - LARGE_FAIL
+
+These testbench faults were found by the stress runs and fixed. The seeds that
+showed them pass with the fix.
+
+* A Small-build SnpRespData needs two DAT credits before it starts, but the
+  snoop bound excluded only cycles with no DAT credit. The bound now excludes
+  cycles with fewer credits than the response has flits, as the coherent-port
+  chapter states.
+* A re-acquisition can reach its home before the SnpResp that released the
+  line, because REQ and RSP are separate channels. The home model now takes
+  the release from the request.
+* A refused tracker that times out waiting for its CreditGrant may reuse its
+  tag for another line at once. The home model now drops the refused request.
+* Refused pieces of a fenced stream can fail and leave their retry wait long
+  before their B. The home model no longer expects them to take the next
+  grant (small seed 35, now test_random_stress_short seed 35 in the list).
+* The stress test skipped its final link drain when a write whose grant never
+  comes was requested after a link reset, and hung (small seed 4 with
+  ``+STRESS_TXNS=100``).
+* A parity error can break a two-flit DAT message, which the bridge logs as a
+  link protocol violation. The stress test now allows that status bit after
+  a parity error.
+
+The design faults that the runs found are listed in :doc:`known_issues`.
+
 Mutants
 -------
 
@@ -424,7 +813,8 @@ one-line faults drawn with ``shuf`` by ``dv/mutants/draw_mutants.py`` from the
 unit RTL, with the operator picked from a fixed list. ``make mutants`` applies
 each fault to a copy of the tree in ``build/mutants`` and runs the unit test
 named in its row, which must fail. A build error or a time-out counts as no
-kill. The product RTL is never changed. The rows of rim_link were drawn
+kill. The product RTL is never changed. The mutant builds leave out
+coverage (``RIM_COVERAGE=0``), which only slows them. The rows of rim_link were drawn
 before rim_link had a testbench of its own and name the top-level test, so
 ``make mutants`` runs them against ``test-link-small``. rim_ras has no row.
 
@@ -491,3 +881,287 @@ Large build has not been proved.
        rtl/order/rim_order_pkg.sv rtl/order/rim_order_pick2.sv rtl/order/rim_order_streams.sv
    python3 dv/mutants/prove_equivalent.py --row M21 --top rim_atom \
        rtl/common/rim_ram_1r1w.sv rtl/common/rim_arb_rr.sv rtl/atom/rim_atom.f
+
+Formal proofs
+-------------
+
+``make formal`` proves the ordering, ownership, bookkeeping and snoop-bound
+properties of five units with SymbiYosys. Each proof instantiates one unit in a
+harness under ``dv/formal``, drives every input freely under the assumptions
+that the specification gives for it, and checks the properties at every cycle
+from reset. The target runs two proofs at a time and prints one line per proof
+with its result, mode, engine and time. A proof fails the target when it fails,
+ends undecided or runs past 600 seconds. Work folders and logs are placed in
+``build/formal``, and you run single proofs by name as follows.
+
+.. code-block:: sh
+
+   python3 dv/formal/run_formal.py snp_bound trk_alloc
+
+The target needs ``sby`` and Yosys with ``read_slang`` on the path, and the
+``yices-smt2`` solver for the induction proofs. A missing tool fails the run.
+
+Formal configuration
+~~~~~~~~~~~~~~~~~~~~
+
+The unit proofs read a configuration package of their own from
+``dv/formal/cfg`` in place of the build's. The RTL elaborates with two trackers
+and two streams, and one stream is refused because the stream field would have
+no bits. Most proofs use four trackers, so that the shared pool exists, a
+chain can hold three trackers and an entry can stand between the two tagged
+ones.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Parameter
+     - ``cfg/trackers4``
+     - ``cfg/trackers2``
+   * - ``NumTrackers``
+     - 4
+     - 2
+   * - ``ReservedReadTrackers``, ``ReservedWriteTrackers``
+     - 1, 1
+     - 1, 1
+   * - ``NumStreams``
+     - 2
+     - 2
+   * - ``NumWriteBursts``, ``NumReadBursts``
+     - 4, 4
+     - 4, 4
+   * - ``DataWidth``
+     - 256
+     - 256
+
+The common blocks take their sizes as parameters, and each of their proofs
+names its size.
+
+How the harnesses are written
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Yosys takes an immediate assertion or a clocked ``assert property`` of one
+expression, and no implication or sequence, so every property is written as
+one Boolean expression (``!a || b``). Each harness starts in reset and may
+reset again in any cycle.
+
+Nothing lost or duplicated is shown by following one tagged item. The tag is
+an unreset register that only holds itself, so the solver picks its value once
+and the proof covers every value. The environment passes the tag value at most
+once between resets, and the harness follows that item from its entry to its
+exit with a small counter. A data path that never looks at its data is proved
+with one data bit, because the tagged item is then the only one that carries
+its value. The order proofs follow two tagged trackers, and the list proof two
+tagged nodes, which covers every pair.
+
+The proofs decide wherever the engines allow. ``abc pdr`` finds its own
+invariants. The ``smtbmc`` k-induction proofs add invariants of their own, which
+are asserted and therefore proved with the property. Those invariants name a
+few registers inside the unit, listed below. If such a register is renamed,
+the harness no longer elaborates and the target fails.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 20 36 16 12
+
+   * - Proof
+     - Unit and size
+     - Property
+     - Engine and result
+     - Time
+   * - ``fifo_depth3``, ``fifo_depth4``
+     - ``rim_fifo``, depth 3 and 4
+     - the tagged item leaves at its turn with its data, and no pop returns the
+       tag value at another turn
+     - ``abc pdr``, proved
+     - 1 s, 4 s
+   * - ``lbuf_queue_depth2``, ``4``, ``8``
+     - ``rim_lbuf_queue``, depth 2, 4 and 8
+     - the tagged item stays in the occupied entry the pops predict, with its
+       live flag following the kills, and no other entry holds the tag value
+     - ``abc pdr``, proved
+     - 1 s to 3 s
+   * - ``list_nodes4``
+     - ``rim_list``, 4 nodes, 2 lists
+     - a tagged node is listed exactly while the pushes, pops and removes say
+       so, its list is not empty, it is shown only at the head of its own list,
+       and a later node never reaches the head before an earlier one
+     - ``smtbmc yices``, k-induction, proved at depth 3
+     - 27 s
+   * - ``trk_alloc``
+     - ``rim_trk_alloc``, 4 trackers
+     - no tracker is allocated while in service or parked, the read and write
+       classes stay within their limits, a free request held without a break
+       is granted within ``NumTrackers`` cycles, a piece is refused only when
+       its class is full, no tracker has been free since the cycle before, the
+       link is in reset or the other class wins, and a write loses to reads
+       for at most
+       ``WriteStarveLimit`` cycles
+     - ``abc pdr``, proved
+     - 14 s
+   * - ``snp_holder``
+     - ``rim_snp``, 4 trackers
+     - at most one active unchained tracker holds any line, and a chained
+       allocation names an active tracker of its own line
+     - ``smtbmc yices``, k-induction, proved at depth 4
+     - 15 s
+   * - ``snp_bound``
+     - ``rim_snp``, 4 trackers
+     - every snoop leaves the unit within ``UnitAnswerBound`` counted cycles of
+       its arrival, and is answered exactly once
+     - ``smtbmc yices``, k-induction, proved at depth 4
+     - 2 s
+   * - ``order_trackers2``
+     - ``rim_order``, 2 trackers
+     - an ordered write, atomic or read of a stream is granted only after every
+       earlier entry of the stream was committed, released or failed, no entry
+       is committed, released or failed twice, and only listed trackers are
+       granted
+     - ``abc pdr``, proved
+     - 29 s
+   * - ``order_trackers4``
+     - ``rim_order``, 4 trackers
+     - the same properties
+     - ``abc bmc3``, bounded, no failure within 9 cycles of reset
+     - 40 s
+
+The times were measured with ``make formal`` on a shared machine and vary with
+its load. The whole target took 77 s with two proofs at a time.
+
+The snoop bound counts, as the coherent port chapter does, every cycle after
+the snoop arrives at ``rim_snp`` except those in which a SnpResp waits for an
+RSP credit. It ends when the link takes the SnpResp or when the row read of the
+SnpRespData is issued. The proof gives rim_snp 5 of the cycles of
+``SnoopAnswerBound``, which the checker of rim_snp names ``UnitAnswerBound``.
+A bound of 4 is not proved. The link register, the row read and
+the DAT flits are left to the snoop-bound monitor of the top-level testbench.
+
+Assumptions
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Proof
+     - Assumptions on the inputs
+   * - ``fifo_*``
+     - none beyond the tag rule
+   * - ``lbuf_queue_*``
+     - a push into a full queue comes only in a cycle that pops it, as the line
+       buffer guarantees
+   * - ``list_nodes4``
+     - none beyond the choice of two distinct tagged nodes. A push of a listed
+       node, a pop of an empty list and a remove of an unlisted node are left
+       free, because the list ignores them
+   * - ``trk_alloc``
+     - only a tracker in service asks to be freed, ``read_in`` gives the class
+       of every tracker in service, and only a parked tracker is unparked
+   * - ``snp_holder``
+     - the lookup and the allocation name one line in one cycle, and the
+       chained flag of the allocation is the lookup hit (as rim_trk_alloc
+       drives them). A tracker is allocated only while free or in the cycle of
+       its free pulse, and never during a link reset, which ends every
+       tracker's life. Only an unchained tracker is freed. A chained tracker
+       wakes at any cycle after the tracker it waits on has been freed
+   * - ``snp_bound``
+     - the mesh starts with one SNP credit per snoop queue entry after a reset
+       and after a link reset, and sends a snoop only while it holds a credit.
+       The home gives every outstanding snoop its own identifier. The line
+       buffer offers snoop data to the link only after a row read for it.
+       Allocations, chain flags, free pulses and decisions are free
+   * - ``order_*``
+     - pieces arrive as rim_trk_alloc sends them: a read is ordered and only a
+       read may be released at allocation, and two AXI IDs are used. A listed
+       tracker is allocated again only after its unlisted pulse. A tracker
+       reports commit or start readiness and failures only while listed and
+       from the second cycle after its allocation, and reports done only after
+       a grant. No piece is allocated during a link reset. Fences, fence clears
+       and link resets are free. Burst records are tied off, since no grant
+       depends on them
+
+Ports and internal names each proof relies on
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A change to these names or to the meaning of these ports needs the harness to
+change with it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 45 35
+
+   * - Proof
+     - Ports
+     - Internal registers
+   * - ``fifo_*``
+     - every port of ``rim_fifo``
+     - none
+   * - ``lbuf_queue_*``
+     - every port of ``rim_lbuf_queue``
+     - none
+   * - ``list_nodes4``
+     - every port of ``rim_list``
+     - ``list_valid_q``, ``list_head_q``, ``list_tail_q``, ``node_listed_q``,
+       ``node_next_q``, ``node_prev_q``
+   * - ``trk_alloc``
+     - every port of ``rim_trk_alloc``
+     - none
+   * - ``snp_holder``
+     - ``trk_snp_lookup_valid``, ``trk_snp_lookup_line``,
+       ``snp_trk_lookup_hit``, ``snp_trk_lookup_tail``, ``trk_alloc_valid``,
+       ``trk_alloc`` (index, line and chained flag), ``trk_snp_chained``,
+       ``trk_free_pulse``, ``link_reset``
+     - ``cam_valid_q``, ``cam_tail_q``, ``cam_line_q``
+   * - ``snp_bound``
+     - ``link_snp_snoop``, ``snp_link_snoop_credit``, ``snp_link_resp``,
+       ``link_snp_resp_ready``, ``snp_lbuf_read``, ``lbuf_link_snp_valid``,
+       ``link_lbuf_snp_ready``, ``link_reset``, the rest driven freely
+     - ``queue_entry_q``, ``queue_read_pointer_q``, ``queue_write_pointer_q``,
+       ``queue_count_q``, ``snoop_valid_s1_q``, ``snoop_txn_id_s1_q``,
+       ``snoop_valid_s2_q``, ``snoop_txn_id_s2_q``, ``resp_entry_q``,
+       ``resp_read_pointer_q``, ``resp_write_pointer_q``, ``resp_count_q``,
+       ``credit_pending_q``
+   * - ``order_*``
+     - ``trk_alloc_valid``, ``trk_alloc``, ``trk_order_commit_ready``,
+       ``trk_order_start_ready``, ``order_trk_grant``, ``trk_order_done``,
+       ``trk_order_fail``, ``order_trk_unlisted_pulse``,
+       ``ras_order_fence_set``, ``ras_order_fence_clear``, ``link_reset``
+     - none
+
+The same properties in simulation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every formal property is also a concurrent assertion in the unit's bound
+checker, so it runs in Verilator in every test. Simulation has no tag chosen by
+a solver, so the checkers follow every item instead.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Checker
+     - Assertions
+   * - ``rim_fifo_checker``
+     - each pop returns the oldest pushed item, from a shadow queue
+   * - ``rim_lbuf_queue_checker``
+     - each occupied entry holds the item pushed into it, from a shadow of the
+       queue
+   * - ``rim_list_checker``
+     - membership and lengths (already present), and no member of a list is
+       older than its head, from a sequence number per push
+   * - ``rim_trk_checker``
+     - allocation of free trackers only and the class limits (already
+       present), free grants only on request and within ``NumTrackers``
+       cycles, and the refusal and settling rule of the ``trk_alloc`` proof
+   * - ``rim_snp_checker``
+     - one holder per line, checked at every allocation and wake (already
+       present), a lookup hit names an active tail of its line, and both
+       answer kinds leave within ``UnitAnswerBound`` counted cycles
+   * - ``rim_order_checker``
+     - a grant goes only to a listed tracker, an ordered entry or read is
+       granted only when no earlier entry of its stream is still waiting, no
+       entry is committed, released or failed twice, and the two grant slots
+       never name one tracker

@@ -15,10 +15,11 @@ module rim_lbuf
     input  piece_data_t axi_lbuf_piece_data,
 
     // Fabric data
-    input  logic                   link_rx_dat_valid,
-    input  dat_line_t              link_rx_dat_line,
-    input  fill_cmd_t              trk_lbuf_fill,
-    output logic      [NumBanks:0] lbuf_link_dat_free,
+    input  logic                     link_rx_dat_valid,
+    input  dat_line_t                link_rx_dat_line,
+    input  fill_cmd_t                trk_lbuf_fill,
+    output logic      [  NumBanks:0] lbuf_link_dat_free,
+    output trk_ref_t  [NumBanks-1:0] lbuf_trk_fill_done,
 
     // Atomic reads and writes
     input  lbuf_read_t  atom_lbuf_read,
@@ -324,6 +325,7 @@ module rim_lbuf
         .fill_crowded     (bank_fill_crowded[bank]),
         .fill_pop_out     (bank_fill_pop[bank]),
         .fill_count_out   (bank_fill_count[bank]),
+        .fill_done_out    (lbuf_trk_fill_done[bank]),
         .snoop_read_valid (bank_snoop_read[bank]),
         .snoop_read_idx   (snp_lbuf_read.idx),
         .snoop_read_hazard(bank_snoop_hazard[bank]),
@@ -470,7 +472,8 @@ module rim_lbuf
 
   // Build the outgoing line
   // A cancelled write-back reads no row and goes out as zeros. Only WritePtl
-  // data carries the byte mask.
+  // data carries the byte mask, and it carries the W poison, because the home
+  // merges only the piece's bytes.
   always_comb begin
     wb_line.header = wb_s1_header_q;
     wb_line.byte_mask = '0;
@@ -481,6 +484,7 @@ module rim_lbuf
       wb_line.data   = bank_result[wb_s1_bank_q].data;
       if (wb_s1_header_q.opcode == DAT_WRITE_PTL) begin
         wb_line.byte_mask = bank_result[wb_s1_bank_q].byte_mask;
+        wb_line.poison = bank_result[wb_s1_bank_q].w_poison;
       end
     end
   end

@@ -22,6 +22,7 @@ module rim_lbuf_bank
     output logic                                  fill_crowded,
     output logic                                  fill_pop_out,
     output logic        [FillQueueCountWidth-1:0] fill_count_out,
+    output trk_ref_t                              fill_done_out,
 
     // Snoop reads, never refused
     input  logic     snoop_read_valid,
@@ -466,13 +467,17 @@ module rim_lbuf_bank
 
   // Present the read to the ports
   // A bad byte mask or poison word makes every poison bit of the row
-  // untrustworthy, so every word goes out poisoned.
+  // untrustworthy, so every word goes out poisoned. WritePtl data takes the W
+  // poison, and an uncorrectable word poisons it only where the byte mask
+  // sends some of its bytes.
   always_comb begin
     read_result.valid = (read_kind_q != READ_NONE) && (read_kind_q != READ_FILL);
     read_result.kind = read_kind_q;
     read_result.idx = read_idx_q;
     read_result.byte_mask = read_row.byte_mask;
     read_result.poison = meta_uncorrectable ? '1 : (read_row.line_poison | word_uncorrectable);
+    read_result.w_poison = meta_uncorrectable ? '1 :
+        (read_row.w_poison | (word_uncorrectable & ~word_cover_none));
     read_result.data = read_row.data;
   end
 
@@ -531,6 +536,10 @@ module rim_lbuf_bank
       fill_s2_row_q <= merge_row;
     end
   end
+
+  // Report each fill in the cycle of its row write
+  assign fill_done_out.valid = fill_s2_valid_q;
+  assign fill_done_out.idx   = fill_s2_idx_q;
 
   // The W queue takes no kills, and only the fill queue head is examined
   /* verilator lint_off UNUSEDSIGNAL */

@@ -72,6 +72,7 @@ module rim_link
     output dat_line_t       link_rx_dat_line,
     output snp_msg_t        link_snp_snoop,
     input  logic            snp_link_snoop_credit,
+    input  logic            snp_link_idle,
     input  logic            trk_link_protocol_error,
 
     // Link state
@@ -85,7 +86,8 @@ module rim_link
     // Registers and errors
     input  link_control_t ras_link_control,
     output link_state_e   link_ras_state,
-    output err_event_t    link_ras_error
+    output err_event_t    link_ras_parity_error,
+    output err_event_t    link_ras_protocol_error
 );
 
   localparam int unsigned CreditWidth = 5;
@@ -143,6 +145,11 @@ module rim_link
   logic                                 link_open;
   logic                                 link_closed;
   logic                                 dat_busy_q;
+  logic                                 snp_valid_s1;
+  logic                                 snoops_answered;
+
+  // Count a snoop from the cycle its flit arrives until its answer is taken
+  assign snoops_answered = snp_link_idle && !snp_valid_s1 && !mesh_rim_snp_valid;
 
   assign link_up = (link_state_q == LINK_UP);
   assign link_open = (link_state_q == LINK_UP) || (link_state_q == LINK_DRAIN);
@@ -175,8 +182,9 @@ module rim_link
         end
       end
       LINK_DRAIN: begin
-        // End with every accepted line on the wire, or at the timeout
-        if ((trk_link_idle && !lbuf_link_dat_pending && !dat_busy_q) || drain_timeout_hit) begin
+        // End with every accepted line on the wire and every snoop answered, or at the timeout
+        if ((trk_link_idle && !lbuf_link_dat_pending && !dat_busy_q && snoops_answered) ||
+            drain_timeout_hit) begin
           link_state_d = LINK_DEACTIVATE;
         end
       end
@@ -487,7 +495,6 @@ module rim_link
 
   logic      rsp_valid_s1;
   rsp_flit_t rsp_flit_s1;
-  logic      snp_valid_s1;
   snp_flit_t snp_flit_s1;
   logic      dat_valid_s1;
   dat_flit_t dat_flit_s1;
@@ -551,9 +558,82 @@ module rim_link
   logic [1:0] rsp_slot_good_s1;
   logic       rsp_bad_message_s1;
   logic       rsp_parity_error_s1;
+  logic [1:0] rsp_grant_early_s1;
 
   assign rsp_parity_error_s1 = rsp_valid_s1 && !rsp_parity_ok;
   assign rsp_flit_ok_s1 = rsp_valid_s1 && rsp_parity_ok;
+
+  // Refusals per home still waiting for their grant
+  // The mesh delivers one home's RSP messages in order, so a CreditGrant
+  // finds the count of its home above zero. One that finds zero overtook its
+  // RetryAck and is a violation. A parity error can drop a RetryAck, so the
+  // check stops at the first link error and starts again with the next
+  // activation, whose counts begin at zero.
+  localparam int unsigned RefusalWidth = TrkIdxWidth + 1;
+  localparam logic [RefusalWidth-1:0] RefusalMax = '1;
+
+  typedef logic [RefusalWidth-1:0] refusal_count_t;
+
+  refusal_count_t [NumHomes-1:0] refusal_count_q;
+  refusal_count_t [NumHomes-1:0] refusal_count_d;
+  logic           [NumHomes-1:0] refusal_full_q;
+  logic           [NumHomes-1:0] refusal_full_d;
+  logic                          grant_check_q;
+  logic                          parity_error_s1;
+  logic                          protocol_error_s1;
+
+  // Count both slots in slot order
+  // A home whose count reached its top is not checked again until the link reset.
+  always_comb begin
+    home_t slot_home;
+    logic  slot_ok;
+
+    refusal_count_d    = refusal_count_q;
+    refusal_full_d     = refusal_full_q;
+    rsp_grant_early_s1 = '0;
+    for (int i = 0; i < 2; i++) begin
+      slot_home = rsp_flit_s1.payload.slot[i].home;
+      slot_ok   = rsp_flit_ok_s1 && rsp_flit_s1.payload.slot[i].valid && !rsp_slot_bad_s1[i];
+      if (slot_ok && (rsp_flit_s1.payload.slot[i].opcode == RSP_RETRY_ACK)) begin
+        if (refusal_count_d[slot_home] == RefusalMax) begin
+          refusal_full_d[slot_home] = 1'b1;
+        end else begin
+          refusal_count_d[slot_home] = refusal_count_d[slot_home] + 1'b1;
+        end
+      end
+      if (slot_ok && (rsp_flit_s1.payload.slot[i].opcode == RSP_CREDIT_GRANT)) begin
+        if (refusal_count_d[slot_home] != '0) begin
+          refusal_count_d[slot_home] = refusal_count_d[slot_home] - 1'b1;
+        end else begin
+          rsp_grant_early_s1[i] = grant_check_q && !refusal_full_d[slot_home];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refusal_count_q <= '0;
+      refusal_full_q  <= '0;
+    end else if (link_reset) begin
+      refusal_count_q <= '0;
+      refusal_full_q  <= '0;
+    end else begin
+      refusal_count_q <= refusal_count_d;
+      refusal_full_q  <= refusal_full_d;
+    end
+  end
+
+  // Check from each activation until the first link error
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_check_q <= 1'b0;
+    end else if (link_came_up) begin
+      grant_check_q <= 1'b1;
+    end else if (link_reset || parity_error_s1 || protocol_error_s1) begin
+      grant_check_q <= 1'b0;
+    end
+  end
 
   // Check each slot alone
   // A bad message is dropped by itself and the other slot goes on. Only a
@@ -567,11 +647,11 @@ module rim_link
         rsp_flit_s1.payload.slot[i].txn_id
       );
       rsp_slot_good_s1[i] = rsp_flit_ok_s1 && rsp_flit_s1.payload.slot[i].valid &&
-                            !rsp_slot_bad_s1[i];
+                            !rsp_slot_bad_s1[i] && !rsp_grant_early_s1[i];
     end
   end
 
-  assign rsp_bad_message_s1 = rsp_flit_ok_s1 && (|rsp_slot_bad_s1);
+  assign rsp_bad_message_s1 = rsp_flit_ok_s1 && ((|rsp_slot_bad_s1) || (|rsp_grant_early_s1));
   assign rsp_rx_consumed = rsp_valid_s1;
 
   // Route each slot to the trackers or, for a CreditGrant, to the requests
@@ -631,11 +711,16 @@ module rim_link
 
   assign dat_header_s1 = dat_flit_s1.payload.header;
   assign dat_parity_error_s1 = dat_valid_s1 && !dat_parity_ok;
+
+  // Check the header, and that a later flit names the same transaction and home as the first
   assign dat_header_ok_s1 = (dat_header_s1.opcode == DAT_COMP_DATA) &&
                             (dat_header_s1.err != resp_err_e'(2'd3)) &&
                             ((BeatsPerLine == 1) ||
                              (BeatWidth'(dat_header_s1.beat) == dat_rx_beat_q)) &&
-                            !(|(dat_header_s1.txn_id & TxnIdHighMask));
+                            !(|(dat_header_s1.txn_id & TxnIdHighMask)) &&
+                            ((dat_rx_beat_q == '0) ||
+                             ((dat_header_s1.txn_id == dat_rx_line_q.header.txn_id) &&
+                              (dat_header_s1.home == dat_rx_line_q.header.home)));
   assign dat_bad_message_s1 = dat_valid_s1 && dat_parity_ok && !dat_header_ok_s1;
   assign dat_good_s1 = dat_valid_s1 && dat_parity_ok && dat_header_ok_s1;
   assign dat_last_flit_s1 = (dat_rx_beat_q == BeatWidth'(BeatsPerLine - 1));
@@ -728,21 +813,23 @@ module rim_link
   // Link errors
   //--------------------------------------------------------------------------
 
-  logic parity_error_s1;
-  logic protocol_error_s1;
-
   assign parity_error_s1   = rsp_parity_error_s1 || snp_parity_error_s1 || dat_parity_error_s1;
   assign protocol_error_s1 = rsp_bad_message_s1 || dat_bad_message_s1 || trk_link_protocol_error;
 
+  // Report each code on its own port, so that neither hides the other
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      link_error_s2  <= 1'b0;
-      link_ras_error <= '0;
+      link_error_s2           <= 1'b0;
+      link_ras_parity_error   <= '0;
+      link_ras_protocol_error <= '0;
     end else begin
-      link_error_s2        <= parity_error_s1 || protocol_error_s1;
-      link_ras_error       <= '0;
-      link_ras_error.valid <= parity_error_s1 || protocol_error_s1;
-      link_ras_error.code  <= parity_error_s1 ? ERR_LINK_PARITY : ERR_LINK_PROTOCOL;
+      link_error_s2                 <= parity_error_s1 || protocol_error_s1;
+      link_ras_parity_error         <= '0;
+      link_ras_parity_error.valid   <= parity_error_s1;
+      link_ras_parity_error.code    <= ERR_LINK_PARITY;
+      link_ras_protocol_error       <= '0;
+      link_ras_protocol_error.valid <= protocol_error_s1;
+      link_ras_protocol_error.code  <= ERR_LINK_PROTOCOL;
     end
   end
 

@@ -44,6 +44,7 @@ module rim_link_checker
     input logic                              rsp_flit_ok_s1,
     input logic        [                1:0] rsp_slot_valid_s1,
     input logic        [                1:0] rsp_slot_bad_s1,
+    input logic        [                1:0] rsp_grant_early_s1,
     input logic        [                1:0] link_trk_rsp_valid,
     input logic        [                1:0] link_req_grant_valid,
     input logic                              mesh_rim_snp_valid,
@@ -51,7 +52,12 @@ module rim_link_checker
     input logic                              snp_valid_s1,
     input logic                              link_snp_snoop_valid,
     input logic                              snp_link_snoop_credit,
-    input logic        [SnpPendingWidth-1:0] snp_credit_pending
+    input logic        [SnpPendingWidth-1:0] snp_credit_pending,
+    input logic                              parity_error_s1,
+    input logic                              protocol_error_s1,
+    input logic                              parity_event_valid,
+    input logic                              protocol_event_valid,
+    input logic                              snp_link_idle
 );
 
   default clocking cb @(posedge clk);
@@ -133,19 +139,30 @@ module rim_link_checker
   assert property (link_state_q == LINK_DRAIN && !drain_timeout_hit &&
                    !(trk_link_idle && !lbuf_link_dat_pending && !dat_busy_q) |=>
                    link_state_q == LINK_DRAIN);
+
+  // Every snoop that arrived while the link was open is answered before it goes down
+  a_drain_snoops :
+  assert property (link_state_q == LINK_DRAIN && !drain_timeout_hit &&
+                   !(snp_link_idle && !snp_valid_s1 && !mesh_rim_snp_valid) |=>
+                   link_state_q == LINK_DRAIN);
   a_closed_silent :
   assert property (link_state_q inside {LINK_DEACTIVATE, LINK_RESET, LINK_DOWN} |=>
                    !rim_mesh_req_valid && !rim_mesh_rsp_valid && !rim_mesh_dat_valid);
   // Received messages
   // A message that passes its checks in a flit with good parity is delivered,
-  // whatever the other slot holds.
+  // whatever the other slot holds. A grant that overtook its RetryAck is
+  // dropped like a bad message.
   for (genvar i = 0; i < 2; i++) begin : gen_slot
     a_good_slot_delivered :
-    assert property (rsp_flit_ok_s1 && rsp_slot_valid_s1[i] && !rsp_slot_bad_s1[i] |=>
-                     link_trk_rsp_valid[i] || link_req_grant_valid[i]);
+    assert property (rsp_flit_ok_s1 && rsp_slot_valid_s1[i] && !rsp_slot_bad_s1[i] &&
+                     !rsp_grant_early_s1[i] |=> link_trk_rsp_valid[i] || link_req_grant_valid[i]);
     a_bad_slot_dropped :
-    assert property (rsp_flit_ok_s1 && rsp_slot_bad_s1[i] |=>
+    assert property (rsp_flit_ok_s1 && (rsp_slot_bad_s1[i] || rsp_grant_early_s1[i]) |=>
                      !link_trk_rsp_valid[i] && !link_req_grant_valid[i]);
+    a_early_reported :
+    assert property (rsp_grant_early_s1[i] |-> protocol_error_s1);
+    c_grant_early :
+    cover property (rsp_grant_early_s1[i]);
   end
 
   // Snoop credits
@@ -181,6 +198,17 @@ module rim_link_checker
   a_snoop_credits_kept :
   assert property (link_state_q inside {LINK_UP, LINK_DRAIN} |->
                    snoop_credit_total == snoop_count_t'(SnoopQueueDepth));
+
+  // Error events
+  // Each code has its own port, so an error of one code never hides the other.
+  a_parity_reported :
+  assert property (parity_error_s1 |=> parity_event_valid);
+  a_protocol_reported :
+  assert property (protocol_error_s1 |=> protocol_event_valid);
+  a_event_cause :
+  assert property (parity_event_valid || protocol_event_valid |-> $past(
+      parity_error_s1 || protocol_error_s1
+  ));
 
   a_down_waits_idle :
   assert property (link_state_q == LINK_DOWN && (trk_link_lost_pending || lbuf_link_dat_pending) |=>
@@ -228,6 +256,7 @@ bind rim_link rim_link_checker u_rim_link_checker (
     .rsp_flit_ok_s1(rsp_flit_ok_s1),
     .rsp_slot_valid_s1({rsp_flit_s1.payload.slot[1].valid, rsp_flit_s1.payload.slot[0].valid}),
     .rsp_slot_bad_s1(rsp_slot_bad_s1),
+    .rsp_grant_early_s1(rsp_grant_early_s1),
     .link_trk_rsp_valid({link_trk_rsp[1].valid, link_trk_rsp[0].valid}),
     .link_req_grant_valid({link_req_grant[1].valid, link_req_grant[0].valid}),
     .mesh_rim_snp_valid(mesh_rim_snp_valid),
@@ -235,5 +264,10 @@ bind rim_link rim_link_checker u_rim_link_checker (
     .snp_valid_s1(snp_valid_s1),
     .link_snp_snoop_valid(link_snp_snoop.valid),
     .snp_link_snoop_credit(snp_link_snoop_credit),
-    .snp_credit_pending(u_snp_credit_out.pending_q)
+    .snp_credit_pending(u_snp_credit_out.pending_q),
+    .parity_error_s1(parity_error_s1),
+    .protocol_error_s1(protocol_error_s1),
+    .parity_event_valid(link_ras_parity_error.valid),
+    .protocol_event_valid(link_ras_protocol_error.valid),
+    .snp_link_idle(snp_link_idle)
 );

@@ -119,6 +119,11 @@ module rim_top
   logic                              axi_order_burst_cut_valid;
   wr_burst_id_t                      axi_order_burst_cut_id;
   piece_count_t                      axi_order_burst_cut_pieces;
+  logic                              axi_order_burst_wlast_valid;
+  wr_burst_id_t                      axi_order_burst_wlast_id;
+  logic                              axi_rd_cut_valid;
+  rd_burst_id_t                      axi_rd_cut_rec;
+  piece_index_t                      axi_rd_cut_piece;
   logic                              axi_rd_burst_valid;
   logic                              rd_axi_burst_ready;
   rd_burst_id_t                      rd_axi_burst_id;
@@ -158,6 +163,7 @@ module rim_top
   logic                              link_trk_comp_ack_ready;
   logic                              trk_link_protocol_error;
   fill_cmd_t                         trk_lbuf_fill;
+  trk_ref_t        [   NumBanks-1:0] lbuf_trk_fill_done;
   rd_data_cmd_t                      trk_rd_data;
   lbuf_dat_read_t                    trk_lbuf_wb;
   logic                              lbuf_trk_wb_ready;
@@ -171,6 +177,7 @@ module rim_top
 
   // Snoop unit
   logic                              snp_link_snoop_credit;
+  logic                              snp_link_idle;
   trk_idx_t        [            1:0] req_snp_addr_idx;
   line_addr_t      [            1:0] snp_req_line_addr;
   rsp_msg_t                          snp_link_resp;
@@ -212,7 +219,8 @@ module rim_top
   logic                              link_drain;
   logic                              link_reset;
   link_state_e                       link_ras_state;
-  err_event_t                        link_ras_error;
+  err_event_t                        link_ras_parity_error;
+  err_event_t                        link_ras_protocol_error;
 
   // Atomics and read return
   logic                              atom_rd_valid;
@@ -230,53 +238,59 @@ module rim_top
 
   // AXI intake
   rim_axi_in u_axi_in (
-      .clk                       (clk),
-      .rst_n                     (rst_sync_n),
-      .s_axi_awvalid             (s_axi_awvalid),
-      .s_axi_awready             (s_axi_awready),
-      .s_axi_awid                (s_axi_awid),
-      .s_axi_awaddr              (s_axi_awaddr),
-      .s_axi_awlen               (s_axi_awlen),
-      .s_axi_awsize              (s_axi_awsize),
-      .s_axi_awburst             (s_axi_awburst),
-      .s_axi_awatop              (s_axi_awatop),
-      .s_axi_awuser              (s_axi_awuser),
-      .s_axi_wvalid              (s_axi_wvalid),
-      .s_axi_wready              (s_axi_wready),
-      .s_axi_wdata               (s_axi_wdata),
-      .s_axi_wstrb               (s_axi_wstrb),
-      .s_axi_wlast               (s_axi_wlast),
-      .s_axi_wuser               (s_axi_wuser),
-      .s_axi_arvalid             (s_axi_arvalid),
-      .s_axi_arready             (s_axi_arready),
-      .s_axi_arid                (s_axi_arid),
-      .s_axi_araddr              (s_axi_araddr),
-      .s_axi_arlen               (s_axi_arlen),
-      .s_axi_arsize              (s_axi_arsize),
-      .s_axi_arburst             (s_axi_arburst),
-      .s_axi_aruser              (s_axi_aruser),
-      .axi_trk_wr_valid          (axi_trk_wr_valid),
-      .trk_axi_wr_ready          (trk_axi_wr_ready),
-      .axi_trk_wr_piece          (axi_trk_wr_piece),
-      .axi_lbuf_piece_data       (axi_lbuf_piece_data),
-      .axi_atom_operand          (axi_atom_operand),
-      .axi_trk_rd_valid          (axi_trk_rd_valid),
-      .trk_axi_rd_ready          (trk_axi_rd_ready),
-      .axi_trk_rd_piece          (axi_trk_rd_piece),
-      .axi_order_burst_valid     (axi_order_burst_valid),
-      .order_axi_burst_ready     (order_axi_burst_ready),
-      .order_axi_burst_id        (order_axi_burst_id),
-      .axi_order_burst           (axi_order_burst),
-      .axi_order_burst_cut_valid (axi_order_burst_cut_valid),
-      .axi_order_burst_cut_id    (axi_order_burst_cut_id),
-      .axi_order_burst_cut_pieces(axi_order_burst_cut_pieces),
-      .axi_rd_burst_valid        (axi_rd_burst_valid),
-      .rd_axi_burst_ready        (rd_axi_burst_ready),
-      .rd_axi_burst_id           (rd_axi_burst_id),
-      .axi_rd_burst              (axi_rd_burst),
-      .link_axi_accept           (link_axi_accept),
-      .link_axi_reject           (link_axi_reject),
-      .axi_ras_error             (axi_ras_error)
+      .clk                        (clk),
+      .rst_n                      (rst_sync_n),
+      .s_axi_awvalid              (s_axi_awvalid),
+      .s_axi_awready              (s_axi_awready),
+      .s_axi_awid                 (s_axi_awid),
+      .s_axi_awaddr               (s_axi_awaddr),
+      .s_axi_awlen                (s_axi_awlen),
+      .s_axi_awsize               (s_axi_awsize),
+      .s_axi_awburst              (s_axi_awburst),
+      .s_axi_awatop               (s_axi_awatop),
+      .s_axi_awuser               (s_axi_awuser),
+      .s_axi_wvalid               (s_axi_wvalid),
+      .s_axi_wready               (s_axi_wready),
+      .s_axi_wdata                (s_axi_wdata),
+      .s_axi_wstrb                (s_axi_wstrb),
+      .s_axi_wlast                (s_axi_wlast),
+      .s_axi_wuser                (s_axi_wuser),
+      .s_axi_arvalid              (s_axi_arvalid),
+      .s_axi_arready              (s_axi_arready),
+      .s_axi_arid                 (s_axi_arid),
+      .s_axi_araddr               (s_axi_araddr),
+      .s_axi_arlen                (s_axi_arlen),
+      .s_axi_arsize               (s_axi_arsize),
+      .s_axi_arburst              (s_axi_arburst),
+      .s_axi_aruser               (s_axi_aruser),
+      .axi_trk_wr_valid           (axi_trk_wr_valid),
+      .trk_axi_wr_ready           (trk_axi_wr_ready),
+      .axi_trk_wr_piece           (axi_trk_wr_piece),
+      .axi_lbuf_piece_data        (axi_lbuf_piece_data),
+      .axi_atom_operand           (axi_atom_operand),
+      .axi_trk_rd_valid           (axi_trk_rd_valid),
+      .trk_axi_rd_ready           (trk_axi_rd_ready),
+      .axi_trk_rd_piece           (axi_trk_rd_piece),
+      .axi_order_burst_valid      (axi_order_burst_valid),
+      .order_axi_burst_ready      (order_axi_burst_ready),
+      .order_axi_burst_id         (order_axi_burst_id),
+      .axi_order_burst            (axi_order_burst),
+      .axi_order_burst_cut_valid  (axi_order_burst_cut_valid),
+      .axi_order_burst_cut_id     (axi_order_burst_cut_id),
+      .axi_order_burst_cut_pieces (axi_order_burst_cut_pieces),
+      .axi_order_burst_wlast_valid(axi_order_burst_wlast_valid),
+      .axi_order_burst_wlast_id   (axi_order_burst_wlast_id),
+      .axi_rd_cut_valid           (axi_rd_cut_valid),
+      .axi_rd_cut_rec             (axi_rd_cut_rec),
+      .axi_rd_cut_piece           (axi_rd_cut_piece),
+      .axi_rd_burst_valid         (axi_rd_burst_valid),
+      .rd_axi_burst_ready         (rd_axi_burst_ready),
+      .rd_axi_burst_id            (rd_axi_burst_id),
+      .axi_rd_burst               (axi_rd_burst),
+      .link_axi_accept            (link_axi_accept),
+      .link_axi_reject            (link_axi_reject),
+      .link_reset                 (link_reset),
+      .axi_ras_error              (axi_ras_error)
   );
 
   // Tracker array
@@ -327,6 +341,7 @@ module rim_top
       .trk_link_protocol_error (trk_link_protocol_error),
       .trk_lbuf_fill           (trk_lbuf_fill),
       .trk_rd_data             (trk_rd_data),
+      .lbuf_trk_fill_done      (lbuf_trk_fill_done),
       .trk_lbuf_wb             (trk_lbuf_wb),
       .lbuf_trk_wb_ready       (lbuf_trk_wb_ready),
       .lbuf_link_wb_valid      (lbuf_link_wb_valid),
@@ -369,6 +384,7 @@ module rim_top
       .snp_lbuf_read        (snp_lbuf_read),
       .lbuf_link_snp_valid  (lbuf_link_snp_valid),
       .link_lbuf_snp_ready  (link_lbuf_snp_ready),
+      .snp_link_idle        (snp_link_idle),
       .link_reset           (link_reset)
   );
 
@@ -385,6 +401,7 @@ module rim_top
       .link_rx_dat_line     (link_rx_dat_line),
       .trk_lbuf_fill        (trk_lbuf_fill),
       .lbuf_link_dat_free   (lbuf_link_dat_free),
+      .lbuf_trk_fill_done   (lbuf_trk_fill_done),
       .lbuf_link_dat_pending(lbuf_link_dat_pending),
       .link_reset           (link_reset),
       .atom_lbuf_read       (atom_lbuf_read),
@@ -413,32 +430,34 @@ module rim_top
 
   // Ordering and B
   rim_order u_order (
-      .clk                       (clk),
-      .rst_n                     (rst_sync_n),
-      .axi_order_burst_valid     (axi_order_burst_valid),
-      .order_axi_burst_ready     (order_axi_burst_ready),
-      .order_axi_burst_id        (order_axi_burst_id),
-      .axi_order_burst           (axi_order_burst),
-      .axi_order_burst_cut_valid (axi_order_burst_cut_valid),
-      .axi_order_burst_cut_id    (axi_order_burst_cut_id),
-      .axi_order_burst_cut_pieces(axi_order_burst_cut_pieces),
-      .trk_alloc_valid           (trk_alloc_valid),
-      .trk_alloc                 (trk_alloc),
-      .trk_order_commit_ready    (trk_order_commit_ready),
-      .trk_order_start_ready     (trk_order_start_ready),
-      .order_trk_grant           (order_trk_grant),
-      .trk_order_done            (trk_order_done),
-      .trk_order_fail            (trk_order_fail),
-      .order_trk_unlisted_pulse  (order_trk_unlisted_pulse),
-      .order_trk_stream_busy     (order_trk_stream_busy),
-      .s_axi_bvalid              (s_axi_bvalid),
-      .s_axi_bready              (s_axi_bready),
-      .s_axi_bid                 (s_axi_bid),
-      .s_axi_bresp               (s_axi_bresp),
-      .order_ras_fenced          (order_ras_fenced),
-      .ras_order_fence_clear     (ras_order_fence_clear),
-      .ras_order_fence_set       (ras_order_fence_set),
-      .link_reset                (link_reset)
+      .clk                        (clk),
+      .rst_n                      (rst_sync_n),
+      .axi_order_burst_valid      (axi_order_burst_valid),
+      .order_axi_burst_ready      (order_axi_burst_ready),
+      .order_axi_burst_id         (order_axi_burst_id),
+      .axi_order_burst            (axi_order_burst),
+      .axi_order_burst_cut_valid  (axi_order_burst_cut_valid),
+      .axi_order_burst_cut_id     (axi_order_burst_cut_id),
+      .axi_order_burst_cut_pieces (axi_order_burst_cut_pieces),
+      .axi_order_burst_wlast_valid(axi_order_burst_wlast_valid),
+      .axi_order_burst_wlast_id   (axi_order_burst_wlast_id),
+      .trk_alloc_valid            (trk_alloc_valid),
+      .trk_alloc                  (trk_alloc),
+      .trk_order_commit_ready     (trk_order_commit_ready),
+      .trk_order_start_ready      (trk_order_start_ready),
+      .order_trk_grant            (order_trk_grant),
+      .trk_order_done             (trk_order_done),
+      .trk_order_fail             (trk_order_fail),
+      .order_trk_unlisted_pulse   (order_trk_unlisted_pulse),
+      .order_trk_stream_busy      (order_trk_stream_busy),
+      .s_axi_bvalid               (s_axi_bvalid),
+      .s_axi_bready               (s_axi_bready),
+      .s_axi_bid                  (s_axi_bid),
+      .s_axi_bresp                (s_axi_bresp),
+      .order_ras_fenced           (order_ras_fenced),
+      .ras_order_fence_clear      (ras_order_fence_clear),
+      .ras_order_fence_set        (ras_order_fence_set),
+      .link_reset                 (link_reset)
   );
 
   // Request issue
@@ -472,6 +491,9 @@ module rim_top
       .rd_axi_burst_ready(rd_axi_burst_ready),
       .rd_axi_burst_id   (rd_axi_burst_id),
       .axi_rd_burst      (axi_rd_burst),
+      .axi_rd_cut_valid  (axi_rd_cut_valid),
+      .axi_rd_cut_rec    (axi_rd_cut_rec),
+      .axi_rd_cut_piece  (axi_rd_cut_piece),
       .trk_alloc_valid   (trk_alloc_valid),
       .trk_alloc         (trk_alloc),
       .link_rx_dat_valid (link_rx_dat_valid),
@@ -564,6 +586,7 @@ module rim_top
       .link_rx_dat_line       (link_rx_dat_line),
       .link_snp_snoop         (link_snp_snoop),
       .snp_link_snoop_credit  (snp_link_snoop_credit),
+      .snp_link_idle          (snp_link_idle),
       .trk_link_protocol_error(trk_link_protocol_error),
       .link_axi_accept        (link_axi_accept),
       .link_axi_reject        (link_axi_reject),
@@ -573,34 +596,36 @@ module rim_top
       .trk_link_lost_pending  (trk_link_lost_pending),
       .ras_link_control       (ras_link_control),
       .link_ras_state         (link_ras_state),
-      .link_ras_error         (link_ras_error)
+      .link_ras_parity_error  (link_ras_parity_error),
+      .link_ras_protocol_error(link_ras_protocol_error)
   );
 
   // Registers and error logs
   rim_ras u_ras (
-      .clk                  (clk),
-      .rst_n                (rst_sync_n),
-      .apb_psel             (apb_psel),
-      .apb_penable          (apb_penable),
-      .apb_pwrite           (apb_pwrite),
-      .apb_paddr            (apb_paddr),
-      .apb_pwdata           (apb_pwdata),
-      .apb_pstrb            (apb_pstrb),
-      .apb_pprot            (apb_pprot),
-      .apb_pready           (apb_pready),
-      .apb_prdata           (apb_prdata),
-      .apb_pslverr          (apb_pslverr),
-      .rim_irq              (rim_irq),
-      .axi_ras_error        (axi_ras_error),
-      .trk_ras_error        (trk_ras_error),
-      .lbuf_ras_error       (lbuf_ras_error),
-      .link_ras_error       (link_ras_error),
-      .ras_link_control     (ras_link_control),
-      .link_ras_state       (link_ras_state),
-      .ras_trk_timeout_base (ras_trk_timeout_base),
-      .order_ras_fenced     (order_ras_fenced),
-      .ras_order_fence_clear(ras_order_fence_clear),
-      .ras_order_fence_set  (ras_order_fence_set)
+      .clk                    (clk),
+      .rst_n                  (rst_sync_n),
+      .apb_psel               (apb_psel),
+      .apb_penable            (apb_penable),
+      .apb_pwrite             (apb_pwrite),
+      .apb_paddr              (apb_paddr),
+      .apb_pwdata             (apb_pwdata),
+      .apb_pstrb              (apb_pstrb),
+      .apb_pprot              (apb_pprot),
+      .apb_pready             (apb_pready),
+      .apb_prdata             (apb_prdata),
+      .apb_pslverr            (apb_pslverr),
+      .rim_irq                (rim_irq),
+      .axi_ras_error          (axi_ras_error),
+      .trk_ras_error          (trk_ras_error),
+      .lbuf_ras_error         (lbuf_ras_error),
+      .link_ras_parity_error  (link_ras_parity_error),
+      .link_ras_protocol_error(link_ras_protocol_error),
+      .ras_link_control       (ras_link_control),
+      .link_ras_state         (link_ras_state),
+      .ras_trk_timeout_base   (ras_trk_timeout_base),
+      .order_ras_fenced       (order_ras_fenced),
+      .ras_order_fence_clear  (ras_order_fence_clear),
+      .ras_order_fence_set    (ras_order_fence_set)
   );
 
 endmodule

@@ -12,6 +12,10 @@ module tb_rim_link;
   localparam int unsigned MaxCredits = 31;
   localparam int unsigned RxLatencyLimit = 4;
   localparam int unsigned ErrorLatencyLimit = 4;
+
+  // Cycles from a flit's arrival, or from rim_trk's report, to its error event
+  localparam int unsigned FlitErrorLatency = 2;
+  localparam int unsigned TrackerErrorLatency = 1;
   localparam int unsigned DrainUnit = 256;
 
   // Link-side credit depths and reserve of the coherent port chapter
@@ -71,6 +75,7 @@ module tb_rim_link;
   dat_line_t                  link_rx_dat_line;
   snp_msg_t                   link_snp_snoop;
   logic                       snp_link_snoop_credit;
+  logic                       snp_link_idle;
   logic                       trk_link_protocol_error;
   logic                       link_axi_accept;
   logic                       link_axi_reject;
@@ -82,7 +87,8 @@ module tb_rim_link;
   logic          [NumBanks:0] lbuf_link_dat_free;
   link_control_t              ras_link_control;
   link_state_e                link_ras_state;
-  err_event_t                 link_ras_error;
+  err_event_t                 link_ras_parity_error;
+  err_event_t                 link_ras_protocol_error;
 
   // The line buffer holds data for the link while it offers a line
   assign lbuf_link_dat_pending = lbuf_link_snp_valid || lbuf_link_wb_valid;
@@ -129,6 +135,7 @@ module tb_rim_link;
       .link_rx_dat_line       (link_rx_dat_line),
       .link_snp_snoop         (link_snp_snoop),
       .snp_link_snoop_credit  (snp_link_snoop_credit),
+      .snp_link_idle          (snp_link_idle),
       .trk_link_protocol_error(trk_link_protocol_error),
       .link_axi_accept        (link_axi_accept),
       .link_axi_reject        (link_axi_reject),
@@ -140,7 +147,8 @@ module tb_rim_link;
       .lbuf_link_dat_free     (lbuf_link_dat_free),
       .ras_link_control       (ras_link_control),
       .link_ras_state         (link_ras_state),
-      .link_ras_error         (link_ras_error)
+      .link_ras_parity_error  (link_ras_parity_error),
+      .link_ras_protocol_error(link_ras_protocol_error)
   );
 
   initial begin
@@ -260,7 +268,7 @@ module tb_rim_link;
     longint    due;
     err_code_e code;
   } error_expect_t;
-  error_expect_t expect_error      [$];
+  error_expect_t expect_error          [$];
 
   // Receive state
   int            rx_beat;
@@ -277,13 +285,34 @@ module tb_rim_link;
   int            count_rx_snp;
   int            count_rx_dat;
   int            count_errors;
+  int            count_parity_events;
+  int            count_protocol_events;
+  int            count_error_pairs;
   int            count_activations;
   int            count_bad;
 
+  // An SNP flit seen in the last cycle while the link was open
+  bit            snoop_arrived_last;
+
+  // Refusals per home still owed a grant, as the bridge counts them and as the mesh sends them
+  localparam int unsigned RefusalLimit = 2 * NumTrackers - 1;
+  int        model_refusals         [NumHomes];
+  bit        model_refusal_full     [NumHomes];
+  bit        model_grant_check;
+  int        mesh_owed_grants       [NumHomes];
+  int        count_grants_early;
+  int        count_grants_delivered;
+
+  // Directed RSP flits, sent ahead of random traffic
+  rsp_flit_t forced_rsp             [       $];
+
   // Stimulus flags set by directed tests
-  bit            force_bad_slot;
-  bit            force_parity;
-  int            force_channel;
+  bit        snoop_hold;
+  bit        force_snoop;
+  bit        force_dat_mismatch;
+  bit        force_bad_slot;
+  bit        force_parity;
+  int        force_channel;
 
   //--------------------------------------------------------------------------
   // Random messages
@@ -349,13 +378,52 @@ module tb_rim_link;
     end
     msg.home   = home_t'(random.below(NumHomes));
     msg.txn_id = (msg.opcode == RSP_CREDIT_GRANT) ? '0 : random_tag();
+
+    // A home grants only after its RetryAck
+    if (msg.opcode == RSP_CREDIT_GRANT) begin
+      int owing[$];
+      foreach (mesh_owed_grants[h]) if (mesh_owed_grants[h] > 0) owing.push_back(h);
+      if (owing.size() == 0) begin
+        msg.opcode = RSP_COMP;
+        msg.txn_id = random_tag();
+      end else begin
+        msg.home = home_t'(owing[random.below(owing.size())]);
+      end
+    end
     return msg;
+  endfunction
+
+  // A CreditGrant from a home that owes none
+  function automatic rsp_msg_t early_grant();
+    rsp_msg_t msg;
+    int       quiet[$];
+    msg = '0;
+    msg.valid = 1'b1;
+    msg.opcode = RSP_CREDIT_GRANT;
+    msg.err = RESP_OK;
+    foreach (mesh_owed_grants[h]) if (mesh_owed_grants[h] == 0) quiet.push_back(h);
+    if (quiet.size() == 0) begin
+      msg.err = resp_err_e'(2'd3);
+    end else begin
+      msg.home = home_t'(quiet[random.below(quiet.size())]);
+    end
+    return msg;
+  endfunction
+
+  // Keep the mesh's count of grants owed for a message it sends
+  function automatic void owe_update(rsp_msg_t msg);
+    if (!msg.valid || rsp_slot_bad(msg)) return;
+    if (msg.opcode == RSP_RETRY_ACK) mesh_owed_grants[msg.home]++;
+    if (msg.opcode == RSP_CREDIT_GRANT && mesh_owed_grants[msg.home] > 0) begin
+      mesh_owed_grants[msg.home]--;
+    end
   endfunction
 
   // A received response that breaks one rule of the incoming-message checks
   // The Large build's tag fills txn_id, so only the Small build can set a bit above it.
   function automatic rsp_msg_t bad_in_rsp();
     rsp_msg_t msg;
+    if (random.chance(20)) return early_grant();
     msg = random_in_rsp(1'b1);
     unique case (random.below(
         (TagWidth < TxnIdWidth) ? 5 : 4
@@ -478,6 +546,7 @@ module tb_rim_link;
   always @(posedge clk) begin
     if (!rst_n) begin
       last_step.valid = 1'b0;
+      snoop_arrived_last = 1'b0;
       state_since = cycle;
       error_since = -1;
       rx_beat = 0;
@@ -507,7 +576,14 @@ module tb_rim_link;
       check_state_step(last_step, state);
     end
     if (!last_step.valid || state != last_step.state) begin
-      if (state == LINK_UP) count_activations++;
+      if (state == LINK_UP) begin
+        count_activations++;
+        model_grant_check = 1'b1;
+        foreach (model_refusals[h]) begin
+          model_refusals[h] = 0;
+          model_refusal_full[h] = 1'b0;
+        end
+      end
       state_since = cycle;
       if (state != LINK_UP) error_since = -1;
     end
@@ -696,6 +772,7 @@ module tb_rim_link;
 
     check_rsp_pair(expect_trk, link_trk_rsp, "tracker response");
     check_rsp_pair(expect_grant, link_req_grant, "credit grant");
+    count_grants_delivered += int'(link_req_grant[0].valid) + int'(link_req_grant[1].valid);
 
     if (link_snp_snoop.valid) begin
       if (expect_snoop.size() == 0) begin
@@ -747,40 +824,30 @@ module tb_rim_link;
       void'(expect_line.pop_front());
     end
 
-    // Errors of flits that arrive in one cycle come as one event, parity first
-    if (link_ras_error.valid) begin
-      int match;
-      count_errors++;
-      rim_check::check(
-          link_ras_error.stream == '0 && link_ras_error.idx == '0 && link_ras_error.line_addr == '0,
-          $sformatf("cycle %0d: link error fields that do not apply are not zero", cycle));
-      match = -1;
-      foreach (expect_error[i]) begin
-        if (match < 0 && expect_error[i].code == link_ras_error.code) match = i;
-      end
-      if (match < 0) begin
+    // Errors of one code found in one cycle come as one event on that code's port
+    if (link_ras_parity_error.valid && link_ras_protocol_error.valid) count_error_pairs++;
+    check_error_port(link_ras_parity_error, ERR_LINK_PARITY);
+    check_error_port(link_ras_protocol_error, ERR_LINK_PROTOCOL);
+    for (int i = expect_error.size() - 1; i >= 0; i--) begin
+      if (expect_error[i].due <= cycle) begin
         rim_check::check(1'b0, $sformatf(
-                         "cycle %0d: unexpected link error %s", cycle, link_ras_error.code.name()));
-      end else begin
-        longint found;
-        found = expect_error[match].due;
-        for (int i = expect_error.size() - 1; i >= 0; i--) begin
-          if (expect_error[i].due == found) expect_error.delete(i);
-        end
+                         "cycle %0d: link error %s due at %0d not reported",
+                         cycle,
+                         expect_error[i].code.name(),
+                         expect_error[i].due
+                         ));
+        expect_error.delete(i);
       end
-    end
-    if (expect_error.size() != 0 && expect_error[0].due < cycle) begin
-      rim_check::check(1'b0, $sformatf(
-                       "cycle %0d: link error %s not reported", cycle, expect_error[0].code.name()
-                       ));
-      void'(expect_error.pop_front());
     end
 
     // Flits that arrive now
+    // A tracker's error is found in the cycle that checks the RSP flit of this
+    // cycle, and a flit's error one cycle later, so the tracker's error stops
+    // the grant check first.
+    if (trk_link_protocol_error) note_error(ERR_LINK_PROTOCOL, TrackerErrorLatency);
     if (mesh_rim_rsp_valid) receive_rsp(rx_open);
     if (mesh_rim_snp_valid) receive_snp(rx_open);
     if (mesh_rim_dat_valid) receive_dat(rx_open);
-    if (trk_link_protocol_error) note_error(ERR_LINK_PROTOCOL);
 
     // Bridge credits to the mesh
     if (rim_mesh_rsp_credit) mesh_rx_credits[ChannelRsp]++;
@@ -803,8 +870,11 @@ module tb_rim_link;
     last_step.hold_down = ras_link_control.hold_down;
     last_step.drain_request = ras_link_control.drain_request;
     last_step.ack = mesh_rim_link_ack;
-    // The drain also waits for lines in the line buffer and for a line's flits on the wire
-    last_step.idle = trk_link_idle && !lbuf_link_dat_pending && !busy;
+    // The drain also waits for lines in the line buffer, for a line's flits on
+    // the wire and for every snoop from its flit to its answer
+    last_step.idle = trk_link_idle && !lbuf_link_dat_pending && !busy && snp_link_idle &&
+        !mesh_rim_snp_valid && !snoop_arrived_last;
+    snoop_arrived_last = open && mesh_rim_snp_valid;
     last_step.drain_limit = longint'(ras_link_control.drain_timeout) * DrainUnit;
 
     // The link reset voids every credit and the receive state
@@ -827,9 +897,31 @@ module tb_rim_link;
     endcase
   endfunction
 
-  task automatic note_error(err_code_e code);
-    expect_error.push_back('{due: cycle + ErrorLatencyLimit, code: code});
+  task automatic note_error(err_code_e code, int unsigned latency = FlitErrorLatency);
+    expect_error.push_back('{due: cycle + latency, code: code});
+    model_grant_check = 1'b0;
     if (link_ras_state == LINK_UP && error_since < 0) error_since = cycle;
+  endtask
+
+  // Match an error event with the errors expected in its cycle
+  task automatic check_error_port(err_event_t seen, err_code_e code);
+    bit matched;
+    if (!seen.valid) return;
+    count_errors++;
+    if (code == ERR_LINK_PARITY) count_parity_events++;
+    else count_protocol_events++;
+    rim_check::check(seen.code == code, $sformatf(
+                     "cycle %0d: %s port carries %s", cycle, code.name(), seen.code.name()));
+    rim_check::check(seen.stream == '0 && seen.idx == '0 && seen.line_addr == '0, $sformatf(
+                     "cycle %0d: link error fields that do not apply are not zero", cycle));
+    matched = 1'b0;
+    for (int i = expect_error.size() - 1; i >= 0; i--) begin
+      if (expect_error[i].code == code && expect_error[i].due == cycle) begin
+        expect_error.delete(i);
+        matched = 1'b1;
+      end
+    end
+    rim_check::check(matched, $sformatf("cycle %0d: unexpected link error %s", cycle, code.name()));
   endtask
 
   task automatic receive_rsp(bit open);
@@ -837,6 +929,7 @@ module tb_rim_link;
     rsp_pair_t to_trk;
     rsp_pair_t to_grant;
     bit        parity_ok;
+    bit        early     [2];
     flit = mesh_rim_rsp_flit;
     mesh_rx_credits[ChannelRsp]--;
     if (!open) return;
@@ -846,18 +939,39 @@ module tb_rim_link;
       note_error(ERR_LINK_PARITY);
       return;
     end
-    to_trk.due   = cycle + RxLatencyLimit;
+    to_trk.due = cycle + RxLatencyLimit;
     to_grant.due = cycle + RxLatencyLimit;
+    early = '{default: 1'b0};
     for (int i = 0; i < 2; i++) begin
+      rsp_msg_t msg;
+      msg = flit.payload.slot[i];
+
+      // Count refusals, and find a grant that overtook its RetryAck
+      if (msg.valid && !rsp_slot_bad(msg) && msg.opcode == RSP_RETRY_ACK) begin
+        if (model_refusals[msg.home] == RefusalLimit) model_refusal_full[msg.home] = 1'b1;
+        else model_refusals[msg.home]++;
+      end
+      if (msg.valid && !rsp_slot_bad(msg) && msg.opcode == RSP_CREDIT_GRANT) begin
+        if (model_refusals[msg.home] != 0) begin
+          model_refusals[msg.home]--;
+        end else begin
+          early[i] = model_grant_check && !model_refusal_full[msg.home];
+        end
+      end
+      if (early[i]) count_grants_early++;
+
       // Each slot goes on alone; a bad message is dropped
-      to_trk.msg[i] = flit.payload.slot[i];
-      to_grant.msg[i] = flit.payload.slot[i];
-      to_trk.msg[i].valid = flit.payload.slot[i].valid && !rsp_slot_bad(flit.payload.slot[i]) &&
-          flit.payload.slot[i].opcode != RSP_CREDIT_GRANT;
-      to_grant.msg[i].valid = flit.payload.slot[i].valid && !rsp_slot_bad(flit.payload.slot[i]) &&
-          flit.payload.slot[i].opcode == RSP_CREDIT_GRANT;
+      to_trk.msg[i] = msg;
+      to_grant.msg[i] = msg;
+      to_trk.msg[i].valid = msg.valid && !rsp_slot_bad(msg) && msg.opcode != RSP_CREDIT_GRANT;
+      to_grant.msg[i].valid = msg.valid && !rsp_slot_bad(msg) && msg.opcode == RSP_CREDIT_GRANT &&
+          !early[i];
     end
-    if (rsp_slot_bad(flit.payload.slot[0]) || rsp_slot_bad(flit.payload.slot[1])) begin
+    if (rsp_slot_bad(
+            flit.payload.slot[0]
+        ) || rsp_slot_bad(
+            flit.payload.slot[1]
+        ) || early[0] || early[1]) begin
       note_error(ERR_LINK_PROTOCOL);
     end
     if (to_trk.msg[0].valid || to_trk.msg[1].valid) expect_trk.push_back(to_trk);
@@ -893,7 +1007,9 @@ module tb_rim_link;
     count_rx_dat++;
     parity_ok = (even_parity(1024'(flit.payload), DatParityWidth) == 16'(flit.parity));
     header_ok = header.opcode == DAT_COMP_DATA && header.err != resp_err_e'(2'd3) &&
-        !(|(header.txn_id >> TagWidth)) && (Beats == 1 || int'(header.beat) == rx_beat);
+        !(|(header.txn_id >> TagWidth)) && (Beats == 1 || int'(header.beat) == rx_beat) &&
+        (rx_beat == 0 || (header.txn_id == rx_line.header.txn_id &&
+                          header.home == rx_line.header.home));
     // The Small build's last flit goes on with a parity error, its half poisoned
     last_poisoned = Beats > 1 && rx_beat == int'(Beats) - 1 && header_ok && !parity_ok;
     // A dropped flit ends its unfinished line
@@ -974,6 +1090,7 @@ module tb_rim_link;
     lbuf_link_wb_valid = 1'b0;
     lbuf_link_wb_dat = '0;
     snp_link_snoop_credit = 1'b0;
+    snp_link_idle = 1'b1;
     trk_link_protocol_error = 1'b0;
     trk_link_lost_pending = 1'b0;
     lbuf_link_dat_free = '0;
@@ -989,6 +1106,8 @@ module tb_rim_link;
     end
     snoop_returns_due = 0;
     dat_beats_left = 0;
+    foreach (mesh_owed_grants[h]) mesh_owed_grants[h] = 0;
+    forced_rsp.delete();
     expect_req.delete();
     expect_rsp.delete();
     expect_dat.delete();
@@ -1003,18 +1122,21 @@ module tb_rim_link;
   function automatic rsp_flit_t mesh_rsp_flit();
     rsp_msg_t first;
     rsp_msg_t second;
-    first  = random_in_rsp(!random.chance(10));
-    second = random_in_rsp(random.chance(50));
     // A random violation rides alone, and the mixed flit has its own case
-    if (violation_percent != 0 && random.chance(violation_percent)) begin
-      first  = bad_in_rsp();
-      second = '0;
-    end
     if (force_bad_slot) begin
       first = random_in_rsp(1'b1);
+      owe_update(first);
       second = bad_in_rsp();
       force_bad_slot = 1'b0;
+    end else if (violation_percent != 0 && random.chance(violation_percent)) begin
+      first  = bad_in_rsp();
+      second = '0;
+    end else begin
+      first = random_in_rsp(!random.chance(10));
+      owe_update(first);
+      second = random_in_rsp(random.chance(50));
     end
+    owe_update(second);
     return model_rsp_flit(first, second);
   endfunction
 
@@ -1038,14 +1160,31 @@ module tb_rim_link;
     for (int i = 0; i < DataWidth / 64; i++) flit.payload.data[64*i+:64] = random.next64();
     if (violation_percent != 0 && random.chance(violation_percent)) begin
       unique case (random.below(
-          4
+          5
       ))
         0: flit.payload.header.opcode = dat_opcode_e'(1 + random.below(7));
         1: flit.payload.header.err = resp_err_e'(2'd3);
         2: flit.payload.header.txn_id = flit.payload.header.txn_id | txn_id_t'(1 << TagWidth);
+        3: begin
+          // A second flit that names another transaction or home than its first
+          if (mesh_beat == 0) begin
+            flit.payload.header.opcode = dat_opcode_e'(1 + random.below(7));
+          end else if (random.chance(50)) begin
+            flit.payload.header.txn_id = flit.payload.header.txn_id ^
+                txn_id_t'(1 + random.below((1 << TagWidth) - 1));
+          end else begin
+            flit.payload.header.home = flit.payload.header.home ^
+                home_t'(1 + random.below(NumHomes - 1));
+          end
+        end
         default: flit.payload.header.beat = ~flit.payload.header.beat;
       endcase
       if (Beats == 1) flit.payload.header.beat = 1'b0;
+    end
+    // Name another transaction in a line's second flit
+    if (force_dat_mismatch && mesh_beat != 0) begin
+      force_dat_mismatch = 1'b0;
+      flit.payload.header.txn_id = flit.payload.header.txn_id ^ txn_id_t'(1);
     end
     flit.parity = DatParityWidth'(even_parity(1024'(flit.payload), DatParityWidth));
     mesh_beat   = (mesh_beat + 1) % Beats;
@@ -1098,6 +1237,7 @@ module tb_rim_link;
       end
       snoop_returns_due = 0;
       mesh_beat = 0;
+      foreach (mesh_owed_grants[h]) mesh_owed_grants[h] = 0;
     end
     link_was_up = up;
 
@@ -1167,6 +1307,21 @@ module tb_rim_link;
         end
       end
     end
+    if (up && forced_rsp.size() != 0 && !mesh_rim_rsp_valid && mesh_rx_credits[ChannelRsp] > 0) begin
+      mesh_rim_rsp_valid = 1'b1;
+      mesh_rim_rsp_flit  = forced_rsp.pop_front();
+    end
+
+    // Send one snoop in the cycle in which the trackers report idle
+    if (force_snoop && up && mesh_rx_credits[ChannelSnp] > 0) begin
+      force_snoop = 1'b0;
+      trk_link_idle = 1'b1;
+      mesh_rim_snp_valid = 1'b1;
+      mesh_rim_snp_flit = mesh_snp_flit();
+      mesh_rim_snp_flit.payload.msg.valid = 1'b1;
+      mesh_rim_snp_flit.parity =
+          SnpParityWidth'(even_parity(1024'(mesh_rim_snp_flit.payload), SnpParityWidth));
+    end
     if (force_parity && up) begin
       force_parity = 1'b0;
       unique case (force_channel)
@@ -1200,10 +1355,13 @@ module tb_rim_link;
 
     // Snoop queue entries free up after a while
     snp_link_snoop_credit = 1'b0;
-    if (snoop_returns_due > 0 && random.chance(snoop_return_percent)) begin
+    if (snoop_returns_due > 0 && !snoop_hold && random.chance(snoop_return_percent)) begin
       snp_link_snoop_credit = 1'b1;
       snoop_returns_due--;
     end
+
+    // rim_snp is idle once every snoop it was given is answered
+    snp_link_idle = !link_snp_snoop.valid && (snoop_returns_due == 0) && !snoop_hold;
 
     // Bridge sources hold their message until it is taken
     if (!req_link_valid || link_req_ready_seen) begin
@@ -1494,6 +1652,268 @@ module tb_rim_link;
     quiesce("bad_slot");
   endtask
 
+  // Both flits of a Small line must name one transaction and home
+  task automatic test_dat_header();
+    int protocol_before;
+    int flits_before;
+    bring_up("dat_header");
+    ras_link_control.drain_timeout = 16'd0;
+    traffic_on = 1'b1;
+    set_traffic(0);
+    rx_dat_percent = 50;
+    $display("[%0d] dat_header: lines whose flits agree, with errors on either flit", cycle);
+    protocol_before = count_protocol_events;
+    flits_before = count_rx_dat;
+    run_cycles(300);
+    rim_check::check(count_protocol_events == protocol_before && count_rx_dat > flits_before,
+                     "dat_header: agreeing flits gave a protocol event, or no flit arrived");
+    if (Beats > 1) begin
+      for (int round = 0; round < 4; round++) begin
+        $display("[%0d] dat_header: a second flit that names another transaction", cycle);
+        protocol_before = count_protocol_events;
+        force_dat_mismatch = 1'b1;
+        while (force_dat_mismatch) run_cycles(1);
+        run_cycles(6);
+        rim_check::check(count_protocol_events == protocol_before + 1, $sformatf(
+                         "dat_header: %0d protocol events for a mismatched second flit",
+                         count_protocol_events - protocol_before
+                         ));
+        drain_and_restart("dat_header", 0, 1'b1);
+      end
+    end
+    quiesce("dat_header");
+  endtask
+
+  // A parity error and a protocol violation found in one cycle are both reported
+  task automatic test_error_pair();
+    int pairs_before;
+    bring_up("error_pair");
+    ras_link_control.drain_timeout = 16'd0;
+    for (int round = 0; round < 6; round++) begin
+      traffic_on = 1'b1;
+      set_traffic(0);
+      run_cycles(20 + random.below(20));
+      pairs_before = count_error_pairs;
+      if (round % 3 == 0) begin
+        $display("[%0d] error_pair: SNP parity error and a bad RSP message in one cycle", cycle);
+        force_channel  = 1;
+        force_parity   = 1'b1;
+        force_bad_slot = 1'b1;
+        rx_rsp_percent = 100;
+        run_cycles(1);
+        rx_rsp_percent = 0;
+      end else begin
+        $display("[%0d] error_pair: %s parity error with a protocol error from rim_trk", cycle,
+                 (round % 3 == 1) ? "DAT" : "RSP");
+        force_channel = (round % 3 == 1) ? 2 : 0;
+        force_parity  = 1'b1;
+        run_cycles(1);
+        // Report the tracker's error one cycle later, when the flit's check is made
+        trk_link_protocol_error = 1'b1;
+        run_cycles(1);
+        trk_link_protocol_error = 1'b0;
+      end
+      run_cycles(6);
+      rim_check::check(count_error_pairs == pairs_before + 1, $sformatf(
+                       "error_pair: round %0d gave %0d cycles with both events, expected one",
+                       round,
+                       count_error_pairs - pairs_before
+                       ));
+      traffic_on = 1'b0;
+      drain_and_restart("error_pair", 0, 1'b1);
+    end
+    $display("[%0d] error_pair: %0d parity and %0d protocol events, %0d in pairs", cycle,
+             count_parity_events, count_protocol_events, count_error_pairs);
+    quiesce("error_pair");
+  endtask
+
+  // The drain ends only once every snoop that arrived is answered
+  task automatic test_drain_snoops();
+    longint start;
+    bring_up("drain_snoops");
+    ras_link_control.drain_timeout = 16'd0;
+    traffic_on = 1'b1;
+    set_traffic(0);
+    for (int round = 0; round < 4; round++) begin
+      rx_snp_percent = 60;
+      snoop_return_percent = 20;
+      run_cycles(30);
+      $display("[%0d] drain_snoops: drain requested with snoops arriving and queued", cycle);
+      ras_link_control.drain_request = 1'b1;
+      wait_state(LINK_DRAIN, 8, "drain_snoops");
+      ras_link_control.drain_request = 1'b0;
+      trk_link_idle = 1'b1;
+      snoop_hold = 1'b1;
+      run_cycles(40);
+      rim_check::check(
+          link_ras_state == LINK_DRAIN, $sformatf(
+          "drain_snoops: the drain ended in %s with snoops unanswered", link_ras_state.name()));
+      rx_snp_percent = 0;
+      snoop_return_percent = 100;
+      snoop_hold = 1'b0;
+      start = cycle;
+      wait_state(LINK_DEACTIVATE, 40, "drain_snoops");
+      rim_check::check(
+          snoop_returns_due == 0, $sformatf(
+          "drain_snoops: the link went down with %0d snoops unanswered", snoop_returns_due));
+      $display("[%0d] drain_snoops: drain ended %0d cycles after the queued snoops were let go",
+               cycle, cycle - start);
+      trk_link_idle = 1'b0;
+      wait_state(LINK_UP, 40, "drain_snoops");
+      run_cycles(20);
+
+      $display("[%0d] drain_snoops: a snoop arriving in the cycle the trackers become idle", cycle);
+      ras_link_control.drain_request = 1'b1;
+      wait_state(LINK_DRAIN, 8, "drain_snoops last cycle");
+      ras_link_control.drain_request = 1'b0;
+      run_cycles(5 + random.below(10));
+      rim_check::check(snoop_returns_due == 0 && link_ras_state == LINK_DRAIN,
+                       "drain_snoops: set-up, snoops left before the last one");
+      force_snoop = 1'b1;
+      while (force_snoop) run_cycles(1);
+      run_cycles(1);
+      rim_check::check(link_ras_state == LINK_DRAIN, $sformatf(
+                       "drain_snoops: the drain ended in %s before the last snoop was answered",
+                       link_ras_state.name()
+                       ));
+      wait_state(LINK_DEACTIVATE, 40, "drain_snoops last cycle");
+      rim_check::check(snoop_returns_due == 0, "drain_snoops: the last snoop was not answered");
+      trk_link_idle = 1'b0;
+      wait_state(LINK_UP, 40, "drain_snoops last cycle");
+      run_cycles(20);
+    end
+    quiesce("drain_snoops");
+  endtask
+
+  function automatic rsp_msg_t mesh_message(rsp_opcode_e opcode, int home);
+    rsp_msg_t msg;
+    msg = '0;
+    msg.valid = 1'b1;
+    msg.opcode = opcode;
+    msg.err = RESP_OK;
+    msg.home = home_t'(home);
+    msg.txn_id = (opcode == RSP_CREDIT_GRANT) ? '0 : random_tag();
+    return msg;
+  endfunction
+
+  // Send one RSP flit and wait until it has been checked
+  task automatic send_rsp(rsp_msg_t first, rsp_msg_t second, bit bad_parity = 1'b0);
+    rsp_flit_t flit;
+    flit = model_rsp_flit(first, second);
+    if (bad_parity) flit.parity ^= 1'b1;
+    forced_rsp.push_back(flit);
+    while (forced_rsp.size() != 0) run_cycles(1);
+    run_cycles(3);
+  endtask
+
+  task automatic expect_events(int parity_before, int protocol_before, int parity_added,
+                               int protocol_added, string what);
+    rim_check::check(
+        count_parity_events == parity_before + parity_added &&
+            count_protocol_events == protocol_before + protocol_added,
+        $sformatf(
+        "grant_order: %s gave %0d parity and %0d protocol events, expected %0d and %0d",
+        what,
+        count_parity_events - parity_before,
+        count_protocol_events - protocol_before,
+        parity_added,
+        protocol_added
+        ));
+  endtask
+
+  // A CreditGrant that overtakes its RetryAck is a violation, and no legal order is
+  task automatic test_grant_order();
+    localparam int Home = 3;
+    localparam int Other = 5;
+    rsp_msg_t none;
+    int parity_before;
+    int protocol_before;
+    int grants_before;
+    none = '0;
+    bring_up("grant_order");
+    ras_link_control.drain_timeout = 16'd0;
+
+    $display("[%0d] grant_order: grants after their RetryAcks", cycle);
+    parity_before   = count_parity_events;
+    protocol_before = count_protocol_events;
+    grants_before   = count_grants_delivered;
+    send_rsp(mesh_message(RSP_RETRY_ACK, Home), none);
+    send_rsp(mesh_message(RSP_CREDIT_GRANT, Home), none);
+    send_rsp(mesh_message(RSP_RETRY_ACK, Home), mesh_message(RSP_CREDIT_GRANT, Home));
+    send_rsp(mesh_message(RSP_RETRY_ACK, Home), mesh_message(RSP_RETRY_ACK, Home));
+    send_rsp(mesh_message(RSP_RETRY_ACK, Other), mesh_message(RSP_COMP, Other));
+    send_rsp(mesh_message(RSP_CREDIT_GRANT, Home), mesh_message(RSP_CREDIT_GRANT, Other));
+    send_rsp(mesh_message(RSP_CREDIT_GRANT, Home), none);
+    run_cycles(10);
+    expect_events(parity_before, protocol_before, 0, 0, "grants after their RetryAcks");
+    rim_check::check(
+        count_grants_delivered == grants_before + 5, $sformatf(
+        "grant_order: %0d grants delivered, expected 5", count_grants_delivered - grants_before));
+    rim_check::check(link_ras_state == LINK_UP, "grant_order: legal grants started a drain");
+
+    $display("[%0d] grant_order: a grant ahead of its RetryAck in one flit", cycle);
+    parity_before   = count_parity_events;
+    protocol_before = count_protocol_events;
+    send_rsp(mesh_message(RSP_CREDIT_GRANT, Home), mesh_message(RSP_RETRY_ACK, Home));
+    expect_events(parity_before, protocol_before, 0, 1, "a grant in slot 0 before its RetryAck");
+    drain_and_restart("grant_order slot order", 0, 1'b1);
+
+    $display("[%0d] grant_order: a grant from a home owing none, beside a good Comp", cycle);
+    parity_before   = count_parity_events;
+    protocol_before = count_protocol_events;
+    send_rsp(mesh_message(RSP_COMP, Home), mesh_message(RSP_CREDIT_GRANT, Other));
+    expect_events(parity_before, protocol_before, 0, 1, "a grant owed by no RetryAck");
+    drain_and_restart("grant_order spurious", 0, 1'b1);
+
+    $display("[%0d] grant_order: the link reset clears the counts", cycle);
+    send_rsp(mesh_message(RSP_RETRY_ACK, Home), none);
+    ras_link_control.drain_request = 1'b1;
+    drain_and_restart("grant_order reset", 0, 1'b1);
+    parity_before   = count_parity_events;
+    protocol_before = count_protocol_events;
+    send_rsp(mesh_message(RSP_CREDIT_GRANT, Home), none);
+    expect_events(parity_before, protocol_before, 0, 1, "a grant owed from before the link reset");
+    drain_and_restart("grant_order after reset", 0, 1'b1);
+
+    $display("[%0d] grant_order: no check after a parity error drops a RetryAck", cycle);
+    parity_before   = count_parity_events;
+    protocol_before = count_protocol_events;
+    send_rsp(mesh_message(RSP_RETRY_ACK, Home), none, 1'b1);
+    wait_state(LINK_DRAIN, 8, "grant_order parity");
+    send_rsp(mesh_message(RSP_CREDIT_GRANT, Home), none);
+    expect_events(parity_before, protocol_before, 1, 0, "the grant of a RetryAck lost to parity");
+    trk_link_idle = 1'b1;
+    wait_state(LINK_DEACTIVATE, 40, "grant_order parity");
+    trk_link_idle = 1'b0;
+    wait_state(LINK_UP, 40, "grant_order parity");
+    run_cycles(20);
+
+    $display("[%0d] grant_order: the check goes on in a drain that software requested", cycle);
+    parity_before = count_parity_events;
+    protocol_before = count_protocol_events;
+    ras_link_control.drain_request = 1'b1;
+    wait_state(LINK_DRAIN, 8, "grant_order software drain");
+    ras_link_control.drain_request = 1'b0;
+    send_rsp(mesh_message(RSP_CREDIT_GRANT, Other), none);
+    expect_events(parity_before, protocol_before, 0, 1, "a grant owed by no RetryAck in a drain");
+    trk_link_idle = 1'b1;
+    wait_state(LINK_DEACTIVATE, 40, "grant_order software drain");
+    trk_link_idle = 1'b0;
+    wait_state(LINK_UP, 40, "grant_order software drain");
+    run_cycles(20);
+
+    $display("[%0d] grant_order: random traffic with grants only after their RetryAcks", cycle);
+    protocol_before = count_protocol_events;
+    traffic_on = 1'b1;
+    set_traffic(60);
+    run_cycles(2000);
+    rim_check::check(count_protocol_events == protocol_before && count_activations > 0,
+                     "grant_order: a legal random flow gave a protocol event");
+    $display("[%0d] grant_order: %0d grants delivered, %0d found early", cycle,
+             count_grants_delivered, count_grants_early);
+    quiesce("grant_order");
+  endtask
+
   // Each freed snoop entry returns its credit, also when a dropped flit frees one
   task automatic test_snoop_drop();
     bring_up("snoop_drop");
@@ -1509,6 +1929,7 @@ module tb_rim_link;
 
   // Hold down and drain requests, chip reset in mid traffic
   task automatic test_control();
+    longint start;
     $display("[%0d] control: hold_down from reset keeps the link down", cycle);
     ras_link_control.hold_down = 1'b1;
     run_cycles(40);
@@ -1523,7 +1944,10 @@ module tb_rim_link;
     ras_link_control.hold_down = 1'b1;
     wait_state(LINK_DRAIN, 4, "control hold_down");
     trk_link_idle = 1'b1;
-    wait_state(LINK_DOWN, 40, "control hold_down");
+    // Snoops and lines that keep arriving hold the drain until the first quiet cycle
+    start = cycle;
+    wait_state(LINK_DOWN, 400, "control hold_down");
+    $display("[%0d] control: down %0d cycles after the trackers became idle", cycle, cycle - start);
     trk_link_idle = 1'b0;
     run_cycles(50);
     rim_check::check(link_ras_state == LINK_DOWN, "control: held down after the drain");
@@ -1591,6 +2015,9 @@ module tb_rim_link;
     mesh_return_percent = 50;
     snoop_return_percent = 50;
     force_bad_slot = 1'b0;
+    force_snoop = 1'b0;
+    force_dat_mismatch = 1'b0;
+    snoop_hold = 1'b0;
     force_parity = 1'b0;
     force_channel = 0;
     // The mesh gives between the least the reserve needs and the most counted
@@ -1608,6 +2035,11 @@ module tb_rim_link;
     count_rx_snp = 0;
     count_rx_dat = 0;
     count_errors = 0;
+    count_parity_events = 0;
+    count_protocol_events = 0;
+    count_error_pairs = 0;
+    count_grants_early = 0;
+    count_grants_delivered = 0;
     count_activations = 0;
     rst_n = 1'b0;
     clear_drivers();
@@ -1621,9 +2053,13 @@ module tb_rim_link;
       "test_link_random": test_random();
       "test_link_bad_slot": test_bad_slot();
       "test_link_snoop_drop": test_snoop_drop();
+      "test_link_error_pair": test_error_pair();
+      "test_link_drain_snoops": test_drain_snoops();
+      "test_link_grant_order": test_grant_order();
+      "test_link_dat_header": test_dat_header();
       default: rim_check::check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
-    rim_check::check(count_req + count_rx_rsp + count_rx_snp > 0, "no flit moved");
+    rim_check::check(count_req + count_rx_rsp + count_rx_snp + count_rx_dat > 0, "no flit moved");
     rim_check::finish(test_name);
   end
 

@@ -42,8 +42,9 @@ simulation models of the ASAP7 register-file macros.
   every unit to the mesh model and back to B and R, with snoops, retries,
   credit grants, escalation, NDERR fences, timeouts, poison, ECC errors and
   the link drain and reset (`make test-top-large`, `make test-top-small`).
-  Every test in both builds' top-level lists passes, apart from
-  test_random_stress seed 91, a known failure.
+  Every test in both builds' top-level lists passes, apart from six
+  design-gap tests that fail on gaps named in the known-issues list, and
+  test_random_stress seed 91.
 - 28 of the 30 mutants in the table are killed or proved equivalent
   (`make mutants`). Two survive and are listed.
 - The two rumur protocol models pass (`make model`, outside CI).
@@ -62,12 +63,47 @@ known-issues list in `doc/known_issues.rst`.
 | Large, AR to REQ flit under full write load | none | 8 | `make test-top-large` (test_read_latency_loaded) |
 | Large, NDERR to the stream's fence, polled over APB | 32 cycles | at most 5 | `make test-top-large` (test_fence_target) |
 | Small, NDERR to the stream's fence, polled over APB | 32 cycles | at most 6 | `make test-top-small` (test_fence_target) |
-| Large, rate 1,000 to 2,000 cycles after a fence clear | 0.9 lines per cycle | 0.997 | `make test-top-large` (test_fence_target) |
+| Large, rate 1,000 to 2,000 cycles after a fence clear | 0.9 lines per cycle | 0.998 | `make test-top-large` (test_fence_target) |
+| Small, rate 1,000 to 2,000 cycles after a fence clear, as a share of the same traffic's rate without a fence | 0.9 | 1.005 (0.391 against 0.389 lines per cycle) | `make test-top-small` (test_fence_target) |
+| Small, one stream of 4 KB ordered full-line writes | none | 0.424 lines per cycle | `make test-top-small` (test_throughput_ordered) |
 | Small, unloaded AR to REQ flit | 4 cycles | 4 | `make test-top-small` (test_read_latency) |
 | Small, unloaded DAT flit to first R beat | 4 cycles | 4 | `make test-top-small` (test_read_latency) |
 
 No layout has been run, so the 360 MHz ASAP7 target is measured only after
 synthesis, unit by unit, as given below.
+
+## Coverage
+
+`make coverage` merges the line, branch and cover-point data that every
+test of `make test` leaves, in both builds. The checkers and the simulation
+models of the register-file macros are not counted. `doc/verification.rst`
+says what a line and a branch are and gives the figures per unit.
+
+| figure | target | measured | make target |
+|---|---|---|---|
+| lines of the design | 90% | 99.9% (3,463 of 3,468) | `make coverage` |
+| branches of the design | 90% | 99.5% (1,258 of 1,264) | `make coverage` |
+| cover points of the test plan | all | 151 of 165, 14 listed as known misses | `make coverage` |
+
+## CI time
+
+The table gives times measured on a shared machine with 8 cores, where other
+work kept the load average between 12 and 20, so they are well above what
+an idle machine gives. Each Verilator build used two jobs.
+
+| step | time |
+|---|---|
+| Large top-level testbench build, with coverage | 1,056 s and 1,261 s in two runs |
+| Small top-level testbench build, with coverage | 565 s |
+| Large top-level test list, two tests at a time | 483 s |
+| Small top-level test list, two tests at a time | 127 s |
+| Unit targets, two at a time | about 50 minutes, summed from runs made in parts |
+| `make coverage` | 5 s |
+
+`make test` was not timed in one piece, and neither was `.ci/run`. A run
+limited to two cores was not made, so there is no two-core figure. No
+simulated cycles were cut, because the builds take most of the time and
+the longest top-level test runs for 139 s.
 
 ## Synthesis
 
@@ -118,17 +154,21 @@ units of the Large build and `rim_top` as a whole have not been synthesized.
 You need Verilator 5.052, slang, Verible and Yosys with `read_slang`.
 
 ```
-make lint     # Verilator -Wall and slang on both builds
-make test     # unit tests and top-level tests of both builds
-make elab     # Yosys elaboration checks on both builds
-make mutants  # the mutant table against the unit tests
-make model    # the rumur protocol models (needs the rumur package)
-make regress  # test_random_stress on many seeds per build, outside CI
-make synth    # unit synthesis and timing on ASAP7 (needs the OpenROAD flow scripts)
+make lint      # Verilator -Wall and slang on both builds
+make -j4 test  # unit tests and top-level tests of both builds, built with coverage
+make coverage  # line, branch and cover-point report of the last make test
+make elab      # Yosys elaboration checks on both builds
+make mutants   # the mutant table against the unit tests
+make model     # the rumur protocol models (needs the rumur package)
+make regress   # test_random_stress on many seeds per build, outside CI
+make synth     # unit synthesis and timing on ASAP7 (needs the OpenROAD flow scripts)
 ```
 
-CI runs `.ci/run`, which calls `make lint`, `make test`, `make elab` and
-`make mutants`.
+CI runs `.ci/run`, which calls `make ci` with half as many make jobs as the
+machine has cores (`CI_JOBS` overrides it). That target runs `make lint`,
+`make test`, `make elab`, `make formal` and `make mutants` side by side, and
+`make coverage` once the tests are done. The tests are built once, with
+coverage, and `make coverage` reads the data files that they leave.
 
 ## Documents
 
