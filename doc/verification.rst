@@ -726,9 +726,9 @@ share of the seeds, at a random point of the run.
      - CPU producer-consumer loads and stores per CPU and cycle. 5% of held
        lines are snooped.
    * - ``STRICT_KEPT_GRANT``
-     - 0
-     - one makes a credited WriteBackFull or Evict an error, as in every other
-       test (see :doc:`known_issues`)
+     - 1
+     - zero accepts a credited WriteBackFull or Evict, which the coherent-port
+       chapter forbids, so that other faults can be looked at
 
 The test also sets ``RegTimeoutBase`` to 500 cycles and the drain timeout to
 1,024 cycles, refuses 5% of requests with CreditGrants 20 to 400 cycles
@@ -771,10 +771,10 @@ Seeds that an assertion of the design stopped report no cycle count.
      - 1 to 200
      - 1,066,211 in the 179 seeds that reached their end
      - 165
-     - 35: 5 testbench faults, now fixed, 11 B before the W beats after a
-       link reset, 14 poison after a parity error, 2 kept grants passed to
-       new requests, 2 transactions never answered, 1 R data without
-       CompData
+     - 35: 19 testbench faults, now fixed (14 of them the poison of a bad
+       second DAT flit), 11 B before the W beats after a link reset, 2 kept
+       grants passed to new requests, 2 transactions never answered, 1 R
+       data without CompData
    * - Large
      - LARGE_SEEDS
      - LARGE_CYCLES
@@ -802,6 +802,13 @@ showed them pass with the fix.
 * A parity error can break a two-flit DAT message, which the bridge logs as a
   link protocol violation. The stress test now allows that status bit after
   a parity error.
+* The coherent-port chapter passes on the second DAT flit of a Small-build
+  line with bad parity, with every word of it poisoned. The reference model
+  did not poison those words of the fill or the read data, and the mesh model
+  now tells it when it breaks such a flit.
+* test_random_stress accepted a credited WriteBackFull or Evict by default.
+  Only a request that the home may refuse spends a kept CreditGrant, so the
+  strict check is now the default.
 
 The design faults that the runs found are listed in :doc:`known_issues`.
 

@@ -1395,6 +1395,33 @@ class rim_tb_home;
     end
   endfunction
 
+  // Poison the words of a CompData whose second flit had bad parity
+  function void dat_half_poisoned(rim_tb_dat_out o);
+    rim_pkg::line_poison_t extra;
+    rim_tb_piece p;
+    rim_tb_hline ln;
+    extra = '0;
+    for (int w = rim_pkg::BeatWords; w < rim_pkg::WordsPerLine; w++) begin
+      extra[w] = 1'b1;
+    end
+    if (!tags.exists(o.tag) || tags[o.tag].piece == null) begin
+      return;
+    end
+    p = tags[o.tag].piece;
+    rim_tb_log::info($sformatf(
+                     "mesh: second flit of the CompData of %s sent with bad parity", p.name()));
+    if (o.kind == OUT_READ_DATA) begin
+      p.read_poison = p.read_poison | extra;
+    end else if (o.kind == OUT_GRANT) begin
+      ln = get_line(tags[o.tag].line_addr);
+      ln.grant_poison = ln.grant_poison | extra;
+      if (p.kind == rim_pkg::KIND_ATOMIC) begin
+        p.read_poison = p.read_poison | extra;
+      end
+      refm.fill_poisoned(p, extra);
+    end
+  endfunction
+
   function void dat_delivered(rim_tb_dat_out o);
     case (o.kind)
       OUT_GRANT: grant_delivered(o.tag);

@@ -585,6 +585,11 @@ class rim_tb_link;
     flit.parity = rim_tb_dat_parity(flit.payload);
     if (corrupt_next()) begin
       flit.parity[0] = ~flit.parity[0];
+
+      // The bridge passes on a bad second flit with every word poisoned
+      if (rim_pkg::BeatsPerLine > 1 && dat_cur_beat == 1) begin
+        home.dat_half_poisoned(dat_cur);
+      end
     end
     held_dat--;
     dat_valid_d = 1'b1;

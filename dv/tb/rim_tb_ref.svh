@@ -481,6 +481,24 @@ class rim_tb_ref;
     end
   endfunction
 
+  // A write's fill came with more poisoned words than its home held
+  function void fill_poisoned(rim_tb_piece p, rim_pkg::line_poison_t extra);
+    rim_tb_line  ln;
+    rim_tb_piece q;
+    ln = get_line(p.line_addr);
+    for (int v = p.version; v <= ln.last_version(); v++) begin
+      q = ln.ver_piece[v];
+      if (v == p.version) begin
+        ln.ver_poison[v] = q.kind == rim_pkg::KIND_ATOMIC ? ln.ver_poison[v-1] | extra :
+            rim_tb_merge_poison(ln.ver_poison[v-1] | extra, q.wpoison, q.mask);
+      end else if (q == null || q.kind == rim_pkg::KIND_ATOMIC) begin
+        ln.ver_poison[v] = ln.ver_poison[v-1];
+      end else begin
+        ln.ver_poison[v] = rim_tb_merge_poison(ln.ver_poison[v-1], q.wpoison, q.mask);
+      end
+    end
+  endfunction
+
   // Compare the homes' memory with the reference at the end
   function void final_check(rim_pkg::line_addr_t line_addr, rim_pkg::line_data_t data,
                             rim_pkg::line_poison_t poison);

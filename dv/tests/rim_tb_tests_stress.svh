@@ -170,10 +170,9 @@ class test_random_stress extends rim_tb_test;
     cfg.max_outstanding_reads = 32;
     cfg.max_cycles = knob("MAX_CYCLES", 150000);
 
-    // The coherent-port chapter leaves open whether a WriteBackFull or an
-    // Evict spends a kept CreditGrant, and the bridge lets them, so this test
-    // accepts both readings unless told otherwise.
-    cfg.kept_grant_any_request = knob("STRICT_KEPT_GRANT", 0) == 0;
+    // Accept a credited WriteBackFull or Evict only when asked, since only
+    // a request the home may refuse spends a kept CreditGrant
+    cfg.kept_grant_any_request = knob("STRICT_KEPT_GRANT", 1) == 0;
     next_atomic_id = 128;
   endfunction
 
