@@ -750,12 +750,16 @@ Stress results
 ^^^^^^^^^^^^^^
 
 ``make regress`` was run with ``PLUSARGS=+STRESS_TXNS=60``, so that each seed
-took about 15 s in the Small build and 40 s in the Large build on the shared
-machine, two simulations at a time. The table gives what was run and what it
+took about 15 s in the Small build and 20 s to 40 s in the Large build on the
+shared machine, two simulations at a time. The Large build got 121 seeds, not
+200, because each build of its testbench took 13 to 16 minutes on that
+machine and the time ran out. The table gives what was run and what it
 found. A failing seed stops at its first error, so a seed is counted once
 under its first fault. The Small seeds and the Large seeds 1 to 32 ran on the
 testbench before the fixes listed below, and every failing seed was run again
-after them to sort it. The later Large seeds ran on the fixed testbench.
+after them to sort it. The later Large seeds ran with every fix but the last
+two, which do not change a Large-build run that has no credited WriteBackFull
+or Evict.
 Seeds that an assertion of the design stopped report no cycle count.
 
 .. list-table::
@@ -776,10 +780,13 @@ Seeds that an assertion of the design stopped report no cycle count.
        grants passed to new requests, 2 transactions never answered, 1 R
        data without CompData
    * - Large
-     - LARGE_SEEDS
-     - LARGE_CYCLES
-     - LARGE_PASS
-     - LARGE_FAIL
+     - 1 to 105 and 151 to 166 (121 seeds)
+     - 815,587 in the 121 seeds
+     - 106
+     - 15: 7 kept grants passed to new requests, 2 B before the W beats
+       after a link reset, 4 transactions never answered or the link not
+       back after a link error, 1 ReadUnique for an answered burst, 1 hang
+       with a tag still open at its home, not yet sorted
 
 These testbench faults were found by the stress runs and fixed. The seeds that
 showed them pass with the fix.
