@@ -11,8 +11,8 @@ Failing tests
 A test that fails is named in ``dv/cases/known_failures.txt`` with its reason
 and described here, and ``make test`` then reports it as a known failure
 without failing. Six design-gap tests fail today in both builds, each on one
-of the design gaps listed below, and so does one seed of test_random_stress
-in each build.
+of the design gaps listed below, and so do three of the four runs of
+test_random_stress.
 Every other test of both lists passes.
 
 .. list-table::
@@ -54,10 +54,11 @@ Every other test of both lists passes.
    * - ``test_random_stress``
      - 91, 92
      - Large seed 91: a new request spends a kept CreditGrant while a refused
-       tracker has waited on the same home for more than 16 cycles. Small
-       seed 92: a refused read is passed over for its CreditGrant, times out
-       in TRK_RETRY_WAIT and returns SLVERR. Large seed 92 and Small seed 91
-       pass.
+       tracker has waited on the same home for more than 16 cycles. Large
+       seed 92: after a link reset a read returns OKAY data for a line whose
+       home never sent it. Small seed 92: a refused read is passed over for
+       its CreditGrant, times out in TRK_RETRY_WAIT and returns SLVERR. Small
+       seed 91 passes.
 
 Failures at seeds outside the lists
 -----------------------------------
