@@ -12,6 +12,10 @@ A test that fails is named in ``dv/cases/known_failures.txt`` with its reason
 and described here, and ``make test`` then reports it as a known failure
 without failing. Two design-gap tests and one coverage-hole test fail today
 in both builds, each on one of the design gaps listed below. Every other test of both lists passes.
+without failing. Six design-gap tests fail today in both builds, each on one
+of the design gaps listed below, and so do three of the four runs of
+test_random_stress.
+Every other test of both lists passes.
 
 .. list-table::
    :header-rows: 1
@@ -36,15 +40,62 @@ in both builds, each on one of the design gaps listed below. Every other test of
        keeps the request open. The tracker chapter asks for the Evict, and
        the interface chapter has the home answer an Evict that crossed a
        snoop with Comp.
+   * - ``test_link_two_errors``
+     - 66
+     - When the bad SNP parity and the RSP violation arrive in one cycle, only
+       ``ERR_LINK_PARITY`` is logged and ``RegErrorOverflow`` stays clear. One
+       or two cycles apart, both are logged.
+   * - ``test_random_stress``
+     - 91, 92
+     - Large seed 91: a new request spends a kept CreditGrant while a refused
+       tracker has waited on the same home for more than 16 cycles. Large
+       seed 92: after a link reset a read returns OKAY data for a line whose
+       home never sent it. Small seed 92: a refused read is passed over for
+       its CreditGrant, times out in TRK_RETRY_WAIT and returns SLVERR. Small
+       seed 91 passes.
+
+Failures at seeds outside the lists
+-----------------------------------
+
+test_random_stress fails at many seeds of ``make regress`` for the design
+faults below. Each was sent for a fix with its seed, stimulus, expected result
+and what was seen. The counts are in :doc:`verification`.
+
+* A new request spends a kept CreditGrant while a refused tracker has waited
+  on the same home for more than 16 cycles, against the rule of the
+  coherent-port chapter. A refused read then times out in TRK_RETRY_WAIT and
+  returns SLVERR.
+* After a parity error drains the link, B is sent for bursts whose W beats
+  have not all been taken, and pieces of bursts answered at the link reset
+  still request their lines (the gap of test_burst_across_link_reset).
+* After a link reset one atomic was never answered (Small build).
+* After a hardware reset and an NDERR fence, a ReadUnique came for a piece
+  whose burst the testbench had seen answered (Large build).
+* After a hardware reset and a link reset, a read returned OKAY data for a
+  line whose home never sent it (Small build).
 
 Top-level ECC coverage
 ----------------------
 
-At the top level the ECC paths are exercised only by
-test_fill_uncorrectable_poison, which covers an uncorrectable error found by
-a fill. That test flips stored bits through a simulation-only hook into the
-RAM wrapper's array. Corrected errors, and errors found by snoop, write-back,
-atomic and R reads, are exercised only by the unit testbench of rim_lbuf.
+At the top level a corrected and an uncorrectable error are each tested for
+SnpRespData, WriteBack data, the atomic ALU and R data (the eight
+``test_ecc_*`` tests), and an uncorrectable error for a fill
+(test_fill_uncorrectable_poison). test_random_stress adds single-bit flips in
+any live row and two-bit flips in waiting full-line writes. Every flip goes
+through a simulation-only hook into the RAM wrapper's array. These cases are
+not covered at the top level:
+
+* A corrected error found by a fill.
+* An error in the byte mask word or the poison word of a row, which only the
+  unit testbench of rim_lbuf injects.
+* An uncorrectable error found by WritePtl data, which test_random_stress
+  reaches only when a flipped write escalates.
+* Two errors found in one cycle, which ``RegEccCorrected`` and
+  ``RegEccUncorrected`` count once.
+
+The ECC tests wait a fixed 40 cycles after the row is complete before they
+flip the bits. A later row write would make the tests fail rather than pass
+wrongly.
 
 Open questions
 --------------
@@ -218,6 +269,24 @@ Testbench weaknesses
   snoops, so the check is exercised there alone.
 * test_grant_errors in the tracker testbench runs without the snoop decision
   check, because its late grants leave lines recalled at the home.
+* The stall watchdog of the top-level testbench counts CPU loads and stores
+  as progress, so a hang in a test with CPU traffic runs to the cycle limit.
+  test_random_stress stops itself after 20,000 cycles without an AXI answer
+  or without an end, but the other random tests do not.
+* test_random_stress accepts OKAY or SLVERR for every transaction that an
+  injected error can fail: the queued and outstanding transactions of a
+  stream from the injection until its fence is cleared, and every
+  transaction during a link drain. A wrong SLVERR among them is not caught.
+  It also skips the oldest-first grant checks for refused pieces of those
+  streams, because a fenced piece can leave its retry wait long before its
+  B tells the testbench.
+* test_random_stress flips two bits only in full-line writes that wait for
+  their grant, and does not model the poison of a two-bit flip that a fill,
+  a snoop of an uncommitted line or the atomic ALU would find.
+* The home model does not answer a late grant to a write that timed out, so
+  no test delays a write's grant past its timeout and then sends it. Write
+  timeouts in test_random_stress use grants that never come, which only a
+  link reset ends.
 
 Surviving mutants
 -----------------

@@ -42,6 +42,9 @@ You run every check from the repository root.
      - everything that CI runs, with the coverage report after the tests
    * - ``make model``
      - the two protocol models, outside CI (see :doc:`models`)
+   * - ``make regress``
+     - test_random_stress on many seeds of both builds, outside CI (see
+       `Random stress`_)
 
 Unit testbenches
 ----------------
@@ -666,6 +669,231 @@ in ``dv/cover/known_misses.txt`` and described in :doc:`known_issues`. One is
 a corrected ECC error at the top level. The other three are snoops during a
 fill, during read data and during a WritePtl. A home that keeps the protocol
 never sends them, and the tracker testbench does not drive them.
+
+ECC tests
+~~~~~~~~~
+
+No port can cause a line buffer bit error, so the ECC tests flip stored bits
+through the simulation-only hook of ``dv/tb/rim_tb_lbuf_flip.svh``, which
+writes the RAM wrapper's array by hierarchical reference. Each test flips one
+data bit, or two, of word 3 of one tracker row while the row holds a complete
+line that nothing has read, and then lets exactly one read of that row find
+the error. A corrected word must reach the mesh or R with its original data.
+An uncorrectable word must leave poisoned, and its data is not compared. The
+register reference (``rim_tb_ras_ref``) then gives ``RegIrqStatus``, the
+first-error log with the row's tracker, ``RegErrorOverflow`` and both ECC
+counters, which the test reads over APB. The counter of the error's kind must
+read one and the other zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Read that finds the error
+     - Set-up
+   * - SnpRespData
+     - The bridge gets one REQ credit, so a committed full-line write cannot
+       send its WriteBackFull. A CPU load then snoops the line, and the write
+       must answer with SnpRespData and never write back.
+   * - WriteBack data
+     - A full-line write waits 200 cycles for its grant. The bits are flipped
+       in that wait, and the WriteBack data after the commit is the first
+       read of the row.
+   * - atomic ALU
+     - An eight-byte AtomicLoad ADD on word 3 waits behind a slow head of its
+       stream. The bits are flipped after its fill, and the ALU read is the
+       first read of the row. The original value on R and the result word
+       must carry the poison of an uncorrectable error.
+   * - R data
+     - Two reads of one ARID, the first held 400 cycles at its home. The
+       second read's data is written to its row, the bits are flipped, and R
+       reads the row once the first read has returned.
+
+Each case runs as ``test_ecc_<read>_corrected`` and
+``test_ecc_<read>_uncorrectable``, with ``<read>`` one of ``snoop``,
+``writeback``, ``atomic`` and ``read``, in both builds.
+
+Random stress
+~~~~~~~~~~~~~
+
+test_random_stress mixes every feature of the bridge in one run. It generates
+traffic as the AXI queues drain and injects errors at random cycles, all from
+the seed. A transaction that an injected error can fail is marked so that
+SLVERR or OKAY is accepted for it, and every other transaction must complete
+with OKAY. A stream that an error fences gets no new traffic until its
+transactions are answered, and then the test clears its fence over APB and
+opens it again, 64 cycles later than the last answer so that the fence is
+already up. After a link drain and reset every stream is cleared the same way,
+and new traffic goes to fresh addresses. At the end the test drains the link
+if a grant was held back for ever, and reads ``RegIrqStatus`` and the ECC
+counters. Every status bit must have a cause that the run injected, and an
+uncorrectable error that left the bridge must have been counted.
+
+A flip of two bits is placed only in the row of a full-line write that waits
+for its grant, so its word must leave the bridge poisoned. The reference model
+then stops comparing that word's data and recomputes the line's poison. Once
+the write has left the bridge, the test puts the stored bits back if the row
+still holds them, and no word of any row is flipped twice, so flips never add
+up to an error the test did not intend.
+
+Each feature has a plusarg. You set them through ``RIM_TOP_PLUSARGS`` for
+``dv/run_top.sh`` or ``PLUSARGS`` for ``make regress``. Rates are per 10,000
+cycles and run only while traffic is generated. The single events happen in a
+share of the seeds, at a random point of the run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 60
+
+   * - Plusarg
+     - Default
+     - Feature
+   * - ``STRESS_TXNS``
+     - 500
+     - AXI bursts generated, atomics and the writes that race them included.
+       500 bursts make about 3,500 line pieces.
+   * - ``PCT_READ``, ``PCT_READ_OWN``
+     - 30, 40
+     - share of reads, and the share of those that read back the bytes of a
+       recent write of their stream
+   * - ``PCT_ATOMIC``, ``PCT_ATOMIC_RACE``
+     - 6, 30
+     - share of atomics (all four kinds, every size, both byte orders, every
+       ordering class), and the share of those raced by a partial write of
+       another stream to the same line
+   * - ``PCT_RELAXED``, ``PCT_ID_ORDERED``, ``PCT_PARTIAL``
+     - 15, 15, 25
+     - ordering classes of writes, and beats with partial strobes
+   * - ``PCT_LONG_BURST``
+     - 4
+     - bursts of up to 4 KB instead of 1 KB
+   * - ``PCT_PROTOCOL_ERROR``, ``PCT_POISON``
+     - 2, 3
+     - AXI protocol violations, and poisoned W words
+   * - ``FLIP1_RATE``, ``FLIP2_RATE``
+     - 30, 10
+     - line buffer flips of one bit in any live row, and of two bits in a
+       waiting full-line write
+   * - ``NDERR_RATE``
+     - 4
+     - NDERR on the next grant of a request that waits at its home
+   * - ``READ_TIMEOUT_RATE``
+     - 3
+     - a read whose CompData comes after its timeout
+   * - ``WRITE_TIMEOUT_RATE``
+     - 2
+     - a relaxed write whose grant never comes until the link is reset
+   * - ``RETRY_TIMEOUT_RATE``
+     - 2
+     - a refused request whose CreditGrant comes after its timeout. The home
+       refuses nothing else until then.
+   * - ``WB_TIMEOUT_RATE``
+     - 2
+     - a write whose CompDBIDResp comes after the write-back timeout
+   * - ``STARVE_RATE``
+     - 8
+     - 30 to 250 cycles without credits on one channel to the mesh
+   * - ``PCT_PARITY``, ``PCT_DBID_ERROR``, ``PCT_RESET``
+     - 25, 15, 20
+     - seeds with a parity error on a flit to the bridge, with NDERR on a
+       CompDBIDResp, and with a hardware reset in mid-traffic
+   * - ``CPU_LOAD_PCT``, ``CPU_STORE_PCT``
+     - 2, 1
+     - CPU producer-consumer loads and stores per CPU and cycle. 5% of held
+       lines are snooped.
+   * - ``STRICT_KEPT_GRANT``
+     - 1
+     - zero accepts a credited WriteBackFull or Evict, which the coherent-port
+       chapter forbids, so that other faults can be looked at
+
+The test also sets ``RegTimeoutBase`` to 500 cycles and the drain timeout to
+1,024 cycles, refuses 5% of requests with CreditGrants 20 to 400 cycles
+later, holds B and R ready low 30% of the time, and picks a mesh credit delay
+of 0 to 3 cycles per seed.
+
+``make regress SEEDS=<n>`` builds each build once and runs the seeds 1 to
+*n* on it, ``JOBS`` at a time (two unless you give it). ``FIRST_SEED`` moves
+the range, and ``BUILDS`` selects the builds. It prints one line per seed with
+the verdict and the first error, then the count of passes and failures, and
+fails if any seed failed.
+
+.. code-block:: sh
+
+   make regress SEEDS=200 JOBS=2
+   make regress SEEDS=20 FIRST_SEED=500 BUILDS=small PLUSARGS=+STRESS_TXNS=300
+
+Stress results
+^^^^^^^^^^^^^^
+
+``make regress`` was run with ``PLUSARGS=+STRESS_TXNS=60``, so that each seed
+took about 15 s in the Small build and 20 s to 40 s in the Large build on the
+shared machine, two simulations at a time. The Large build got 121 seeds, not
+200, because each build of its testbench took 13 to 16 minutes on that
+machine and the time ran out. The table gives what was run and what it
+found. A failing seed stops at its first error, so a seed is counted once
+under its first fault. The Small seeds and the Large seeds 1 to 32 ran on the
+testbench before the fixes listed below, and every failing seed was run again
+after them to sort it. The later Large seeds ran with every fix but the last
+two, which do not change a Large-build run that has no credited WriteBackFull
+or Evict.
+Seeds that an assertion of the design stopped report no cycle count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 18 16 14 36
+
+   * - Build
+     - Seeds
+     - Cycles
+     - Passed
+     - Failed, by first fault
+   * - Small
+     - 1 to 200
+     - 1,066,211 in the 179 seeds that reached their end
+     - 165
+     - 35: 19 testbench faults, now fixed (14 of them the poison of a bad
+       second DAT flit), 11 B before the W beats after a link reset, 2 kept
+       grants passed to new requests, 2 transactions never answered, 1 R
+       data without CompData
+   * - Large
+     - 1 to 105 and 151 to 166 (121 seeds)
+     - 815,587 in the 121 seeds
+     - 106
+     - 15: 7 kept grants passed to new requests, 2 B before the W beats
+       after a link reset, 4 transactions never answered or the link not
+       back after a link error, 1 ReadUnique for an answered burst, 1 hang
+       with a tag still open at its home, not yet sorted
+
+These testbench faults were found by the stress runs and fixed. The seeds that
+showed them pass with the fix.
+
+* A Small-build SnpRespData needs two DAT credits before it starts, but the
+  snoop bound excluded only cycles with no DAT credit. The bound now excludes
+  cycles with fewer credits than the response has flits, as the coherent-port
+  chapter states.
+* A re-acquisition can reach its home before the SnpResp that released the
+  line, because REQ and RSP are separate channels. The home model now takes
+  the release from the request.
+* A refused tracker that times out waiting for its CreditGrant may reuse its
+  tag for another line at once. The home model now drops the refused request.
+* Refused pieces of a fenced stream can fail and leave their retry wait long
+  before their B. The home model no longer expects them to take the next
+  grant (small seed 35, now test_random_stress_short seed 35 in the list).
+* The stress test skipped its final link drain when a write whose grant never
+  comes was requested after a link reset, and hung (small seed 4 with
+  ``+STRESS_TXNS=100``).
+* A parity error can break a two-flit DAT message, which the bridge logs as a
+  link protocol violation. The stress test now allows that status bit after
+  a parity error.
+* The coherent-port chapter passes on the second DAT flit of a Small-build
+  line with bad parity, with every word of it poisoned. The reference model
+  did not poison those words of the fill or the read data, and the mesh model
+  now tells it when it breaks such a flit.
+* test_random_stress accepted a credited WriteBackFull or Evict by default.
+  Only a request that the home may refuse spends a kept CreditGrant, so the
+  strict check is now the default.
+
+The design faults that the runs found are listed in :doc:`known_issues`.
 
 Mutants
 -------

@@ -103,8 +103,10 @@ run_one() {
   data=${data_dir}/${name}_${seed}.dat
   local t0 status
   t0=$(date +%s)
+  # RIM_TOP_PLUSARGS passes knobs to every test of the run
   timeout "${time_limit}" "${build_dir}/obj/Vrim_tb_top" +TEST="${name}" +SEED="${seed}" \
     +verilator+seed+"${seed}" +verilator+rand+reset+2 +verilator+coverage+file+"${data}" \
+    ${RIM_TOP_PLUSARGS:-} \
     >"${log}" 2>&1
   status=$?
   if [ "${#coverage[@]}" -gt 0 ] && [ ! -s "${data}" ]; then

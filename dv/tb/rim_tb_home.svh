@@ -71,6 +71,7 @@ class rim_tb_hline;
 
   // Directed controls and counts
   int unsigned latency_override;
+  int unsigned read_latency_override;
   int unsigned wb_latency_override;
   int unsigned evict_latency_override;
   int unsigned snoop_on_ack;
@@ -123,6 +124,7 @@ class rim_tb_port;
   cycle_t last_grant_at;
   int unsigned next_snoop_id;
   int unsigned force_retries;
+  bit no_random_retries;
   int unsigned grant_delay_override;
   bit hold_grants;
   int unsigned held_grants;
@@ -185,6 +187,8 @@ class rim_tb_home;
   int unsigned error_grants_delivered;
   cycle_t error_grant_delivered_at;
   int unsigned bad_dbids;
+  int unsigned retry_timeouts;
+  int unsigned early_releases;
 
   function new(rim_tb_cfg cfg, rim_tb_rng rng, rim_tb_ref refm, rim_tb_link link);
     this.cfg  = cfg;
@@ -301,7 +305,8 @@ class rim_tb_home;
         if (!link.bridge_has_credit(ChRsp)) begin
           snoops[key].no_rsp_credit++;
         end
-        if (!link.bridge_has_credit(ChDat)) begin
+        // A DAT message starts only with credits for all its flits
+        if (!link.bridge_has_credits(ChDat, rim_pkg::BeatsPerLine)) begin
           snoops[key].no_dat_credit++;
         end
       end
@@ -377,7 +382,9 @@ class rim_tb_home;
               ln.bridge_owned = 1'b0;
             end
             case (op.kind)
-              OP_READ_ONCE: op.due = op.arrival + cfg.read_latency;
+              OP_READ_ONCE:
+              op.due = op.arrival + (ln.read_latency_override != 0 ?
+                                     ln.read_latency_override : cfg.read_latency);
               OP_WRITE_PTL: op.due = op.arrival + cfg.wb_latency;
               default: op.due = op.arrival + ownership_latency(ln);
             endcase
@@ -596,11 +603,14 @@ class rim_tb_home;
       ports[h].force_retries--;
       return 1'b1;
     end
+    if (ports[h].no_random_retries) begin
+      return 1'b0;
+    end
     return rng.chance(cfg.pct_retry);
   endfunction
 
   local function bit retry_stale(rim_tb_retry r);
-    return r.piece == null || r.piece.failed || r.piece.done;
+    return r.piece == null || r.piece.failed || r.piece.done || r.piece.retry_may_end;
   endfunction
 
   // Check the CreditGrant rules on a request
@@ -687,6 +697,20 @@ class rim_tb_home;
     end
   endfunction
 
+  // Drop a refused request that will never be resent
+  local function void forget_refused(int unsigned tag);
+    rim_tb_port port;
+    port = ports[rim_pkg::home_of(tags[tag].line_addr)];
+    foreach (port.retried[k]) begin
+      if (port.retried[k].tag == tag) begin
+        port.retried.delete(k);
+        break;
+      end
+    end
+    retry_timeouts++;
+    finish_tag(tag);
+  endfunction
+
   // A request from the bridge
   function void on_req(rim_pkg::req_msg_t m);
     rim_tb_hline ln;
@@ -705,9 +729,23 @@ class rim_tb_home;
                       "%s txn_id 0x%0h has bits above the tag", m.opcode.name(), tag));
     rim_tb_log::check(
         !m.credited || m.opcode inside {rim_pkg::REQ_READ_ONCE,
-                      rim_pkg::REQ_READ_UNIQUE, rim_pkg::REQ_MAKE_UNIQUE, rim_pkg::REQ_WRITE_PTL},
+                      rim_pkg::REQ_READ_UNIQUE, rim_pkg::REQ_MAKE_UNIQUE, rim_pkg::REQ_WRITE_PTL} ||
+            cfg.kept_grant_any_request,
         "link", $sformatf("%s with credited set", m.opcode.name()));
     ln = get_line(m.line_addr);
+
+    // A WriteBackFull or Evict may spend a kept grant where a test allows it
+    if (m.credited && m.opcode inside {rim_pkg::REQ_WRITE_BACK_FULL, rim_pkg::REQ_EVICT} &&
+        cfg.kept_grant_any_request) begin
+      rim_tb_log::check(ports[m.home].grants_delivered > ports[m.home].credited_seen, "retry",
+                        $sformatf(
+                        "credited %s tag 0x%0h to home %0d without a CreditGrant to spend",
+                        m.opcode.name(),
+                        m.txn_id,
+                        m.home
+                        ));
+      ports[m.home].credited_seen++;
+    end
     case (m.opcode)
       rim_pkg::REQ_WRITE_BACK_FULL: begin
         if (!tags.exists(
@@ -791,6 +829,28 @@ class rim_tb_home;
         if (m.opcode > rim_pkg::REQ_WRITE_PTL) begin
           rim_tb_log::error("link", $sformatf("REQ opcode %0d is reserved", m.opcode));
           return;
+        end
+        // A refused tag whose wait for its CreditGrant timed out may be reused
+        // for another line at once, because the RetryAck ended its outstanding
+        // state. The refused piece has failed, so it is finished here.
+        if (tags.exists(
+                tag
+            ) && tags[tag].active && tags[tag].refused && !m.credited &&
+                tags[tag].line_addr != m.line_addr) begin
+          forget_refused(tag);
+        end
+
+        // Take the release from a re-acquisition that overtook its SnpResp
+        // REQ and RSP are separate channels, so the request can arrive first
+        // while RSP credits are short. The SnpResp then only ends the snoop.
+        if (tags.exists(
+                tag
+            ) && tags[tag].active && tags[tag].line_addr == m.line_addr && tags[tag].grant_sent &&
+                !tags[tag].wbf_seen && ln.bridge_owned && ln.owner_tag == tag && snoop_pending(
+                m.line_addr
+            )) begin
+          early_releases++;
+          release_line(ln, tags[tag]);
         end
         if (tags.exists(
                 tag
@@ -919,6 +979,10 @@ class rim_tb_home;
       expected = rim_tb_merge(ln.grant_data, p.data, p.mask);
       expected_poison = rim_tb_merge_poison(ln.grant_poison, p.wpoison, p.mask);
     end
+
+    // Leave out words whose stored bits were lost to an uncorrectable error
+    expected_poison = expected_poison | p.ecc_poison;
+    expected = rim_tb_merge(expected, data, rim_tb_word_lanes(p.ecc_unknown));
     if (data != expected) begin
       int unsigned bad;
       int first_bad;
@@ -1072,17 +1136,7 @@ class rim_tb_home;
                               t.piece.name()
                               ));
           end
-          ln.bridge_owned = 1'b0;
-          ln.releases++;
-          if (ln.poison_on_release_set) begin
-            ln.poison_on_release_set = 1'b0;
-            ln.poison = ln.poison_on_release;
-          end
-          t.granted = 1'b0;
-          t.acked = 1'b0;
-          t.grant_sent = 1'b0;
-          t.piece.losses++;
-          refm.release_without_data(t.piece, "SnpResp");
+          release_line(ln, t);
         end
         snoop_done(ln);
       end
@@ -1090,6 +1144,31 @@ class rim_tb_home;
         rim_tb_log::error("link", $sformatf("bridge sent %s on RSP", m.opcode.name()));
       end
     endcase
+  endfunction
+
+  // The bridge released a held line without data
+  local function void release_line(rim_tb_hline ln, rim_tb_tag t);
+    ln.bridge_owned = 1'b0;
+    ln.releases++;
+    if (ln.poison_on_release_set) begin
+      ln.poison_on_release_set = 1'b0;
+      ln.poison = ln.poison_on_release;
+    end
+    t.granted = 1'b0;
+    t.acked = 1'b0;
+    t.grant_sent = 1'b0;
+    t.piece.losses++;
+    refm.release_without_data(t.piece, "SnpResp");
+  endfunction
+
+  // Whether a snoop of a line waits for the bridge's answer
+  local function bit snoop_pending(rim_pkg::line_addr_t line_addr);
+    foreach (snoops[k]) begin
+      if (snoops[k].delivered && snoops[k].line_addr == line_addr) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   // Start a CPU access to a line the bridge now holds
@@ -1240,13 +1319,15 @@ class rim_tb_home;
         rim_tb_log::check(
             mask == t.piece.mask, "data", $sformatf(
             "WritePtl of %s: byte mask 0x%0h, expected 0x%0h", t.piece.name(), mask, t.piece.mask));
-        rim_tb_log::check(rim_tb_lanes_equal(data, t.piece.data, t.piece.mask), "data", $sformatf(
+        rim_tb_log::check(rim_tb_lanes_equal(
+                          data, t.piece.data, t.piece.mask & ~rim_tb_word_lanes(t.piece.ecc_unknown)
+                          ), "data", $sformatf(
                           "WritePtl of %s: data differs under the byte mask", t.piece.name()));
-        rim_tb_log::check(poison == t.piece.wpoison, "data", $sformatf(
+        rim_tb_log::check(poison == (t.piece.wpoison | t.piece.ecc_poison), "data", $sformatf(
                           "WritePtl of %s: poison 0x%0h, expected W poison 0x%0h",
                           t.piece.name(),
                           poison,
-                          t.piece.wpoison
+                          t.piece.wpoison | t.piece.ecc_poison
                           ));
         ln.mem = rim_tb_merge(ln.mem, data, mask);
         ln.poison = rim_tb_merge_poison(ln.poison, poison, mask);
@@ -1321,6 +1402,33 @@ class rim_tb_home;
   function void dat_first_delivered(rim_tb_dat_out o);
     if (o.kind == OUT_READ_DATA && tags.exists(o.tag) && tags[o.tag].piece != null) begin
       tags[o.tag].piece.data_flit_cycle = rim_tb_log::now;
+    end
+  endfunction
+
+  // Poison the words of a CompData whose second flit had bad parity
+  function void dat_half_poisoned(rim_tb_dat_out o);
+    rim_pkg::line_poison_t extra;
+    rim_tb_piece p;
+    rim_tb_hline ln;
+    extra = '0;
+    for (int w = rim_pkg::BeatWords; w < rim_pkg::WordsPerLine; w++) begin
+      extra[w] = 1'b1;
+    end
+    if (!tags.exists(o.tag) || tags[o.tag].piece == null) begin
+      return;
+    end
+    p = tags[o.tag].piece;
+    rim_tb_log::info($sformatf(
+                     "mesh: second flit of the CompData of %s sent with bad parity", p.name()));
+    if (o.kind == OUT_READ_DATA) begin
+      p.read_poison = p.read_poison | extra;
+    end else if (o.kind == OUT_GRANT) begin
+      ln = get_line(tags[o.tag].line_addr);
+      ln.grant_poison = ln.grant_poison | extra;
+      if (p.kind == rim_pkg::KIND_ATOMIC) begin
+        p.read_poison = p.read_poison | extra;
+      end
+      refm.fill_poisoned(p, extra);
     end
   endfunction
 

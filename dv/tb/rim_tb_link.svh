@@ -119,6 +119,11 @@ class rim_tb_link;
     return given[ch] > taken[ch];
   endfunction
 
+  // Whether the bridge holds the credits for a whole message of a channel
+  function bit bridge_has_credits(int unsigned ch, int unsigned flits);
+    return given[ch] >= taken[ch] + flits;
+  endfunction
+
   function void clear_credits();
     for (int ch = 0; ch < NumOutChannels; ch++) begin
       give_initial[ch] = 0;
@@ -580,6 +585,11 @@ class rim_tb_link;
     flit.parity = rim_tb_dat_parity(flit.payload);
     if (corrupt_next()) begin
       flit.parity[0] = ~flit.parity[0];
+
+      // The bridge passes on a bad second flit with every word poisoned
+      if (rim_pkg::BeatsPerLine > 1 && dat_cur_beat == 1) begin
+        home.dat_half_poisoned(dat_cur);
+      end
     end
     held_dat--;
     dat_valid_d = 1'b1;

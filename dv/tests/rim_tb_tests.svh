@@ -1496,6 +1496,12 @@ class rim_tb_test_factory;
         if (t == null) begin
           t = rim_tb_holes_factory::create(env);
         end
+        if (t == null) begin
+          t = rim_tb_ecc_factory::create(env);
+        end
+        if (t == null) begin
+          t = rim_tb_stress_factory::create(env);
+        end
         return t;
       end
     endcase

@@ -45,6 +45,9 @@ simulation models of the ASAP7 register-file macros.
   Every test in both builds' top-level lists passes, apart from two
   design-gap tests and one coverage-hole test that fail on gaps named in the
   known-issues list.
+  Every test in both builds' top-level lists passes, apart from six
+  design-gap tests that fail on gaps named in the known-issues list, and
+  three of the four test_random_stress runs.
 - 28 of the 30 mutants in the table are killed or proved equivalent
   (`make mutants`). Two survive and are listed.
 - The two rumur protocol models pass (`make model`, outside CI).
@@ -160,6 +163,7 @@ make coverage  # line, branch and cover-point report of the last make test
 make elab      # Yosys elaboration checks on both builds
 make mutants   # the mutant table against the unit tests
 make model     # the rumur protocol models (needs the rumur package)
+make regress   # test_random_stress on many seeds per build, outside CI
 make synth     # unit synthesis and timing on ASAP7 (needs the OpenROAD flow scripts)
 ```
 
