@@ -20,7 +20,6 @@ module rim_lbuf_queue #(
 
   localparam logic [CountWidth-1:0] FullCount = CountWidth'(Depth);
 
-  T                      entry_q    [Depth];
   logic [     Depth-1:0] live_q;
   logic [CountWidth-1:0] count_q;
   logic                  pop_fire;
@@ -37,7 +36,10 @@ module rim_lbuf_queue #(
   assign live_kept  = live_q & ~kill_in;
 
   // Shift and append entries
+  // Keep each entry in a register of its own slot. One array of entries would
+  // be inferred as a memory, which synthesis refuses above 4,096 bits.
   for (genvar slot = 0; slot < Depth; slot++) begin : gen_slot
+    T     entry_q;
     logic shift_in;
     logic append;
 
@@ -51,9 +53,9 @@ module rim_lbuf_queue #(
 
     always_ff @(posedge clk) begin
       if (append) begin
-        entry_q[slot] <= push_data_in;
+        entry_q <= push_data_in;
       end else if (shift_in) begin
-        entry_q[slot] <= entry_q[(slot+1)%Depth];
+        entry_q <= entry_out[(slot+1)%Depth];
       end
     end
 
@@ -71,7 +73,7 @@ module rim_lbuf_queue #(
       end
     end
 
-    assign entry_out[slot] = entry_q[slot];
+    assign entry_out[slot] = entry_q;
     assign occupied_out[slot] = (CountWidth'(slot) < count_q);
   end
 
