@@ -107,10 +107,19 @@ module rim_snp
   assign alloc_tail_clear    = alloc_match & {NumTrackers{trk_alloc_valid}};
   assign alloc_set           = trk_vec_t'(trk_alloc_valid) << trk_alloc.idx;
 
-  always_ff @(posedge clk) begin
-    if (trk_alloc_valid) begin
-      cam_line_q[trk_alloc.idx] <= trk_alloc.line_addr;
+  // Store each line address in a register of its own entry. Every entry is
+  // compared at once, so the storage cannot be a macro, and one array of
+  // entries would be inferred as a memory that synthesis refuses.
+  for (genvar trk = 0; trk < NumTrackers; trk++) begin : gen_cam_line
+    line_addr_t line_q;
+
+    always_ff @(posedge clk) begin
+      if (trk_alloc_valid && (trk_alloc.idx == TrkIdxWidth'(trk))) begin
+        line_q <= trk_alloc.line_addr;
+      end
     end
+
+    assign cam_line_q[trk] = line_q;
   end
 
   // An allocation wins over a free pulse of the same tracker.
