@@ -17,7 +17,7 @@ export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 endif
 
-.PHONY: all lint elab test test-unit test-top model mutants synth synth-unit clean \
+.PHONY: all lint elab test test-unit test-top model mutants synth synth-arrays synth-unit synth-timing clean \
         $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix test-top-,$(BUILDS))
 
 all: lint test elab
@@ -92,16 +92,43 @@ synth:
 	done
 	@python3 syn/report.py $(SYNTH_DIR) $(SYNTH_BUILDS) -- $(SYNTH_UNITS)
 
+# Quick check for inferred arrays over the flow's limit, before a long run
+synth-arrays:
+	@mkdir -p $(SYNTH_DIR)
+	@failed=0; \
+	for build in $(SYNTH_BUILDS); do \
+	  for unit in $(SYNTH_UNITS); do \
+	    echo "synth-arrays: rim_$$unit, $$build build"; \
+	    RIM_BUILD=$$build RIM_UNIT=$$unit yosys -q -l $(SYNTH_DIR)/arrays_$${build}_$$unit.log \
+	      -c syn/arrays.tcl > /dev/null 2>&1 || failed=$$((failed + 1)); \
+	    grep '^arrays: .*over' $(SYNTH_DIR)/arrays_$${build}_$$unit.log || \
+	      echo "synth-arrays: rim_$$unit did not finish, see $(SYNTH_DIR)/arrays_$${build}_$$unit.log"; \
+	  done; \
+	done; \
+	echo "synth-arrays: $$failed runs failed"; \
+	[ $$failed -eq 0 ]
+
 synth-unit:
 	@mkdir -p $(SYNTH_DIR)
-	@rm -f $(SYNTH_REPORTS)/sta_*.txt
+	@rm -f $(SYNTH_REPORTS)/sta_*.txt $(SYNTH_REPORTS)/rtl_commit.txt
 	@echo "synth: rim_$(RIM_UNIT), $(RIM_BUILD) build, log in $(SYNTH_RUN).log"
+	@# Record the commit that was read, marked dirty when the RTL had local changes
+	@mkdir -p $(SYNTH_REPORTS)
+	@commit=$$(git rev-parse --short=7 HEAD 2>/dev/null || echo unknown); \
+	  git diff --quiet HEAD -- rtl 2>/dev/null || commit=$$commit-dirty; \
+	  echo $$commit > $(SYNTH_REPORTS)/rtl_commit.txt
 	@$(SYNTH_FLOW) synth > $(SYNTH_RUN).log 2>&1 || { echo "synth: rim_$(RIM_UNIT) failed"; exit 1; }
-	@echo "synth: rim_$(RIM_UNIT), slow-corner timing"
+	@$(MAKE) --no-print-directory synth-timing RIM_BUILD=$(RIM_BUILD) RIM_UNIT=$(RIM_UNIT)
+
+synth-timing:
+	@rm -f $(SYNTH_REPORTS)/sta_*.txt
+	@echo "synth: rim_$(RIM_UNIT), setup at the slow corner and hold at the fast corner"
 	@RIM_RESULTS=$(CURDIR)/$(SYNTH_DIR)/results/asap7/rim_$(RIM_BUILD)_$(RIM_UNIT)/base \
 	  RIM_REPORTS=$(SYNTH_REPORTS) RIM_DESIGN=rim_$(RIM_UNIT) RIM_SDC=$(CURDIR)/syn/constraints.sdc \
-	  RIM_LIBS="$$($(SYNTH_FLOW) -s print-LIB_FILES 2>/dev/null | sed -n 's/^LIB_FILES: //p')" \
+	  RIM_WC_LIBS="$$($(SYNTH_FLOW) -s print-WC_LIB_FILES 2>/dev/null | sed -n 's/^WC_LIB_FILES: //p')" \
+	  RIM_BC_LIBS="$$($(SYNTH_FLOW) -s print-BC_LIB_FILES 2>/dev/null | sed -n 's/^BC_LIB_FILES: //p')" \
 	  sta -exit -no_init syn/sta.tcl > $(SYNTH_RUN)_sta.log 2>&1 || { echo "synth: rim_$(RIM_UNIT) timing failed"; exit 1; }
+	@grep '^sta: .*slack' $(SYNTH_RUN)_sta.log
 
 clean:
 	rm -rf $(BUILD_DIR)

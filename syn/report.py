@@ -8,10 +8,18 @@ from pathlib import Path
 MEMORY_LIMIT_TEXT = "exceeds SYNTH_MEMORY_MAX_BITS"
 PATH_LINE = re.compile(r"^\s*(?:\d+\s+)?-?[\d.]+\s+-?[\d.]+\s+[v^]\s+(\S+)/(\S+)\s+\((\S+)\)")
 SEQUENTIAL_CELL = re.compile(r"^(DFF|DHL|DLL|SDF|ICG|fakeregfile|fakeram)")
+SUMMARY_LINE = re.compile(r"^(setup_slack_ps|internal_slack_ps|hold_slack_ps) (-?\d+(?:\.\d+)?)$")
+SUMMARY_KEYS = ("setup_slack_ps", "internal_slack_ps", "hold_slack_ps")
+
+
+class ReportError(Exception):
+    pass
 
 
 def read_text(path):
-    return path.read_text() if path.is_file() else ""
+    if not path.is_file():
+        raise ReportError(f"missing {path.name}")
+    return path.read_text()
 
 
 def refused_memories(log_text):
@@ -29,10 +37,28 @@ def refused_memories(log_text):
     return rows
 
 
-def worst_path(report_text):
+def read_summary(text):
+    # Accept only the three slack lines, each once
+    values = {}
+    for line in text.splitlines():
+        match = SUMMARY_LINE.match(line)
+        if not match:
+            raise ReportError(f"unparsed line in sta_summary.txt: {line!r}")
+        if match.group(1) in values:
+            raise ReportError(f"repeated {match.group(1)} in sta_summary.txt")
+        values[match.group(1)] = float(match.group(2))
+    for key in SUMMARY_KEYS:
+        if key not in values:
+            raise ReportError(f"no {key} in sta_summary.txt")
+    return values
+
+
+def worst_path(report_text, name):
     # Take the start, end and combinational cells of the worst path
     start = re.search(r"^Startpoint: (\S+)", report_text, re.M)
     end = re.search(r"^Endpoint: (\S+)", report_text, re.M)
+    if not (start and end and "data arrival time" in report_text):
+        raise ReportError(f"no path in {name}")
     levels = 0
     for line in report_text.splitlines():
         match = PATH_LINE.match(line)
@@ -40,7 +66,7 @@ def worst_path(report_text):
             levels += 1
         if "data arrival time" in line:
             break
-    return (start.group(1) if start else "-", end.group(1) if end else "-", levels)
+    return start.group(1), end.group(1), levels
 
 
 def summarize(work, build, unit):
@@ -50,30 +76,31 @@ def summarize(work, build, unit):
     row = {"name": f"rim_{unit}", "build": build}
 
     # Check how synthesis ended
-    synth_log = read_text(logs / "1_2_yosys.log")
-    stat = read_text(reports / "synth_stat.txt")
+    synth_log = read_text(logs / "1_2_yosys.log") if (logs / "1_2_yosys.log").is_file() else ""
     if MEMORY_LIMIT_TEXT in synth_log:
         row["status"] = "refused: " + ", ".join(refused_memories(synth_log))
         return row
-    cells = re.search(r"^\s*(\d+)\s+\S+\s+cells$", stat, re.M)
-    area = re.search(r"^\s*Chip area for module '\\\S+': ([\d.]+)", stat, re.M)
-    if not (cells and area):
-        row["status"] = "no synthesis result"
-        return row
-    row["cells"] = int(cells.group(1))
-    row["area"] = float(area.group(1))
+    try:
+        stat = read_text(reports / "synth_stat.txt")
+        cells = re.search(r"^\s*(\d+)\s+\S+\s+cells$", stat, re.M)
+        area = re.search(r"^\s*Chip area for module '\\\S+': ([\d.]+)", stat, re.M)
+        if not (cells and area):
+            raise ReportError("no cell count or area in synth_stat.txt")
+        row["cells"] = int(cells.group(1))
+        row["area"] = float(area.group(1))
 
-    # Read the slow-corner timing
-    summary = read_text(reports / "sta_summary.txt")
-    slack = re.search(r"^setup_slack_ps (\S+)", summary, re.M)
-    if not slack:
-        row["status"] = "no timing result"
+        # Read the timing of both corners
+        row.update(read_summary(read_text(reports / "sta_summary.txt")))
+        row["start"], row["end"], row["levels"] = worst_path(
+            read_text(reports / "sta_setup.txt"), "sta_setup.txt")
+        worst_path(read_text(reports / "sta_hold.txt"), "sta_hold.txt")
+        row["commit"] = read_text(reports / "rtl_commit.txt").strip() or "unknown"
+    except ReportError as error:
+        row["status"] = str(error)
         return row
-    row["slack"] = float(slack.group(1))
-    internal = re.search(r"^internal_slack_ps (\S+)", summary, re.M)
-    row["internal"] = float(internal.group(1)) if internal else None
-    row["start"], row["end"], row["levels"] = worst_path(read_text(reports / "sta_setup.txt"))
-    row["status"] = "met" if row["slack"] >= 0 else "missed"
+
+    met = row["setup_slack_ps"] >= 0 and row["hold_slack_ps"] >= 0
+    row["status"] = "met" if met else "missed"
     return row
 
 
@@ -82,27 +109,30 @@ def main():
     split = sys.argv.index("--")
     builds = sys.argv[2:split]
     units = sys.argv[split + 1:]
+    runs = len(builds) * len(units)
 
-    print(f"report: {len(builds) * len(units)} runs in {work}")
-    header = (f"{'unit':<12} {'build':<6} {'cells':>8} {'area um2':>10} {'slack ps':>9} "
-              f"{'levels':>6} {'reg-reg ps':>10}  result")
+    print(f"report: {runs} runs in {work}")
+    header = (f"{'unit':<12} {'build':<6} {'cells':>8} {'area um2':>10} {'setup ps':>9} "
+              f"{'hold ps':>8} {'reg-reg ps':>10} {'levels':>6}  {'commit':<14} result")
     print(header)
     print("-" * len(header))
     failed = 0
     for build in builds:
         for unit in units:
             row = summarize(work, build, unit)
-            if "slack" in row:
-                internal = "-" if row["internal"] is None else f"{row['internal']:.1f}"
+            if row["status"] in ("met", "missed"):
                 print(f"{row['name']:<12} {row['build']:<6} {row['cells']:>8} {row['area']:>10.1f} "
-                      f"{row['slack']:>9.1f} {row['levels']:>6} {internal:>10}  {row['status']}")
-                print(f"{'':<12} worst path {row['start']} -> {row['end']}")
+                      f"{row['setup_slack_ps']:>9.1f} {row['hold_slack_ps']:>8.1f} "
+                      f"{row['internal_slack_ps']:>10.1f} {row['levels']:>6}  {row['commit']:<14} "
+                      f"{row['status']}")
+                print(f"{'':<12} worst setup path {row['start']} -> {row['end']}")
             else:
-                print(f"{row['name']:<12} {row['build']:<6} {'-':>8} {'-':>10} {'-':>9} {'-':>6} {'-':>10}  {row['status']}")
+                print(f"{row['name']:<12} {row['build']:<6} {'-':>8} {'-':>10} {'-':>9} {'-':>8} "
+                      f"{'-':>10} {'-':>6}  {'-':<14} {row['status']}")
             if row["status"] != "met":
                 failed += 1
 
-    print(f"report: {failed} of {len(builds) * len(units)} runs failed or missed the clock")
+    print(f"report: {failed} of {runs} runs failed or missed timing")
     return 1 if failed else 0
 
 

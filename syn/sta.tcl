@@ -1,13 +1,19 @@
-# Slow-corner timing after synthesis
+# Two-corner timing after synthesis
 
 set results $::env(RIM_RESULTS)
 set reports $::env(RIM_REPORTS)
 set design $::env(RIM_DESIGN)
 
-# Read the slow-corner libraries and the netlist
-foreach lib $::env(RIM_LIBS) {
-  read_liberty $lib
+# Read the slow and fast corner libraries
+define_corners WC BC
+foreach lib $::env(RIM_WC_LIBS) {
+  read_liberty -corner WC $lib
 }
+foreach lib $::env(RIM_BC_LIBS) {
+  read_liberty -corner BC $lib
+}
+
+# Read the netlist and the constraints
 read_verilog $results/1_2_yosys.v
 link_design $design
 read_sdc $::env(RIM_SDC)
@@ -19,23 +25,36 @@ if {[llength [get_ports -quiet rst_n]] > 0} {
   set_false_path -from [get_ports rst_n]
 }
 
-puts "sta: $design, worst setup path"
-report_checks -path_delay max -group_path_count 1 -format full \
+# Find the worst path of one corner and check
+proc worst_path {corner delay args} {
+  set paths [find_timing_paths -path_delay $delay -scenes $corner -group_path_count 1 \
+    -sort_by_slack {*}$args]
+  if {[llength $paths] == 0} {
+    error "no $delay path at the $corner corner"
+  }
+  return [lindex $paths 0]
+}
+
+# Report setup at the slow corner and hold at the fast corner
+puts "sta: $design, worst setup path at WC"
+report_checks -path_delay max -scenes WC -group_path_count 1 -format full \
   -fields {fanout} -digits 1 > $reports/sta_setup.txt
-report_checks -path_delay max -group_path_count 1 -format full -fields {fanout} -digits 1 \
-  -from [all_registers -clock_pins] -to [all_registers -data_pins] > $reports/sta_internal.txt
-report_checks -path_delay min -group_path_count 1 -digits 1 > $reports/sta_hold.txt
+report_checks -path_delay max -scenes WC -group_path_count 1 -format full -fields {fanout} \
+  -digits 1 -from [all_registers -clock_pins] -to [all_registers -data_pins] \
+  > $reports/sta_internal.txt
+puts "sta: $design, worst hold path at BC"
+report_checks -path_delay min -scenes BC -group_path_count 1 -format full -digits 1 \
+  > $reports/sta_hold.txt
 
 # Record the worst slacks
-set setup_slack [sta::worst_slack_cmd max]
-set hold_slack [sta::worst_slack_cmd min]
-set internal_path [find_timing_paths -path_delay max -group_path_count 1 \
-  -from [all_registers -clock_pins] -to [all_registers -data_pins]]
+set setup_slack [[worst_path WC max] slack]
+set internal_slack [[worst_path WC max -from [all_registers -clock_pins] \
+  -to [all_registers -data_pins]] slack]
+set hold_slack [[worst_path BC min] slack]
 set out [open $reports/sta_summary.txt w]
 puts $out "setup_slack_ps [format %.1f [sta::time_sta_ui $setup_slack]]"
-if {[llength $internal_path] > 0} {
-  puts $out "internal_slack_ps [format %.1f [sta::time_sta_ui [[lindex $internal_path 0] slack]]]"
-}
+puts $out "internal_slack_ps [format %.1f [sta::time_sta_ui $internal_slack]]"
 puts $out "hold_slack_ps [format %.1f [sta::time_sta_ui $hold_slack]]"
 close $out
-puts "sta: $design, setup slack [format %.1f [sta::time_sta_ui $setup_slack]] ps"
+puts "sta: $design, setup slack [format %.1f [sta::time_sta_ui $setup_slack]] ps at WC,\
+  hold slack [format %.1f [sta::time_sta_ui $hold_slack]] ps at BC"
