@@ -411,8 +411,7 @@ module rim_rd_trackers
 
   always_ff @(posedge clk) begin
     if (link_valid_q) begin
-      rec_q[link_idx_q]  <= link_rec_q;
-      desc_q[link_idx_q] <= link_plan_q.desc;
+      rec_q[link_idx_q] <= link_rec_q;
       if (link_last_revisit_q) begin
         next_q[link_idx_q] <= link_start;
       end
@@ -420,6 +419,21 @@ module rim_rd_trackers
     if (link_behind) begin
       next_q[link_pred] <= link_idx_q;
     end
+  end
+
+  // Store each visit description in a register of its own tracker. The
+  // arbiter reads every entry at once, and one array of entries would be
+  // inferred as a memory that synthesis refuses in the Large build.
+  for (genvar trk = 0; trk < NumTrackers; trk++) begin : gen_desc
+    visit_desc_t desc_entry_q;
+
+    always_ff @(posedge clk) begin
+      if (link_valid_q && (link_idx_q == trk_idx_t'(trk))) begin
+        desc_entry_q <= link_plan_q.desc;
+      end
+    end
+
+    assign desc_q[trk] = desc_entry_q;
   end
 
   // Track whether the last piece of each record is still to be picked
