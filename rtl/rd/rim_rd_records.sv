@@ -274,14 +274,6 @@ module rim_rd_records
 
   always_ff @(posedge clk) begin
     if (open_valid_q) begin
-      shape_q[open_rec_q] <= '{
-          id: open_burst_q.id,
-          offset: open_burst_q.addr[LineOffsetWidth-1:0],
-          len: open_burst_q.len,
-          size: open_burst_q.size,
-          burst: open_burst_q.burst,
-          pieces: open_burst_q.pieces
-      };
       prev_q[open_rec_q] <= match_id;
     end
     if (|chain_match) begin
@@ -290,6 +282,28 @@ module rim_rd_records
     if (succ_head_valid_in) begin
       succ_head_q[succ_head_rec_in] <= succ_head_idx_in;
     end
+  end
+
+  // Store each burst shape in a register of its own record. Every record is
+  // compared at once for the chain tail, and one array of records would be
+  // inferred as a memory that synthesis refuses in the Large build.
+  for (genvar record = 0; record < NumReadBursts; record++) begin : gen_shape
+    rd_shape_t shape_entry_q;
+
+    always_ff @(posedge clk) begin
+      if (open_valid_q && (open_rec_q == rd_burst_id_t'(record))) begin
+        shape_entry_q <= '{
+            id: open_burst_q.id,
+            offset: open_burst_q.addr[LineOffsetWidth-1:0],
+            len: open_burst_q.len,
+            size: open_burst_q.size,
+            burst: open_burst_q.burst,
+            pieces: open_burst_q.pieces
+        };
+      end
+    end
+
+    assign shape_q[record] = shape_entry_q;
   end
 
   // Only the low address bits place the beats of a line
