@@ -74,7 +74,7 @@ mutants:
 model:
 	@$(MAKE) --no-print-directory -C model
 
-# Unit synthesis and slow-corner timing on ASAP7, outside CI
+# Synthesis and two-corner timing on ASAP7, outside CI
 SYNTH_BUILDS ?= small
 SYNTH_UNITS ?= snp order trk req lbuf rd atom axi_in link ras
 SYNTH_DIR := $(BUILD_DIR)/synth
@@ -123,12 +123,15 @@ synth-unit:
 synth-timing:
 	@rm -f $(SYNTH_REPORTS)/sta_*.txt
 	@echo "synth: rim_$(RIM_UNIT), setup at the slow corner and hold at the fast corner"
-	@RIM_RESULTS=$(CURDIR)/$(SYNTH_DIR)/results/asap7/rim_$(RIM_BUILD)_$(RIM_UNIT)/base \
-	  RIM_REPORTS=$(SYNTH_REPORTS) RIM_DESIGN=rim_$(RIM_UNIT) RIM_SDC=$(CURDIR)/syn/constraints.sdc \
-	  RIM_WC_LIBS="$$($(SYNTH_FLOW) -s print-WC_LIB_FILES 2>/dev/null | sed -n 's/^WC_LIB_FILES: //p')" \
-	  RIM_BC_LIBS="$$($(SYNTH_FLOW) -s print-BC_LIB_FILES 2>/dev/null | sed -n 's/^BC_LIB_FILES: //p')" \
+	@$(STA_RUN) RIM_NETLIST=$(CURDIR)/$(SYNTH_DIR)/results/asap7/rim_$(RIM_BUILD)_$(RIM_UNIT)/base/1_2_yosys.v \
+	  RIM_REPORTS=$(SYNTH_REPORTS) RIM_DESIGN=rim_$(RIM_UNIT) \
 	  sta -exit -no_init syn/sta.tcl > $(SYNTH_RUN)_sta.log 2>&1 || { echo "synth: rim_$(RIM_UNIT) timing failed"; exit 1; }
 	@grep '^sta: .*slack' $(SYNTH_RUN)_sta.log
+
+# Two-corner timing with the libraries of the flow configuration
+STA_RUN = RIM_SDC=$(CURDIR)/syn/constraints.sdc \
+  RIM_WC_LIBS="$$($(SYNTH_FLOW) -s print-WC_LIB_FILES 2>/dev/null | sed -n 's/^WC_LIB_FILES: //p')" \
+  RIM_BC_LIBS="$$($(SYNTH_FLOW) -s print-BC_LIB_FILES 2>/dev/null | sed -n 's/^BC_LIB_FILES: //p')"
 
 clean:
 	rm -rf $(BUILD_DIR)

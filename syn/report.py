@@ -8,8 +8,8 @@ from pathlib import Path
 MEMORY_LIMIT_TEXT = "exceeds SYNTH_MEMORY_MAX_BITS"
 PATH_LINE = re.compile(r"^\s*(?:\d+\s+)?-?[\d.]+\s+-?[\d.]+\s+[v^]\s+(\S+)/(\S+)\s+\((\S+)\)")
 SEQUENTIAL_CELL = re.compile(r"^(DFF|DHL|DLL|SDF|ICG|fakeregfile|fakeram)")
-SUMMARY_LINE = re.compile(r"^(setup_slack_ps|internal_slack_ps|hold_slack_ps) (-?\d+(?:\.\d+)?)$")
-SUMMARY_KEYS = ("setup_slack_ps", "internal_slack_ps", "hold_slack_ps")
+SUMMARY_KEYS = ("setup_wc_ps", "hold_bc_ps", "setup_bc_ps", "hold_wc_ps", "internal_wc_ps")
+SUMMARY_LINE = re.compile(r"^(" + "|".join(SUMMARY_KEYS) + r") (-?\d+(?:\.\d+)?)$")
 
 
 class ReportError(Exception):
@@ -38,7 +38,7 @@ def refused_memories(log_text):
 
 
 def read_summary(text):
-    # Accept only the three slack lines, each once
+    # Accept only the slack lines, each once
     values = {}
     for line in text.splitlines():
         match = SUMMARY_LINE.match(line)
@@ -99,7 +99,7 @@ def summarize(work, build, unit):
         row["status"] = str(error)
         return row
 
-    met = row["setup_slack_ps"] >= 0 and row["hold_slack_ps"] >= 0
+    met = row["setup_wc_ps"] >= 0 and row["hold_bc_ps"] >= 0
     row["status"] = "met" if met else "missed"
     return row
 
@@ -122,8 +122,8 @@ def main():
             row = summarize(work, build, unit)
             if row["status"] in ("met", "missed"):
                 print(f"{row['name']:<12} {row['build']:<6} {row['cells']:>8} {row['area']:>10.1f} "
-                      f"{row['setup_slack_ps']:>9.1f} {row['hold_slack_ps']:>8.1f} "
-                      f"{row['internal_slack_ps']:>10.1f} {row['levels']:>6}  {row['commit']:<14} "
+                      f"{row['setup_wc_ps']:>9.1f} {row['hold_bc_ps']:>8.1f} "
+                      f"{row['internal_wc_ps']:>10.1f} {row['levels']:>6}  {row['commit']:<14} "
                       f"{row['status']}")
                 print(f"{'':<12} worst setup path {row['start']} -> {row['end']}")
             else:

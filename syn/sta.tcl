@@ -1,6 +1,6 @@
 # Two-corner timing after synthesis
 
-set results $::env(RIM_RESULTS)
+set netlist $::env(RIM_NETLIST)
 set reports $::env(RIM_REPORTS)
 set design $::env(RIM_DESIGN)
 
@@ -14,7 +14,7 @@ foreach lib $::env(RIM_BC_LIBS) {
 }
 
 # Read the netlist and the constraints
-read_verilog $results/1_2_yosys.v
+read_verilog $netlist
 link_design $design
 read_sdc $::env(RIM_SDC)
 
@@ -26,16 +26,16 @@ if {[llength [get_ports -quiet rst_n]] > 0} {
 }
 
 # Find the worst path of one corner and check
-proc worst_path {corner delay args} {
+proc worst_slack {corner delay args} {
   set paths [find_timing_paths -path_delay $delay -scenes $corner -group_path_count 1 \
     -sort_by_slack {*}$args]
   if {[llength $paths] == 0} {
     error "no $delay path at the $corner corner"
   }
-  return [lindex $paths 0]
+  return [format %.1f [sta::time_sta_ui [[lindex $paths 0] slack]]]
 }
 
-# Report setup at the slow corner and hold at the fast corner
+# Report the worst setup path at WC and the worst hold path at BC
 puts "sta: $design, worst setup path at WC"
 report_checks -path_delay max -scenes WC -group_path_count 1 -format full \
   -fields {fanout} -digits 1 > $reports/sta_setup.txt
@@ -46,15 +46,16 @@ puts "sta: $design, worst hold path at BC"
 report_checks -path_delay min -scenes BC -group_path_count 1 -format full -digits 1 \
   > $reports/sta_hold.txt
 
-# Record the worst slacks
-set setup_slack [[worst_path WC max] slack]
-set internal_slack [[worst_path WC max -from [all_registers -clock_pins] \
-  -to [all_registers -data_pins]] slack]
-set hold_slack [[worst_path BC min] slack]
+# Record the worst slacks of both checks at both corners
+set slack(setup_wc_ps) [worst_slack WC max]
+set slack(hold_bc_ps) [worst_slack BC min]
+set slack(setup_bc_ps) [worst_slack BC max]
+set slack(hold_wc_ps) [worst_slack WC min]
+set slack(internal_wc_ps) [worst_slack WC max -from [all_registers -clock_pins] \
+  -to [all_registers -data_pins]]
 set out [open $reports/sta_summary.txt w]
-puts $out "setup_slack_ps [format %.1f [sta::time_sta_ui $setup_slack]]"
-puts $out "internal_slack_ps [format %.1f [sta::time_sta_ui $internal_slack]]"
-puts $out "hold_slack_ps [format %.1f [sta::time_sta_ui $hold_slack]]"
+foreach name {setup_wc_ps hold_bc_ps setup_bc_ps hold_wc_ps internal_wc_ps} {
+  puts $out "$name $slack($name)"
+}
 close $out
-puts "sta: $design, setup slack [format %.1f [sta::time_sta_ui $setup_slack]] ps at WC,\
-  hold slack [format %.1f [sta::time_sta_ui $hold_slack]] ps at BC"
+puts "sta: $design, setup slack $slack(setup_wc_ps) ps at WC, hold slack $slack(hold_bc_ps) ps at BC"
