@@ -50,23 +50,20 @@ Open questions
 Missed or unmeasured targets
 ----------------------------
 
-* rim_lbuf is refused by the synthesis flow in the Small build, because its
-  fill queue (``rim_lbuf_queue``, two entries of 2,108 bits) is inferred as a
-  4,216-bit array, over the flow's 4,096-bit limit for arrays that are not
-  macros. The row storage uses the register-file macros and is not refused.
-* rim_snp is refused by the synthesis flow in the Large build, because its
-  CAM line array (256 entries of 42 bits, 10,752 bits) is inferred as one
-  array over the limit. The CAM compares every entry in parallel, so it
-  cannot move into a register-file macro, and its storage must be written so
-  that it is not inferred as one array.
 * rim_order meets the clock alone, with 343 ps to spare, but its commit grant
-  is combinational from rim_trk's ``trk_order_commit_ready`` over 31 cells.
-  That path through both units is timed only in part by the unit runs.
-* rim_order in the Large build reached technology mapping after 9 minutes
-  with 2.2 GB of memory and was stopped unfinished after 18 minutes, so it
-  has no figures. The other units of the Large build and rim_top as a whole
-  have not been synthesized, no unit has been timed at the fast corner, and
-  the layout (``make pnr``) does not exist.
+  is combinational from rim_trk's ``trk_order_commit_ready`` over 31 cells
+  and returns to the tracker entries in the same cycle. That loop is timed
+  only by a synthesis of rim_top, and the Small rim_top run has not yet
+  given its figures.
+* No unit of the Large build has been synthesized, and neither has rim_top
+  of the Large build. The Large rim_order run of an older RTL was stopped
+  unfinished in technology mapping after 18 minutes with 2.2 GB of memory.
+* The Small unit rows of the synthesis table, except rim_ras, predate the
+  latest fixes to those units and have no hold figure.
+* The array check of ``make synth-arrays`` does not finish on the Large build
+  of rim_req within 30 minutes, while the Small build takes seconds, so that
+  unit is not checked for inferred arrays over the flow's limit.
+* The layout (``make pnr``) does not exist.
 * Coverage and formal targets do not exist yet.
 * CI misses its ten-minute aim. ``.ci/run`` from a clean clone took 1,755 s
   on a shared eight-core machine, mainly for the Verilator builds, the

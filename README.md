@@ -66,63 +66,78 @@ known-issues list in `doc/known_issues.rst`.
 | Small, unloaded DAT flit to first R beat | 4 cycles | 4 | `make test-top-small` (test_read_latency) |
 
 No layout has been run, so the 360 MHz ASAP7 target is measured only after
-synthesis, unit by unit, as given below.
+synthesis, as given below.
 
 ## Synthesis
 
-`make synth` synthesizes the units one at a time with the stock OpenROAD flow
-scripts on ASAP7 and times each netlist at the slow corner with OpenSTA. It is
-not part of CI. You need the flow scripts installed and `FLOW_HOME` set to
-their `flow` folder. Every run uses `syn/config.mk` and `syn/constraints.sdc`.
-The constraints put the 2.78 ns clock on `clk` and give every other port a
-maximum input and output delay of 556 ps and a minimum of 56 ps. The units
-with arrays behind the RAM wrapper (rim_lbuf, rim_trk, rim_rd, rim_atom) and
-`rim_top` are built with `UseMacros` set, so those arrays use the PDK's
-fakeregfile macros. `SYNTH_BUILDS` (default `small`) and `SYNTH_UNITS`
-(default all ten units) select the runs. The flow output goes to
-`build/synth`, and `syn/report.py` prints the table. The target fails when a
-run is refused or misses the clock.
+`make synth` synthesizes the units of a build one at a time, or `rim_top` as a
+whole, with the stock OpenROAD flow scripts on ASAP7, and times each netlist
+with OpenSTA. It is not part of CI. You need the flow scripts installed and
+`FLOW_HOME` set to their `flow` folder. Every run uses `syn/config.mk` and
+`syn/constraints.sdc`, and the flow output goes to `build/synth`.
+`SYNTH_BUILDS` (default `small`) and `SYNTH_UNITS` (default the ten units)
+select the runs, for example `make synth SYNTH_BUILDS=large SYNTH_UNITS="snp top"`.
+
+| constraint | value |
+|---|---|
+| clock on `clk` | 2.78 ns (360 MHz) |
+| maximum input and output delay | 556 ps, a fifth of the cycle |
+| minimum input and output delay | 56 ps |
+| setup check | slow corner (WC, the SS libraries) |
+| hold check | fast corner (BC, the FF libraries) |
+
+The units with arrays behind the RAM wrapper (rim_lbuf, rim_trk, rim_rd,
+rim_atom) and `rim_top` are built with `UseMacros` set, so those arrays use
+the PDK's fakeregfile macros. The flow refuses any other inferred array over
+4,096 bits. Storage that is read in parallel, such as the rim_snp line CAM,
+the rim_lbuf queues and the rim_rd tracker and record fields, is therefore
+written as one register per entry. `make synth-arrays` runs Yosys on each
+selected unit and lists every inferred array, so you can find one over the
+limit in seconds instead of at the end of a long run.
 
 The timing is taken on the synthesized netlist, before placement, with an
-ideal clock and no wire load. Paths from `rst_n` and the recovery checks are
-left out, because the reset net gets its buffer tree only in layout. The worst
-path of a unit is often an input-to-output path timed against the port delays,
-so a path that runs through two units in `rim_top` is covered only in part.
+ideal clock and no wire load. Paths from `rst_n` and the recovery and removal
+checks are left out, because the reset net gets its buffer tree only in
+layout. A unit's worst path is often an input-to-output path timed against
+the port delays, so only the `rim_top` runs time the paths between units
+against the real ports. `syn/report.py` prints the table below from the
+reports, with the commit whose RTL each run read, and fails on a missing
+report or an unparsed line.
 
-| unit | build | cells | area (µm²) | worst setup slack (ps) | register to register slack (ps) |
-|---|---|---|---|---|---|
-| rim_snp | Small | 33,470 | 4,266 | 1,021 | 1,992 |
-| rim_order | Small | 76,285 | 9,205 | 343 | 999 |
-| rim_trk | Small | 93,354 | 10,993 | 788 | 1,664 |
-| rim_req | Small | 30,636 | 3,422 | 682 | 1,003 |
-| rim_lbuf | Small | refused by the flow | | | |
-| rim_rd | Small | 81,697 | 11,454 | 1,250 | 1,696 |
-| rim_atom | Small | 31,197 | 5,447 | 1,198 | 1,798 |
-| rim_axi_in | Small | 21,546 | 3,157 | 856 | 1,819 |
-| rim_link | Small | 11,871 | 1,770 | 1,253 | 1,946 |
-| rim_ras | Small | 1,798 | 244 | 1,300 | 2,216 |
-| rim_snp | Large | refused by the flow | | | |
+| unit | build | RTL commit | cells | area (µm²) | worst setup slack (ps) | worst hold slack (ps) |
+|---|---|---|---|---|---|---|
+| rim_ras | Small | bbdccb3 | 2,004 | 265 | 1,300 | 37 |
+| rim_snp | Small | e91fd88 or older | 33,470 | 4,266 | 1,021 | not measured |
+| rim_order | Small | e91fd88 or older | 76,285 | 9,205 | 343 | not measured |
+| rim_trk | Small | e91fd88 or older | 93,354 | 10,993 | 788 | not measured |
+| rim_req | Small | e91fd88 or older | 30,636 | 3,422 | 682 | not measured |
+| rim_rd | Small | e91fd88 or older | 81,697 | 11,454 | 1,250 | not measured |
+| rim_atom | Small | e91fd88 or older | 31,197 | 5,447 | 1,198 | not measured |
+| rim_axi_in | Small | e91fd88 or older | 21,546 | 3,157 | 856 | not measured |
+| rim_link | Small | e91fd88 or older | 11,871 | 1,770 | 1,253 | not measured |
 
-The area includes the register-file macros. The rows of rim_req, rim_snp and
-rim_order were measured on the current RTL. The other rows were measured
-before the latest fixes to rim_trk, rim_lbuf, rim_rd, rim_atom, rim_axi_in,
-rim_link and rim_ras, and have not been measured again. Every unit that the flow took
-met the clock. rim_lbuf (Small) and rim_snp (Large) are refused for arrays
-over the flow's 4,096-bit limit, as the known-issues list explains. The Large
-build of rim_order was stopped unfinished in technology mapping, and the other
-units of the Large build and `rim_top` as a whole have not been synthesized.
+The area includes the register-file macros. The rows marked "e91fd88 or older"
+were measured at the slow corner only, on RTL older than the fixes merged
+since to rim_trk, rim_lbuf, rim_rd, rim_atom, rim_axi_in, rim_link, rim_req
+and rim_snp, and have not been measured again. They give a unit's own figures.
+rim_lbuf has no unit row of its own. `rim_top` of the Small build, which times
+every path between units, has no figures yet, and no unit of the Large build
+has been synthesized. `make synth-arrays` finds no inferred array over the
+limit in any unit of either build, except that it does not finish on the Large
+build of rim_req within 30 minutes, so that unit is unchecked.
 
 ## Running
 
 You need Verilator 5.052, slang, Verible and Yosys with `read_slang`.
 
 ```
-make lint     # Verilator -Wall and slang on both builds
-make test     # unit tests and top-level tests of both builds
-make elab     # Yosys elaboration checks on both builds
-make mutants  # the mutant table against the unit tests
-make model    # the rumur protocol models (needs the rumur package)
-make synth    # unit synthesis and timing on ASAP7 (needs the OpenROAD flow scripts)
+make lint          # Verilator -Wall and slang on both builds
+make test          # unit tests and top-level tests of both builds
+make elab          # Yosys elaboration checks on both builds
+make mutants       # the mutant table against the unit tests
+make model         # the rumur protocol models (needs the rumur package)
+make synth         # synthesis and two-corner timing on ASAP7 (needs the OpenROAD flow scripts)
+make synth-arrays  # inferred arrays over the flow's limit, with Yosys
 ```
 
 CI runs `.ci/run`, which calls `make lint`, `make test`, `make elab` and
