@@ -50,11 +50,10 @@ Open questions
 Missed or unmeasured targets
 ----------------------------
 
-* rim_order meets the clock alone, with 343 ps to spare, but its commit grant
-  is combinational from rim_trk's ``trk_order_commit_ready`` over 31 cells
-  and returns to the tracker entries in the same cycle. That loop is timed
-  only by a synthesis of rim_top, and the Small rim_top run has not yet
-  given its figures.
+* The Small rim_top misses hold at the fast corner by 2 ps after synthesis,
+  on the path from a rim_axi_in operand register straight into a rim_atom
+  operand macro. It meets setup with 600 ps to spare, so the rim_order and
+  rim_trk commit loop meets the clock. Figures from ``make synth``.
 * No unit of the Large build has been synthesized, and neither has rim_top
   of the Large build. The Large rim_order run of an older RTL was stopped
   unfinished in technology mapping after 18 minutes with 2.2 GB of memory.

@@ -106,6 +106,7 @@ report or an unparsed line.
 
 | unit | build | RTL commit | cells | area (µm²) | worst setup slack (ps) | worst hold slack (ps) |
 |---|---|---|---|---|---|---|
+| rim_top | Small | 14a38f8 | 429,747 | 60,063 | 600 | -2 |
 | rim_ras | Small | bbdccb3 | 2,004 | 265 | 1,300 | 37 |
 | rim_snp | Small | e91fd88 or older | 33,470 | 4,266 | 1,021 | not measured |
 | rim_order | Small | e91fd88 or older | 76,285 | 9,205 | 343 | not measured |
@@ -120,9 +121,11 @@ The area includes the register-file macros. The rows marked "e91fd88 or older"
 were measured at the slow corner only, on RTL older than the fixes merged
 since to rim_trk, rim_lbuf, rim_rd, rim_atom, rim_axi_in, rim_link, rim_req
 and rim_snp, and have not been measured again. They give a unit's own figures.
-rim_lbuf has no unit row of its own. `rim_top` of the Small build, which times
-every path between units, has no figures yet, and no unit of the Large build
-has been synthesized. `make synth-arrays` finds no inferred array over the
+rim_lbuf has no unit row of its own. The `rim_top` row times every path between units. Its worst setup path runs
+from rim_order's fence event register to a rim_trk entry over 37 cells. Its
+worst hold path runs from a rim_axi_in operand register straight into a
+rim_atom operand macro, whose hold time the ideal clock does not cover. No
+unit of the Large build has been synthesized. `make synth-arrays` finds no inferred array over the
 limit in any unit of either build, except that it does not finish on the Large
 build of rim_req within 30 minutes, so that unit is unchecked.
 
