@@ -142,6 +142,20 @@ Missed or unmeasured targets
   have not been synthesized, no unit has been timed at the fast corner, and
   the layout (``make pnr``) does not exist.
 * The coverage target does not exist yet.
+* The Small rim_top misses hold at the fast corner by 2 ps after synthesis,
+  on the path from a rim_axi_in operand register straight into a rim_atom
+  operand macro. It meets setup with 600 ps to spare, so the rim_order and
+  rim_trk commit loop meets the clock. Figures from ``make synth``.
+* No unit of the Large build has been synthesized, and neither has rim_top
+  of the Large build. The Large rim_order run of an older RTL was stopped
+  unfinished in technology mapping after 18 minutes with 2.2 GB of memory.
+* The Small unit rows of the synthesis table, except rim_ras, predate the
+  latest fixes to those units and have no hold figure.
+* The array check of ``make synth-arrays`` does not finish on the Large build
+  of rim_req within 30 minutes, while the Small build takes seconds, so that
+  unit is not checked for inferred arrays over the flow's limit.
+* The layout (``make pnr``) does not exist.
+* Coverage and formal targets do not exist yet.
 * CI misses its ten-minute aim. ``.ci/run`` from a clean clone took 1,755 s
   on a shared eight-core machine, mainly for the Verilator builds, the
   top-level tests and the mutant runs. It has not been timed on two cores,
