@@ -172,16 +172,6 @@ Design gaps
 * A RetryAck to an Evict, which the home never sends, makes the tracker send
   the Evict again instead of reporting a link protocol violation. This was
   found by reading rim_trk and is not covered by a test.
-* A committed line that a snoop takes with SnpRespData is lost without a log
-  when the link reset drops that SnpRespData before the link has sent it. The
-  tracker is then in ``TRK_DONE`` waiting for the supply, or has its
-  WriteBack data cancelled, and rim_trk's lost-line rule at the link reset
-  counts neither as lost, so no ``ERR_LOST_LINE`` is logged and the stream is
-  not fenced although its B was sent. The drain now waits for every snoop
-  answer, so only a drain that ends by its timeout can do this, for example
-  when the mesh withholds DAT credits, or when a snoop that arrived in the
-  last cycles of such a drain is decided in ``LINK_DEACTIVATE``. This was
-  found by reading rim_trk and rim_snp and is not covered by a test.
 
 Formal proofs
 -------------

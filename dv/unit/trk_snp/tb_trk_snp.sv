@@ -52,6 +52,7 @@ module tb_trk_snp;
   int                                fill_delay_max;
   bit                                drain_test;
   bit                                drain_on_error;
+  bit                                drain_on_supply;
   int                                drain_reset_delay;
   bit                                expect_escalation;
   bit                                expect_parking;
@@ -919,11 +920,15 @@ module tb_trk_snp;
   end
 
   // Snoop lines waiting in the line buffer for the link
+  // The link's DAT acceptance can be held, so that a supplied line is still
+  // waiting when the link is reset.
   int snoop_lines_held = 0;
+  int supply_queue           [$];
+  bit snoop_data_hold = 1'b0;
 
   always @(negedge clk) begin
-    lbuf_link_snp_valid <= rst_n && (snoop_lines_held > 0);
-    link_lbuf_snp_ready <= !chance(percent_stall);
+    lbuf_link_snp_valid <= rst_n && !link_reset && (snoop_lines_held > 0);
+    link_lbuf_snp_ready <= !snoop_data_hold && !chance(percent_stall);
   end
 
   // Messages chosen at the clock edge for the next cycle
@@ -1771,10 +1776,16 @@ module tb_trk_snp;
     end
     if (snp_lbuf_read.valid) begin
       snoop_answered(snoop_line[snp_lbuf_read.header.txn_id], 1'b1, row_data[snp_lbuf_read.idx]);
-      snoop_lines_held++;
     end
-    if (lbuf_link_snp_valid && link_lbuf_snp_ready) begin
+
+    // Queue snoop lines for the link, which the link reset drops
+    if (snp_lbuf_read.valid && !link_reset) begin
+      snoop_lines_held++;
+      supply_queue.push_back(snp_lbuf_read.idx);
+    end
+    if (lbuf_link_snp_valid && link_lbuf_snp_ready && !link_reset && (snoop_lines_held > 0)) begin
       snoop_lines_held--;
+      void'(supply_queue.pop_front());
     end
     if (snp_link_snoop_credit) begin
       snoop_credits++;
@@ -1946,6 +1957,7 @@ module tb_trk_snp;
     fill_delay_max = 3;
     drain_test = 1'b0;
     drain_on_error = 1'b0;
+    drain_on_supply = 1'b0;
     drain_reset_delay = 0;
     expect_escalation = 1'b0;
     expect_parking = 1'b0;
@@ -2100,6 +2112,17 @@ module tb_trk_snp;
         num_lines = 32;
         drain_test = 1'b1;
         drain_on_error = 1'b1;
+        decision_check = 1'b0;
+      end
+      "test_drain_supply_lost": begin
+        percent_partial = 30;
+        percent_snoop = 10;
+        percent_snoop_at_wb = 60;
+        dbid_delay_max = 6;
+        num_lines = 32;
+        drain_test = 1'b1;
+        drain_on_supply = 1'b1;
+        drain_reset_delay = 2;
         decision_check = 1'b0;
       end
       "test_drain_timeout": begin
@@ -2349,14 +2372,19 @@ module tb_trk_snp;
     return quiet;
   endfunction
 
-  // Clear the mesh side at link reset, as the drain and reset of the link do
   // Lost lines at a link reset that does not wait for idle
   // A committed line whose write-back data the home has not taken, and that
-  // no snoop is taking, must be reported lost. Only committed lines may be.
-  bit     lost_expected        [NumTrackers];
-  bit     lost_allowed         [NumTrackers];
-  bit     lost_reported        [NumTrackers];
+  // no snoop is taking, must be reported lost, and so must a line whose
+  // SnpRespData still waits for the link. Only committed lines may be.
+  bit     lost_expected               [NumTrackers];
+  bit     lost_allowed                [NumTrackers];
+  bit     lost_reported               [NumTrackers];
+  bit     supply_unsent               [NumTrackers];
   int     lost_seen = 0;
+  int     lost_target = -1;
+  int     lost_target_stream;
+  int     lost_target_line;
+  bit     lost_target_reported = 1'b0;
   longint idle_rise_cycle = -1;
   bit     link_closed = 1'b0;
   int     stale_dropped = 0;
@@ -2367,13 +2395,32 @@ module tb_trk_snp;
       lost_expected[idx] = 1'b0;
       lost_allowed[idx]  = 1'b0;
       lost_reported[idx] = 1'b0;
+      supply_unsent[idx] = 1'b0;
       if ((trk_seq[idx] < 0) || !shadow_committed[idx]) begin
         continue;
       end
       line = pieces[trk_seq[idx]].line;
+      foreach (supply_queue[position]) begin
+        if (supply_queue[position] == idx) begin
+          supply_unsent[idx] = 1'b1;
+        end
+      end
       lost_allowed[idx] = 1'b1;
-      lost_expected[idx] = owner_bridge[line] && (owner_tag[line] % NumTrackers == idx) &&
-          !snoop_open[line] && !(trk_lbuf_wb.valid && (trk_lbuf_wb.idx == trk_idx_t'(idx)));
+      lost_expected[idx] = supply_unsent[idx] ||
+          (owner_bridge[line] && (owner_tag[line] % NumTrackers == idx) && !snoop_open[line] &&
+           !(trk_lbuf_wb.valid && (trk_lbuf_wb.idx == trk_idx_t'(idx))));
+    end
+  endfunction
+
+  // Pick a committed tracker whose SnpRespData waits for the held link
+  function automatic void pick_supply_target();
+    expect_lost_lines();
+    for (int idx = 0; idx < NumTrackers; idx++) begin
+      if (supply_unsent[idx] && (lost_target < 0)) begin
+        lost_target = idx;
+        lost_target_stream = pieces[trk_seq[idx]].stream;
+        lost_target_line = pieces[trk_seq[idx]].line;
+      end
     end
   endfunction
 
@@ -2393,6 +2440,24 @@ module tb_trk_snp;
       if (!lost_allowed[trk_ras_error.idx]) begin
         fail($sformatf("tracker %0d reported lost without a committed line", trk_ras_error.idx));
       end
+
+      // Check the stream and line of the target
+      if (int'(trk_ras_error.idx) == lost_target) begin
+        lost_target_reported = 1'b1;
+        if (int'(trk_ras_error.stream) != lost_target_stream) begin
+          fail($sformatf(
+               "tracker %0d reported lost for stream %0d, expected %0d",
+               lost_target,
+               trk_ras_error.stream,
+               lost_target_stream
+               ));
+        end
+        if (trk_ras_error.line_addr != line_addr_of(lost_target_line)) begin
+          fail($sformatf(
+               "tracker %0d reported lost for another line than %0d", lost_target, lost_target_line
+               ));
+        end
+      end
       if ((idle_rise_cycle >= 0) && (cycle > idle_rise_cycle + 3)) begin
         fail($sformatf(
              "tracker %0d reported lost after the trackers reported idle", trk_ras_error.idx));
@@ -2400,6 +2465,7 @@ module tb_trk_snp;
     end
   end
 
+  // Clear the mesh side at link reset, as the drain and reset of the link do
   function automatic void mesh_reset();
     home_requests.delete();
     rsp_out.delete();
@@ -2431,6 +2497,11 @@ module tb_trk_snp;
       shadow_doubt[idx] = 1'b1;
     end
     snoop_credits = SnoopQueueDepth;
+
+    // Drop the snoop data still in the line buffer
+    snoop_lines_held = 0;
+    supply_queue.delete();
+    snoop_data_hold = 1'b0;
   endfunction
 
   initial begin
@@ -2507,11 +2578,27 @@ module tb_trk_snp;
       end
       @(negedge clk);
 
-      // Start a drain that will time out while a committed line waits for
-      // its write-back
-      // Wait for several such lines, because one alone can finish its
-      // write-back in the cycles before the reset.
-      if (drain_reset_delay != 0) begin
+      // Hold the link's snoop data until a supplied line waits for it
+      if (drain_on_supply) begin
+        $display("[%0d] snoop data held at the link", cycle);
+        snoop_data_hold = 1'b1;
+        deadline = cycle + 4000;
+        pick_supply_target();
+        while ((lost_target < 0) && (cycle < deadline)) begin
+          @(negedge clk);
+          pick_supply_target();
+        end
+        if (lost_target < 0) begin
+          fail("no snoop took a committed line while the link held its data");
+        end else begin
+          $display("[%0d] tracker %0d supplied line %0d of stream %0d, data held", cycle,
+                   lost_target, lost_target_line, lost_target_stream);
+        end
+      end else if (drain_reset_delay != 0) begin
+        // Start a drain that will time out while a committed line waits for
+        // its write-back
+        // Wait for several such lines, because one alone can finish its
+        // write-back in the cycles before the reset.
         deadline = cycle + 4000;
         expect_lost_lines();
         while ((lost_total() < DrainLostLines) && (cycle < deadline)) begin
@@ -2596,6 +2683,9 @@ module tb_trk_snp;
             cycle, lost_seen, lost_count, idle_rise_cycle, stale_dropped);
         if (lost_count == 0) begin
           fail("no committed line was waiting for its write-back at the reset");
+        end
+        if ((lost_target >= 0) && !lost_target_reported) begin
+          fail($sformatf("line of tracker %0d lost at the reset without a report", lost_target));
         end
       end
       epoch = 1;
