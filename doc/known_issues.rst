@@ -172,6 +172,12 @@ Design gaps
 * A RetryAck to an Evict, which the home never sends, makes the tracker send
   the Evict again instead of reporting a link protocol violation. This was
   found by reading rim_trk and is not covered by a test.
+* A RetryAck to a WriteBackFull leaves its tracker in ``TRK_WRITE_BACK``
+  with its committed line, so the drain that the protocol violation starts
+  ends only by the drain timeout, and never when ``drain_timeout`` is zero.
+  A CompDBIDResp dropped for bad parity does the same. Only the tracker
+  testbench covers the RetryAck (test_write_back_retry). No top-level test
+  sends one.
 
 Formal proofs
 -------------
@@ -208,13 +214,6 @@ Formal proofs
   not been run again.
 * ERR_PARKED is logged for every parked tracker, since no threshold register
   exists.
-* A RetryAck to a WriteBackFull, which the home never sends either, makes the
-  tracker wait for a CreditGrant and send the WriteBackFull again instead of
-  reporting a link protocol violation, as it now does for an Evict. This was
-  found by reading rim_trk and is not covered by a test. The home model of the
-  tracker testbench follows the coherent-port chapter and refuses neither
-  request, so the resend path of a WriteBackFull is no longer exercised
-  there.
 * rim_link reports one error event per cycle. When a parity error and a
   protocol violation are found in one cycle, only the parity error is logged.
 * ``RegIrqStatus`` can set bits 0, 14 and 15 if an error event arrives with

@@ -508,8 +508,8 @@ Retry and credit grants
 
 A home may refuse a ReadOnce, ReadUnique, MakeUnique or WritePtl with RetryAck.
 It never refuses a WriteBackFull, an Evict or a request with ``credited`` set.
-A RetryAck ends the tag's outstanding state. A RetryAck to an Evict is a link
-protocol violation (see :doc:`spec_errors`).
+A RetryAck ends the tag's outstanding state. A RetryAck to a WriteBackFull or
+to an Evict is a link protocol violation (see :doc:`spec_errors`).
 
 CreditGrants are counted per home and are not tied to a tracker.
 

@@ -214,6 +214,11 @@ these is a link protocol violation.
   while no link error has been found since the link came up.
 * A response other than Comp to an Evict, a RetryAck included, because the
   home never refuses an Evict.
+* A RetryAck to a WriteBackFull, because the home never refuses a
+  WriteBackFull. The WriteBackFull is not sent again. Its committed line
+  stays with the tracker, which answers a snoop with it, and the line is
+  logged as ``ERR_LOST_LINE`` at the link reset if no snoop has taken it
+  (see `Link drain and reset`_).
 
 The mesh's obligations on credits and on the link acknowledge, given in
 :doc:`spec_coherent_port`, are not checked.

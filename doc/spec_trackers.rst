@@ -401,6 +401,13 @@ same path as every other unexpected message, which starts the link drain (see
 :doc:`spec_errors`). The Evict is not sent again, and the tracker goes to
 ``TRK_DONE``, so the drain does not wait for a Comp that will not come.
 
+The home never refuses a WriteBackFull either. A RetryAck to it is left
+unused by the tracker in ``TRK_WRITE_BACK`` and reported as an unexpected
+message, and the WriteBackFull is not sent again. The tracker stays in
+``TRK_WRITE_BACK`` with its committed line, so a snoop can still take the
+line with SnpRespData. The drain then ends only by its timeout, and at the
+link reset the line is logged as lost unless a snoop has taken it.
+
 Tags and generations
 --------------------
 

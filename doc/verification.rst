@@ -66,8 +66,9 @@ Unit testbenches
        and grant, late responses, a model of the line buffer's bank queues
        that writes each row only at its reported fill, with snoops and
        commits next to the fill write (test_fill_race), a refused Evict
-       that starts the drain (test_evict_retry), and a drain that times out
-       while the link holds a supplied line's SnpRespData
+       that starts the drain (test_evict_retry), a refused WriteBackFull
+       whose line is then logged lost (test_write_back_retry), and a drain
+       that times out while the link holds a supplied line's SnpRespData
        (test_drain_supply_lost)
    * - ``test-snp``, ``test-req``
      - the line CAM and snoop flow with the snoops still to answer, and the

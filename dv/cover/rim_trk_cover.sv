@@ -96,8 +96,9 @@ module rim_trk_cover
 
   // Every transition of the tracker state machine
   // A refused request is sent again straight from TRK_RETRY_WAIT, and an Evict
-  // leaves from TRK_REQUEST. The home never refuses an Evict, so the retry
-  // moves of TRK_EVICT have no point.
+  // leaves from TRK_REQUEST. The home never refuses an Evict or a
+  // WriteBackFull, so neither TRK_EVICT nor TRK_WRITE_BACK moves to
+  // TRK_RETRY_WAIT.
   move_free_to_chained :
   cover property (@(posedge clk) disable iff (!rst_n) move_seen[TRK_FREE][TRK_CHAINED]);
   move_free_to_wait_order :
@@ -140,8 +141,6 @@ module rim_trk_cover
   cover property (@(posedge clk) disable iff (!rst_n) move_seen[TRK_WAIT_GRANT][TRK_REQUEST]);
   move_retry_wait_to_wait_grant :
   cover property (@(posedge clk) disable iff (!rst_n) move_seen[TRK_RETRY_WAIT][TRK_WAIT_GRANT]);
-  move_retry_wait_to_write_back :
-  cover property (@(posedge clk) disable iff (!rst_n) move_seen[TRK_RETRY_WAIT][TRK_WRITE_BACK]);
   move_retry_wait_to_write_ptl :
   cover property (@(posedge clk) disable iff (!rst_n) move_seen[TRK_RETRY_WAIT][TRK_WRITE_PTL]);
   move_retry_wait_to_done :
@@ -166,8 +165,6 @@ module rim_trk_cover
   cover property (@(posedge clk) disable iff (!rst_n) move_seen[TRK_COMMITTED][TRK_DONE]);
   move_write_back_to_wb_data :
   cover property (@(posedge clk) disable iff (!rst_n) move_seen[TRK_WRITE_BACK][TRK_WB_DATA]);
-  move_write_back_to_retry_wait :
-  cover property (@(posedge clk) disable iff (!rst_n) move_seen[TRK_WRITE_BACK][TRK_RETRY_WAIT]);
   move_wb_data_to_done :
   cover property (@(posedge clk) disable iff (!rst_n) move_seen[TRK_WB_DATA][TRK_DONE]);
   move_read_data_to_done :

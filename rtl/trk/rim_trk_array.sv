@@ -107,14 +107,14 @@ module rim_trk_array
     end
 
     // Answer a RetryAck
-    // A write-back whose line a snoop took meanwhile needs no resend, and a
-    // drain fails a refused ownership request instead of waiting.
+    // A failed piece drops its refused request, and a drain fails a refused
+    // request instead of letting it wait for a CreditGrant. Only ownership,
+    // read and WritePtl requests get here, because a RetryAck to a
+    // WriteBackFull or an Evict is left unused and reported as unexpected.
     if (act_retry) begin
       if (v.failed_now && (q.state == TRK_WAIT_GRANT)) begin
         d.state = TRK_DONE;
-      end else if (q.wb_cancel && (q.state == TRK_WRITE_BACK)) begin
-        d.state = TRK_DONE;
-      end else if (sh.drain && (q.state != TRK_WRITE_BACK)) begin
+      end else if (sh.drain) begin
         if (v.is_read) begin
           act_read_fail = 1'b1;
         end else begin
@@ -230,8 +230,7 @@ module rim_trk_array
         (q.state == TRK_COMMITTED) ||
         ((q.state == TRK_DONE) && ev.wb_leaving && !q.wb_cancel) ||
         ((q.state == TRK_WRITE_BACK) && !q.wb_cancel) ||
-        ((q.state == TRK_WB_DATA) && !q.wb_cancel && !q.wb_inflight) ||
-        ((q.state == TRK_RETRY_WAIT) && (q.opcode == REQ_WRITE_BACK_FULL));
+        ((q.state == TRK_WB_DATA) && !q.wb_cancel && !q.wb_inflight);
 
     // Answer the R beat of a failed atomic
     // An atomic owes its R answer until its ALU row write returns the original

@@ -342,28 +342,10 @@ package rim_trk_fsm_pkg;
       // Refused and waiting for a credit grant
       TRK_RETRY_WAIT: begin
         if (ev.sent) begin
-          unique case (q.opcode)
-            REQ_WRITE_BACK_FULL: d.state = TRK_WRITE_BACK;
-            REQ_WRITE_PTL: d.state = TRK_WRITE_PTL;
-            default: d.state = TRK_WAIT_GRANT;
-          endcase
+          d.state = (q.opcode == REQ_WRITE_PTL) ? TRK_WRITE_PTL : TRK_WAIT_GRANT;
           d.phase = PTL_WAIT_DBID;
-          if (ev.snoop && (q.opcode == REQ_WRITE_BACK_FULL)) begin
-            snoop_answer.result = SNOOP_SUPPLY_WB_SENT;
-            d.wb_cancel = 1'b1;
-            act_supply = 1'b1;
-          end
           if (v.fail_now) begin
             d.failed = 1'b1;
-          end
-        end else if (ev.snoop && (q.opcode == REQ_WRITE_BACK_FULL)) begin
-          snoop_answer.result = SNOOP_SUPPLY;
-          d.state = TRK_DONE;
-          act_supply = 1'b1;
-        end else if (q.opcode == REQ_WRITE_BACK_FULL) begin
-          if (v.timeout) begin
-            d.timeout_logged = 1'b1;
-            new_err = ERR_WB_TIMEOUT;
           end
         end else if (v.fail_now || sh.drain || v.timeout) begin
           if (v.is_read) begin
@@ -466,15 +448,14 @@ package rim_trk_fsm_pkg;
       end
 
       // WriteBackFull outstanding
+      // The home never refuses a WriteBackFull. A RetryAck is left unused, so
+      // it is reported as unexpected, and the line stays here for a snoop.
       TRK_WRITE_BACK: begin
         if (v.rsp_valid) begin
           if (v.rsp_opcode == RSP_COMP_DBID) begin
             rsp_used  = 1'b1;
             rsp_error = (v.rsp_err != RESP_OK);
             d.state   = TRK_WB_DATA;
-          end else if (v.rsp_opcode == RSP_RETRY_ACK) begin
-            rsp_used  = 1'b1;
-            act_retry = 1'b1;
           end
         end else if (v.timeout) begin
           d.timeout_logged = 1'b1;

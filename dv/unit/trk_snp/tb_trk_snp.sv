@@ -48,6 +48,7 @@ module tb_trk_snp;
   int                                late_delay;
   int                                percent_evict_slow;
   int                                percent_evict_retry;
+  int                                percent_write_back_retry;
   int                                percent_snoop_at_ack;
   int                                fill_delay_max;
   bit                                drain_test;
@@ -294,8 +295,10 @@ module tb_trk_snp;
   int snoops_near_fill = 0;
   int commits_near_fill = 0;
   int fills_waited = 0;
-  int evict_retry_idx = -1;
-  longint evict_retry_cycle = -1;
+  int write_back_retries = 0;
+  int refused_idx = -1;
+  longint refused_cycle = -1;
+  string refused_name;
   longint protocol_error_cycle = -1;
 
   function automatic void fail(string message);
@@ -822,17 +825,29 @@ module tb_trk_snp;
             end
           end
           REQ_WRITE_BACK_FULL: begin
-            send_rsp(RSP_COMP_DBID, RESP_OK, line, tag, 1 + $urandom_range(dbid_delay_max));
-            wait_data_tag[line] = tag;
-            wait_ptl[line] = 1'b0;
             served = 1'b1;
+            if (!link_drain && (write_back_retries == 0) && chance(percent_write_back_retry)) begin
+              // Refuse one WriteBackFull, which the protocol forbids
+              send_rsp(RSP_RETRY_ACK, RESP_OK, line, tag, 1);
+              write_back_retries++;
+              refused_idx = request.idx;
+              refused_cycle = cycle;
+              refused_name = "WriteBackFull";
+              lost_target = request.idx;
+              lost_target_stream = pieces[request.seq].stream;
+              lost_target_line = line;
+            end else begin
+              send_rsp(RSP_COMP_DBID, RESP_OK, line, tag, 1 + $urandom_range(dbid_delay_max));
+              wait_data_tag[line] = tag;
+              wait_ptl[line] = 1'b0;
 
-            // Snoop the line while its write-back is under way
-            if ((snoop_credits > 0) && owner_bridge[line] && !snoop_open[line] && chance(
-                    percent_snoop_at_wb
-                )) begin
-              send_snoop(line);
-              snoop_credits--;
+              // Snoop the line while its write-back is under way
+              if ((snoop_credits > 0) && owner_bridge[line] && !snoop_open[line] && chance(
+                      percent_snoop_at_wb
+                  )) begin
+                send_snoop(line);
+                snoop_credits--;
+              end
             end
           end
           default: begin
@@ -840,8 +855,9 @@ module tb_trk_snp;
               // Refuse one Evict, which the protocol forbids
               send_rsp(RSP_RETRY_ACK, RESP_OK, line, tag, 1);
               evict_retries++;
-              evict_retry_idx   = request.idx;
-              evict_retry_cycle = cycle;
+              refused_idx   = request.idx;
+              refused_cycle = cycle;
+              refused_name  = "Evict";
             end else begin
               if (owner_bridge[line] && (owner_tag[line] % NumTrackers == request.idx)) begin
                 owner_bridge[line] = 1'b0;
@@ -1449,7 +1465,12 @@ module tb_trk_snp;
         check_chain(idx, request.opcode);
         home_requests.push_back(request);
         unique case (request.opcode)
-          REQ_WRITE_BACK_FULL: shadow_wb_sent[idx] = 1'b1;
+          REQ_WRITE_BACK_FULL: begin
+            if (shadow_wb_sent[idx]) begin
+              fail($sformatf("tracker %0d sent its WriteBackFull again", idx));
+            end
+            shadow_wb_sent[idx] = 1'b1;
+          end
           REQ_EVICT: begin
             shadow_held[idx] = 1'b0;
             if (evict_sent[idx]) begin
@@ -1512,10 +1533,6 @@ module tb_trk_snp;
             shadow_held[idx] = 1'b1;
             shadow_evicting[idx] = pieces[trk_seq[idx]].failed || link_drain;
           end
-        end
-        if ((link_trk_rsp[slot].opcode == RSP_RETRY_ACK) &&
-            (trk_req_opcode[idx] == REQ_WRITE_BACK_FULL)) begin
-          shadow_wb_sent[idx] = 1'b0;
         end
       end
     end
@@ -1834,12 +1851,13 @@ module tb_trk_snp;
     // Errors
     if (trk_link_protocol_error) begin
       protocol_errors++;
-      if ((evict_retry_idx >= 0) && (protocol_error_cycle < 0)) begin
+      if ((refused_idx >= 0) && (protocol_error_cycle < 0)) begin
         protocol_error_cycle = cycle;
-        if (cycle > evict_retry_cycle + 8) begin
+        if (cycle > refused_cycle + 8) begin
           fail($sformatf(
-               "RetryAck to an Evict reported %0d cycles after it was sent",
-               cycle - evict_retry_cycle
+               "RetryAck to a %s reported %0d cycles after it was sent",
+               refused_name,
+               cycle - refused_cycle
                ));
         end
       end else begin
@@ -1953,6 +1971,7 @@ module tb_trk_snp;
     late_delay = 0;
     percent_evict_slow = 0;
     percent_evict_retry = 0;
+    percent_write_back_retry = 0;
     percent_snoop_at_ack = 0;
     fill_delay_max = 3;
     drain_test = 1'b0;
@@ -2112,6 +2131,16 @@ module tb_trk_snp;
         num_lines = 32;
         drain_test = 1'b1;
         drain_on_error = 1'b1;
+        decision_check = 1'b0;
+      end
+      "test_write_back_retry": begin
+        percent_read = 20;
+        percent_partial = 30;
+        percent_write_back_retry = 30;
+        num_lines = 32;
+        drain_test = 1'b1;
+        drain_on_error = 1'b1;
+        drain_reset_delay = 2;
         decision_check = 1'b0;
       end
       "test_drain_supply_lost": begin
@@ -2307,6 +2336,16 @@ module tb_trk_snp;
                ));
         end
       end
+      "test_write_back_retry": begin
+        if ((write_back_retries == 0) || (protocol_error_cycle < 0) || !lost_target_reported) begin
+          fail($sformatf(
+               "WriteBackFulls refused %0d, protocol error reported %0d, line reported lost %0d",
+               write_back_retries,
+               protocol_error_cycle >= 0,
+               lost_target_reported
+               ));
+        end
+      end
       "test_chain_data": begin
         if (chain_data_waits == 0) begin
           fail("no chained piece waited for write-back data in the line buffer");
@@ -2356,8 +2395,8 @@ module tb_trk_snp;
     $display(
         "[%0d] fills held in their bank %0d, snoops next to a fill %0d, commits next to one %0d",
         cycle, fills_waited, snoops_near_fill, commits_near_fill);
-    $display("[%0d] Evicts refused %0d, protocol errors %0d", cycle, evict_retries,
-             protocol_errors);
+    $display("[%0d] Evicts refused %0d, WriteBackFulls refused %0d, protocol errors %0d", cycle,
+             evict_retries, write_back_retries, protocol_errors);
   endfunction
 
   function automatic bit all_quiet();
