@@ -156,12 +156,6 @@ has count 0 and is named in ``dv/cover/known_misses.txt``, so
 Design gaps
 -----------
 
-* The tracker chapter says that a refused request passes through
-  ``TRK_REQUEST`` again and that a failed owned line waits in ``TRK_EVICT``.
-  rim_trk sends a refused request again straight from ``TRK_RETRY_WAIT``,
-  and a failed owned line goes to ``TRK_REQUEST`` to send its Evict first.
-  The cover points follow rim_trk.
-
 * rim_trk counts a fill as done at its command, not when rim_lbuf writes the
   row. A snoop of a row whose write is still queued is excluded only by an
   assertion in rim_lbuf.

@@ -49,12 +49,14 @@ Tracker states
        read waits here for its release, and an escalated write or atomic
        waits here for commit permission.
    * - ``TRK_REQUEST``
-     - Wants to send its request on REQ.
+     - Wants to send its request on REQ. The request is a ReadOnce,
+       ReadUnique, MakeUnique or WritePtl, or the Evict of a failed owned
+       line.
    * - ``TRK_WAIT_GRANT``
      - Its request is sent and it waits for Comp or CompData.
    * - ``TRK_RETRY_WAIT``
      - Its request was refused with RetryAck and it waits for a CreditGrant
-       from that home.
+       from that home. The request is sent again from this state.
    * - ``TRK_FILL``
      - The CompData of its ReadUnique is queued in rim_lbuf, and the tracker
        waits for the report of its row write (see `Fills`_).
@@ -85,8 +87,8 @@ Life of each kind of piece
 --------------------------
 
 The tables give the normal life of each kind. A chained piece first waits in
-``TRK_CHAINED``, and a refused request passes through ``TRK_RETRY_WAIT`` and
-``TRK_REQUEST`` again, as described under `Retry and credit grants`_. A
+``TRK_CHAINED``. A refused request waits in ``TRK_RETRY_WAIT`` and is sent
+again from there, as described under `Retry and credit grants`_. A
 tracker whose line is taken by a snoop in ``TRK_OWNED`` or ``TRK_ATOMIC``
 returns to ``TRK_REQUEST`` and requests the line again, as described under
 losses in :doc:`spec_coherent_port`.
@@ -284,7 +286,8 @@ piece has gone.
        CompAck and the line is released with Evict. A response with an error
        that grants nothing ends the wait without CompAck.
    * - Owns the line, uncommitted
-     - Sends Evict and waits in ``TRK_EVICT`` for Comp.
+     - Goes to ``TRK_REQUEST`` with Evict as its request. Once the Evict
+       is sent, it waits in ``TRK_EVICT`` for Comp.
    * - Read with data on its way to R
      - Its remaining beats are answered with SLVERR.
 
@@ -391,8 +394,9 @@ Retry and credit grants
 A home may refuse a request with RetryAck. The tracker then leaves the
 outstanding state, joins the retry list of that home in ``TRK_RETRY_WAIT`` and
 waits for a CreditGrant. The protocol rules for grants are given in
-:doc:`spec_coherent_port`. When a grant is assigned to the tracker, it returns
-to ``TRK_REQUEST`` and resends its request with ``credited`` set.
+:doc:`spec_coherent_port`. When a grant is assigned to the tracker, rim_req
+sends the request again straight from ``TRK_RETRY_WAIT``, with ``credited``
+set, and the tracker moves on as it would from ``TRK_REQUEST``.
 
 The home never refuses an Evict. A tracker in ``TRK_EVICT`` ends its wait at
 the first response of its tag. A Comp ends it normally. Any other response,
