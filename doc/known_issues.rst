@@ -247,10 +247,17 @@ reports them without failing, while any other survivor fails the run.
        after reset. This changes only the order of R beats of different IDs,
        which the interface leaves free, so no test written from the
        specification can see it. It is not equivalent cycle by cycle.
-   * - M25
-     - rim_trk marks an Evict as cancelled when it is sent. The flag was read
-       only when the Evict got a RetryAck. A RetryAck to an Evict is now a
-       link protocol violation that ends the Evict whatever the flag holds,
-       so nothing reads the flag in the Evict states and the fault changes no
-       output. It has not been proved equivalent with eqy, and the table's
-       two waivers are spent.
+   * - M31
+     - rim_trk leaves a read unmarked as failed in the step that fails it
+       (``act_read_fail``). That step also sends the read to
+       ``TRK_READ_DATA`` or ``TRK_DONE`` and queues its SLVERR answer from
+       ``rd_reported``, and in those two states nothing reads ``failed``.
+       A late response finds its generation marked, a RetryAck or grant
+       finds no request outstanding, and allocation clears the flag before
+       the tracker is used again, so the fault changes no output and no
+       test written from the specification can see it.
+       ``prove_equivalent.py`` on ``rim_trk_array`` in the Small build was
+       stopped undecided after 25 minutes, still cutting the design into
+       partitions. A proof that matches registers one cycle deep would not
+       decide it anyway, because the flag's register differs between the two
+       designs. The table's two waivers are spent.
