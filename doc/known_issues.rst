@@ -192,12 +192,6 @@ has count 0 and is named in ``dv/cover/known_misses.txt``, so
 Design gaps
 -----------
 
-* The tracker chapter says that a refused request passes through
-  ``TRK_REQUEST`` again and that a failed owned line waits in ``TRK_EVICT``.
-  rim_trk sends a refused request again straight from ``TRK_RETRY_WAIT``,
-  and a failed owned line goes to ``TRK_REQUEST`` to send its Evict first.
-  The cover points follow rim_trk.
-
 * rim_trk counts a fill as done at its command, not when rim_lbuf writes the
   row. A snoop of a row whose write is still queued is excluded only by an
   assertion in rim_lbuf.
@@ -211,16 +205,12 @@ Design gaps
 * A RetryAck to an Evict, which the home never sends, makes the tracker send
   the Evict again instead of reporting a link protocol violation. This was
   found by reading rim_trk and is not covered by a test.
-* A committed line that a snoop takes with SnpRespData is lost without a log
-  when the link reset drops that SnpRespData before the link has sent it. The
-  tracker is then in ``TRK_DONE`` waiting for the supply, or has its
-  WriteBack data cancelled, and rim_trk's lost-line rule at the link reset
-  counts neither as lost, so no ``ERR_LOST_LINE`` is logged and the stream is
-  not fenced although its B was sent. The drain now waits for every snoop
-  answer, so only a drain that ends by its timeout can do this, for example
-  when the mesh withholds DAT credits, or when a snoop that arrived in the
-  last cycles of such a drain is decided in ``LINK_DEACTIVATE``. This was
-  found by reading rim_trk and rim_snp and is not covered by a test.
+* A RetryAck to a WriteBackFull leaves its tracker in ``TRK_WRITE_BACK``
+  with its committed line, so the drain that the protocol violation starts
+  ends only by the drain timeout, and never when ``drain_timeout`` is zero.
+  A CompDBIDResp dropped for bad parity does the same. Only the tracker
+  testbench covers the RetryAck (test_write_back_retry). No top-level test
+  sends one.
 
 Formal proofs
 -------------
@@ -257,13 +247,6 @@ Formal proofs
   not been run again.
 * ERR_PARKED is logged for every parked tracker, since no threshold register
   exists.
-* A RetryAck to a WriteBackFull, which the home never sends either, makes the
-  tracker wait for a CreditGrant and send the WriteBackFull again instead of
-  reporting a link protocol violation, as it now does for an Evict. This was
-  found by reading rim_trk and is not covered by a test. The home model of the
-  tracker testbench follows the coherent-port chapter and refuses neither
-  request, so the resend path of a WriteBackFull is no longer exercised
-  there.
 * rim_link reports one error event per cycle. When a parity error and a
   protocol violation are found in one cycle, only the parity error is logged.
 * ``RegIrqStatus`` can set bits 0, 14 and 15 if an error event arrives with
@@ -321,10 +304,17 @@ reports them without failing, while any other survivor fails the run.
        after reset. This changes only the order of R beats of different IDs,
        which the interface leaves free, so no test written from the
        specification can see it. It is not equivalent cycle by cycle.
-   * - M25
-     - rim_trk marks an Evict as cancelled when it is sent. The flag was read
-       only when the Evict got a RetryAck. A RetryAck to an Evict is now a
-       link protocol violation that ends the Evict whatever the flag holds,
-       so nothing reads the flag in the Evict states and the fault changes no
-       output. It has not been proved equivalent with eqy, and the table's
-       two waivers are spent.
+   * - M31
+     - rim_trk leaves a read unmarked as failed in the step that fails it
+       (``act_read_fail``). That step also sends the read to
+       ``TRK_READ_DATA`` or ``TRK_DONE`` and queues its SLVERR answer from
+       ``rd_reported``, and in those two states nothing reads ``failed``.
+       A late response finds its generation marked, a RetryAck or grant
+       finds no request outstanding, and allocation clears the flag before
+       the tracker is used again, so the fault changes no output and no
+       test written from the specification can see it.
+       ``prove_equivalent.py`` on ``rim_trk_array`` in the Small build was
+       stopped undecided after 25 minutes, still cutting the design into
+       partitions. A proof that matches registers one cycle deep would not
+       decide it anyway, because the flag's register differs between the two
+       designs. The table's two waivers are spent.

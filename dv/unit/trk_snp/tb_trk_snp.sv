@@ -48,10 +48,12 @@ module tb_trk_snp;
   int                                late_delay;
   int                                percent_evict_slow;
   int                                percent_evict_retry;
+  int                                percent_write_back_retry;
   int                                percent_snoop_at_ack;
   int                                fill_delay_max;
   bit                                drain_test;
   bit                                drain_on_error;
+  bit                                drain_on_supply;
   int                                drain_reset_delay;
   bit                                expect_escalation;
   bit                                expect_parking;
@@ -293,8 +295,10 @@ module tb_trk_snp;
   int snoops_near_fill = 0;
   int commits_near_fill = 0;
   int fills_waited = 0;
-  int evict_retry_idx = -1;
-  longint evict_retry_cycle = -1;
+  int write_back_retries = 0;
+  int refused_idx = -1;
+  longint refused_cycle = -1;
+  string refused_name;
   longint protocol_error_cycle = -1;
 
   function automatic void fail(string message);
@@ -821,17 +825,29 @@ module tb_trk_snp;
             end
           end
           REQ_WRITE_BACK_FULL: begin
-            send_rsp(RSP_COMP_DBID, RESP_OK, line, tag, 1 + $urandom_range(dbid_delay_max));
-            wait_data_tag[line] = tag;
-            wait_ptl[line] = 1'b0;
             served = 1'b1;
+            if (!link_drain && (write_back_retries == 0) && chance(percent_write_back_retry)) begin
+              // Refuse one WriteBackFull, which the protocol forbids
+              send_rsp(RSP_RETRY_ACK, RESP_OK, line, tag, 1);
+              write_back_retries++;
+              refused_idx = request.idx;
+              refused_cycle = cycle;
+              refused_name = "WriteBackFull";
+              lost_target = request.idx;
+              lost_target_stream = pieces[request.seq].stream;
+              lost_target_line = line;
+            end else begin
+              send_rsp(RSP_COMP_DBID, RESP_OK, line, tag, 1 + $urandom_range(dbid_delay_max));
+              wait_data_tag[line] = tag;
+              wait_ptl[line] = 1'b0;
 
-            // Snoop the line while its write-back is under way
-            if ((snoop_credits > 0) && owner_bridge[line] && !snoop_open[line] && chance(
-                    percent_snoop_at_wb
-                )) begin
-              send_snoop(line);
-              snoop_credits--;
+              // Snoop the line while its write-back is under way
+              if ((snoop_credits > 0) && owner_bridge[line] && !snoop_open[line] && chance(
+                      percent_snoop_at_wb
+                  )) begin
+                send_snoop(line);
+                snoop_credits--;
+              end
             end
           end
           default: begin
@@ -839,8 +855,9 @@ module tb_trk_snp;
               // Refuse one Evict, which the protocol forbids
               send_rsp(RSP_RETRY_ACK, RESP_OK, line, tag, 1);
               evict_retries++;
-              evict_retry_idx   = request.idx;
-              evict_retry_cycle = cycle;
+              refused_idx   = request.idx;
+              refused_cycle = cycle;
+              refused_name  = "Evict";
             end else begin
               if (owner_bridge[line] && (owner_tag[line] % NumTrackers == request.idx)) begin
                 owner_bridge[line] = 1'b0;
@@ -919,11 +936,15 @@ module tb_trk_snp;
   end
 
   // Snoop lines waiting in the line buffer for the link
+  // The link's DAT acceptance can be held, so that a supplied line is still
+  // waiting when the link is reset.
   int snoop_lines_held = 0;
+  int supply_queue           [$];
+  bit snoop_data_hold = 1'b0;
 
   always @(negedge clk) begin
-    lbuf_link_snp_valid <= rst_n && (snoop_lines_held > 0);
-    link_lbuf_snp_ready <= !chance(percent_stall);
+    lbuf_link_snp_valid <= rst_n && !link_reset && (snoop_lines_held > 0);
+    link_lbuf_snp_ready <= !snoop_data_hold && !chance(percent_stall);
   end
 
   // Messages chosen at the clock edge for the next cycle
@@ -1444,7 +1465,12 @@ module tb_trk_snp;
         check_chain(idx, request.opcode);
         home_requests.push_back(request);
         unique case (request.opcode)
-          REQ_WRITE_BACK_FULL: shadow_wb_sent[idx] = 1'b1;
+          REQ_WRITE_BACK_FULL: begin
+            if (shadow_wb_sent[idx]) begin
+              fail($sformatf("tracker %0d sent its WriteBackFull again", idx));
+            end
+            shadow_wb_sent[idx] = 1'b1;
+          end
           REQ_EVICT: begin
             shadow_held[idx] = 1'b0;
             if (evict_sent[idx]) begin
@@ -1507,10 +1533,6 @@ module tb_trk_snp;
             shadow_held[idx] = 1'b1;
             shadow_evicting[idx] = pieces[trk_seq[idx]].failed || link_drain;
           end
-        end
-        if ((link_trk_rsp[slot].opcode == RSP_RETRY_ACK) &&
-            (trk_req_opcode[idx] == REQ_WRITE_BACK_FULL)) begin
-          shadow_wb_sent[idx] = 1'b0;
         end
       end
     end
@@ -1771,10 +1793,16 @@ module tb_trk_snp;
     end
     if (snp_lbuf_read.valid) begin
       snoop_answered(snoop_line[snp_lbuf_read.header.txn_id], 1'b1, row_data[snp_lbuf_read.idx]);
-      snoop_lines_held++;
     end
-    if (lbuf_link_snp_valid && link_lbuf_snp_ready) begin
+
+    // Queue snoop lines for the link, which the link reset drops
+    if (snp_lbuf_read.valid && !link_reset) begin
+      snoop_lines_held++;
+      supply_queue.push_back(snp_lbuf_read.idx);
+    end
+    if (lbuf_link_snp_valid && link_lbuf_snp_ready && !link_reset && (snoop_lines_held > 0)) begin
       snoop_lines_held--;
+      void'(supply_queue.pop_front());
     end
     if (snp_link_snoop_credit) begin
       snoop_credits++;
@@ -1823,12 +1851,13 @@ module tb_trk_snp;
     // Errors
     if (trk_link_protocol_error) begin
       protocol_errors++;
-      if ((evict_retry_idx >= 0) && (protocol_error_cycle < 0)) begin
+      if ((refused_idx >= 0) && (protocol_error_cycle < 0)) begin
         protocol_error_cycle = cycle;
-        if (cycle > evict_retry_cycle + 8) begin
+        if (cycle > refused_cycle + 8) begin
           fail($sformatf(
-               "RetryAck to an Evict reported %0d cycles after it was sent",
-               cycle - evict_retry_cycle
+               "RetryAck to a %s reported %0d cycles after it was sent",
+               refused_name,
+               cycle - refused_cycle
                ));
         end
       end else begin
@@ -1942,10 +1971,12 @@ module tb_trk_snp;
     late_delay = 0;
     percent_evict_slow = 0;
     percent_evict_retry = 0;
+    percent_write_back_retry = 0;
     percent_snoop_at_ack = 0;
     fill_delay_max = 3;
     drain_test = 1'b0;
     drain_on_error = 1'b0;
+    drain_on_supply = 1'b0;
     drain_reset_delay = 0;
     expect_escalation = 1'b0;
     expect_parking = 1'b0;
@@ -2100,6 +2131,27 @@ module tb_trk_snp;
         num_lines = 32;
         drain_test = 1'b1;
         drain_on_error = 1'b1;
+        decision_check = 1'b0;
+      end
+      "test_write_back_retry": begin
+        percent_read = 20;
+        percent_partial = 30;
+        percent_write_back_retry = 30;
+        num_lines = 32;
+        drain_test = 1'b1;
+        drain_on_error = 1'b1;
+        drain_reset_delay = 2;
+        decision_check = 1'b0;
+      end
+      "test_drain_supply_lost": begin
+        percent_partial = 30;
+        percent_snoop = 10;
+        percent_snoop_at_wb = 60;
+        dbid_delay_max = 6;
+        num_lines = 32;
+        drain_test = 1'b1;
+        drain_on_supply = 1'b1;
+        drain_reset_delay = 2;
         decision_check = 1'b0;
       end
       "test_drain_timeout": begin
@@ -2284,6 +2336,16 @@ module tb_trk_snp;
                ));
         end
       end
+      "test_write_back_retry": begin
+        if ((write_back_retries == 0) || (protocol_error_cycle < 0) || !lost_target_reported) begin
+          fail($sformatf(
+               "WriteBackFulls refused %0d, protocol error reported %0d, line reported lost %0d",
+               write_back_retries,
+               protocol_error_cycle >= 0,
+               lost_target_reported
+               ));
+        end
+      end
       "test_chain_data": begin
         if (chain_data_waits == 0) begin
           fail("no chained piece waited for write-back data in the line buffer");
@@ -2333,8 +2395,8 @@ module tb_trk_snp;
     $display(
         "[%0d] fills held in their bank %0d, snoops next to a fill %0d, commits next to one %0d",
         cycle, fills_waited, snoops_near_fill, commits_near_fill);
-    $display("[%0d] Evicts refused %0d, protocol errors %0d", cycle, evict_retries,
-             protocol_errors);
+    $display("[%0d] Evicts refused %0d, WriteBackFulls refused %0d, protocol errors %0d", cycle,
+             evict_retries, write_back_retries, protocol_errors);
   endfunction
 
   function automatic bit all_quiet();
@@ -2349,14 +2411,19 @@ module tb_trk_snp;
     return quiet;
   endfunction
 
-  // Clear the mesh side at link reset, as the drain and reset of the link do
   // Lost lines at a link reset that does not wait for idle
   // A committed line whose write-back data the home has not taken, and that
-  // no snoop is taking, must be reported lost. Only committed lines may be.
-  bit     lost_expected        [NumTrackers];
-  bit     lost_allowed         [NumTrackers];
-  bit     lost_reported        [NumTrackers];
+  // no snoop is taking, must be reported lost, and so must a line whose
+  // SnpRespData still waits for the link. Only committed lines may be.
+  bit     lost_expected               [NumTrackers];
+  bit     lost_allowed                [NumTrackers];
+  bit     lost_reported               [NumTrackers];
+  bit     supply_unsent               [NumTrackers];
   int     lost_seen = 0;
+  int     lost_target = -1;
+  int     lost_target_stream;
+  int     lost_target_line;
+  bit     lost_target_reported = 1'b0;
   longint idle_rise_cycle = -1;
   bit     link_closed = 1'b0;
   int     stale_dropped = 0;
@@ -2367,13 +2434,32 @@ module tb_trk_snp;
       lost_expected[idx] = 1'b0;
       lost_allowed[idx]  = 1'b0;
       lost_reported[idx] = 1'b0;
+      supply_unsent[idx] = 1'b0;
       if ((trk_seq[idx] < 0) || !shadow_committed[idx]) begin
         continue;
       end
       line = pieces[trk_seq[idx]].line;
+      foreach (supply_queue[position]) begin
+        if (supply_queue[position] == idx) begin
+          supply_unsent[idx] = 1'b1;
+        end
+      end
       lost_allowed[idx] = 1'b1;
-      lost_expected[idx] = owner_bridge[line] && (owner_tag[line] % NumTrackers == idx) &&
-          !snoop_open[line] && !(trk_lbuf_wb.valid && (trk_lbuf_wb.idx == trk_idx_t'(idx)));
+      lost_expected[idx] = supply_unsent[idx] ||
+          (owner_bridge[line] && (owner_tag[line] % NumTrackers == idx) && !snoop_open[line] &&
+           !(trk_lbuf_wb.valid && (trk_lbuf_wb.idx == trk_idx_t'(idx))));
+    end
+  endfunction
+
+  // Pick a committed tracker whose SnpRespData waits for the held link
+  function automatic void pick_supply_target();
+    expect_lost_lines();
+    for (int idx = 0; idx < NumTrackers; idx++) begin
+      if (supply_unsent[idx] && (lost_target < 0)) begin
+        lost_target = idx;
+        lost_target_stream = pieces[trk_seq[idx]].stream;
+        lost_target_line = pieces[trk_seq[idx]].line;
+      end
     end
   endfunction
 
@@ -2393,6 +2479,24 @@ module tb_trk_snp;
       if (!lost_allowed[trk_ras_error.idx]) begin
         fail($sformatf("tracker %0d reported lost without a committed line", trk_ras_error.idx));
       end
+
+      // Check the stream and line of the target
+      if (int'(trk_ras_error.idx) == lost_target) begin
+        lost_target_reported = 1'b1;
+        if (int'(trk_ras_error.stream) != lost_target_stream) begin
+          fail($sformatf(
+               "tracker %0d reported lost for stream %0d, expected %0d",
+               lost_target,
+               trk_ras_error.stream,
+               lost_target_stream
+               ));
+        end
+        if (trk_ras_error.line_addr != line_addr_of(lost_target_line)) begin
+          fail($sformatf(
+               "tracker %0d reported lost for another line than %0d", lost_target, lost_target_line
+               ));
+        end
+      end
       if ((idle_rise_cycle >= 0) && (cycle > idle_rise_cycle + 3)) begin
         fail($sformatf(
              "tracker %0d reported lost after the trackers reported idle", trk_ras_error.idx));
@@ -2400,6 +2504,7 @@ module tb_trk_snp;
     end
   end
 
+  // Clear the mesh side at link reset, as the drain and reset of the link do
   function automatic void mesh_reset();
     home_requests.delete();
     rsp_out.delete();
@@ -2431,6 +2536,11 @@ module tb_trk_snp;
       shadow_doubt[idx] = 1'b1;
     end
     snoop_credits = SnoopQueueDepth;
+
+    // Drop the snoop data still in the line buffer
+    snoop_lines_held = 0;
+    supply_queue.delete();
+    snoop_data_hold = 1'b0;
   endfunction
 
   initial begin
@@ -2507,11 +2617,27 @@ module tb_trk_snp;
       end
       @(negedge clk);
 
-      // Start a drain that will time out while a committed line waits for
-      // its write-back
-      // Wait for several such lines, because one alone can finish its
-      // write-back in the cycles before the reset.
-      if (drain_reset_delay != 0) begin
+      // Hold the link's snoop data until a supplied line waits for it
+      if (drain_on_supply) begin
+        $display("[%0d] snoop data held at the link", cycle);
+        snoop_data_hold = 1'b1;
+        deadline = cycle + 4000;
+        pick_supply_target();
+        while ((lost_target < 0) && (cycle < deadline)) begin
+          @(negedge clk);
+          pick_supply_target();
+        end
+        if (lost_target < 0) begin
+          fail("no snoop took a committed line while the link held its data");
+        end else begin
+          $display("[%0d] tracker %0d supplied line %0d of stream %0d, data held", cycle,
+                   lost_target, lost_target_line, lost_target_stream);
+        end
+      end else if (drain_reset_delay != 0) begin
+        // Start a drain that will time out while a committed line waits for
+        // its write-back
+        // Wait for several such lines, because one alone can finish its
+        // write-back in the cycles before the reset.
         deadline = cycle + 4000;
         expect_lost_lines();
         while ((lost_total() < DrainLostLines) && (cycle < deadline)) begin
@@ -2596,6 +2722,9 @@ module tb_trk_snp;
             cycle, lost_seen, lost_count, idle_rise_cycle, stale_dropped);
         if (lost_count == 0) begin
           fail("no committed line was waiting for its write-back at the reset");
+        end
+        if ((lost_target >= 0) && !lost_target_reported) begin
+          fail($sformatf("line of tracker %0d lost at the reset without a report", lost_target));
         end
       end
       epoch = 1;
