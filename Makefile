@@ -75,9 +75,9 @@ ci-coverage: test
 MUTANT_UNITS := axi_in,trk,snp,lbuf,order,req,rd,atom,link,ras
 MUTANT_TESTS := link=test-link-small
 
-# The mutant runs build without coverage
+# The mutant runs build without coverage and stop at the first failing test
 mutants:
-	@RIM_COVERAGE=0 python3 dv/mutants/run_mutants.py --units $(MUTANT_UNITS) --test-of $(MUTANT_TESTS) \
+	@RIM_COVERAGE=0 RIM_STOP_ON_FAIL=1 python3 dv/mutants/run_mutants.py --units $(MUTANT_UNITS) --test-of $(MUTANT_TESTS) \
 	  --jobs $(MUTANT_JOBS)
 
 include dv/formal/formal.mk

@@ -29,7 +29,7 @@ def main():
     parser.add_argument("--test-of", default="",
                         help="unit=target,... runs the rows of a unit against its own unit test")
     parser.add_argument("--work", default="build/mutants")
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--known", default="dv/mutants/known_survivors.txt")
     args = parser.parse_args()

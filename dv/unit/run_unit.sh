@@ -86,6 +86,11 @@ for entry in "${tests[@]}"; do
     [ -s "${data}" ] || echo "    no coverage data in ${data}"
     echo "FAIL ${target} ${test} seed ${seed} (exit status ${status}, log ${log})"
     failed=1
+
+    # Stop at the first failure when only the verdict counts, as in the mutant runs
+    if [ "${RIM_STOP_ON_FAIL:-0}" = 1 ]; then
+      break
+    fi
   fi
 done
 
