@@ -1,0 +1,89 @@
+#!/bin/bash
+# Unit netlist test runner
+
+set -u -o pipefail
+
+unit=${1:?usage: run_netlist.sh <unit> <flow results folder> [test:seed ...]}
+results=${2:?usage: run_netlist.sh <unit> <flow results folder> [test:seed ...]}
+shift 2
+top=tb_rim_${unit}
+build_root=${NETLIST_BUILD_DIR:-build/netlist}/${unit}
+jobs=${NETLIST_JOBS:-2}
+cells=${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7/verilog/stdcell
+
+# Tests and their fixed seeds, as in the unit runner
+tests=("$@")
+if [ ${#tests[@]} -eq 0 ]; then
+  case "${unit}" in
+    ras)
+      tests=(test_ras_reset_values:1 test_ras_registers:2 test_ras_errors:3 test_ras_enable_bits:4
+        test_ras_random:5 test_ras_random:6)
+      ;;
+    link)
+      tests=(test_link_traffic:1 test_link_credits:2 test_link_errors:3 test_link_control:4
+        test_link_random:5 test_link_random:6 test_link_bad_slot:7 test_link_snoop_drop:8)
+      ;;
+    *)
+      echo "FAIL test-netlist: no test list for rim_${unit}"
+      exit 1
+      ;;
+  esac
+fi
+
+# Cell and macro models
+models=("${cells}"/asap7sc7p5t_*_RVT_TT_*.v "${cells}/empty.v" rtl/common/models/*.sv)
+
+failed=0
+for stage in 1_2_yosys 6_final; do
+  netlist=${results}/${stage}.v
+  build_dir=${build_root}/${stage}
+  if [ ! -f "${netlist}" ]; then
+    echo "FAIL test-netlist-${unit} (no netlist ${netlist})"
+    exit 1
+  fi
+  mkdir -p "${build_dir}"
+
+  # Build the unit testbench around the netlist instead of the RTL
+  # The cell models carry specify blocks and timescales that Verilator ignores or
+  # warns about, so only those two warnings are waived.
+  echo "test-netlist-${unit}: building ${top} on ${netlist}"
+  if ! verilator --binary --timing --assert -Wno-fatal -Wno-SPECIFYIGN -Wno-TIMESCALEMOD \
+      --timescale 1ns/1ps -j "${jobs}" --x-initial unique \
+      --top-module "${top}" -Mdir "${build_dir}" \
+      rtl/cfg/small/rim_cfg_pkg.sv \
+      rtl/common/rim_pkg.sv \
+      "${netlist}" \
+      "${models[@]}" \
+      dv/unit/common/rim_common_tb_pkg.sv \
+      dv/unit/common/rim_tb_watchdog.sv \
+      "dv/unit/${unit}/${top}.sv" >"${build_dir}/build.log" 2>&1; then
+    grep -m 20 "%Error" "${build_dir}/build.log"
+    echo "FAIL test-netlist-${unit} (build failed, log ${build_dir}/build.log)"
+    exit 1
+  fi
+
+  # Run
+  # A test passes with a clean exit, its own PASS line and no assertion error.
+  for entry in "${tests[@]}"; do
+    test=${entry%%:*}
+    seed=${entry##*:}
+    log=${build_dir}/${test}_${seed}.log
+    echo "test-netlist-${unit}: ${stage} ${test} seed ${seed}"
+    timeout 600 "${build_dir}/V${top}" "+TEST=${test}" "+SEED=${seed}" \
+      "+verilator+rand+reset+2" "+verilator+seed+${seed}" >"${log}" 2>&1
+    status=$?
+    if [ "${status}" -eq 0 ] && grep -q "^${test}: PASS" "${log}" && ! grep -q "%Error" "${log}"; then
+      echo "PASS ${stage} ${test} seed ${seed}"
+    else
+      grep -m 20 -E "ERROR|%Error|FAIL" "${log}"
+      echo "FAIL ${stage} ${test} seed ${seed} (exit status ${status}, log ${log})"
+      failed=1
+    fi
+  done
+done
+
+if [ "${failed}" -ne 0 ]; then
+  echo "FAIL test-netlist-${unit}"
+  exit 1
+fi
+echo "PASS test-netlist-${unit}"
