@@ -103,5 +103,7 @@ synth-unit:
 	  RIM_LIBS="$$($(SYNTH_FLOW) -s print-LIB_FILES 2>/dev/null | sed -n 's/^LIB_FILES: //p')" \
 	  sta -exit -no_init syn/sta.tcl > $(SYNTH_RUN)_sta.log 2>&1 || { echo "synth: rim_$(RIM_UNIT) timing failed"; exit 1; }
 
+include syn/pnr.mk
+
 clean:
 	rm -rf $(BUILD_DIR)

@@ -1,0 +1,54 @@
+# Unit layout and netlist tests on ASAP7, outside CI
+
+PNR_UNITS ?= ras link
+PNR_CORES ?= 2
+PNR_DIR := $(BUILD_DIR)/pnr
+PNR_FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+           WORK_HOME=$(CURDIR)/$(PNR_DIR) RIM_ROOT=$(CURDIR) RIM_BUILD=small RIM_UNIT=$(RIM_UNIT) \
+           NUM_CORES=$(PNR_CORES)
+PNR_RUN = $(PNR_DIR)/rim_small_$(RIM_UNIT)
+PNR_RESULTS = $(CURDIR)/$(PNR_DIR)/results/asap7/rim_small_$(RIM_UNIT)/base
+PNR_REPORTS = $(CURDIR)/$(PNR_DIR)/reports/asap7/rim_small_$(RIM_UNIT)/base
+
+NETLIST_UNITS ?= $(PNR_UNITS)
+
+.PHONY: pnr pnr-unit pnr-check test-netlist test-netlist-reset
+
+# Layout of each unit, then the table
+pnr:
+	@mkdir -p $(PNR_DIR)
+	@failed=0; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit RIM_UNIT=$$unit || failed=1; \
+	done; \
+	python3 syn/pnr_summary.py $(PNR_DIR) $(PNR_UNITS) || failed=1; \
+	[ $$failed -eq 0 ]
+
+pnr-unit:
+	@mkdir -p $(PNR_DIR) $(PNR_REPORTS)
+	@rm -f $(PNR_REPORTS)/pnr_*.txt
+	@echo "pnr: rim_$(RIM_UNIT), small build, log in $(PNR_RUN).log"
+	@$(PNR_FLOW) finish > $(PNR_RUN).log 2>&1 || { echo "pnr: rim_$(RIM_UNIT) failed"; exit 1; }
+	@$(MAKE) --no-print-directory pnr-check RIM_UNIT=$(RIM_UNIT)
+
+# Time the routed design at both corners and count unrouted nets
+pnr-check:
+	@echo "pnr: rim_$(RIM_UNIT), routed timing and route check, log in $(PNR_RUN)_check.log"
+	@RIM_RESULTS=$(PNR_RESULTS) RIM_REPORTS=$(PNR_REPORTS) \
+	  RIM_WC_LIBS="$$($(PNR_FLOW) -s print-WC_LIB_FILES 2>/dev/null | sed -n 's/^WC_LIB_FILES: //p')" \
+	  RIM_BC_LIBS="$$($(PNR_FLOW) -s print-BC_LIB_FILES 2>/dev/null | sed -n 's/^BC_LIB_FILES: //p')" \
+	  openroad -exit -no_init syn/pnr_check.tcl > $(PNR_RUN)_check.log 2>&1 || \
+	  { echo "pnr: rim_$(RIM_UNIT) check failed"; exit 1; }
+	@grep '^pnr_check: [a-z_]* -\?[0-9]' $(PNR_RUN)_check.log
+
+# Unit testbench against the synthesized and routed netlists in Verilator
+test-netlist:
+	@for unit in $(NETLIST_UNITS); do \
+	  dv/netlist/run_netlist.sh $$unit $(PNR_DIR)/results/asap7/rim_small_$$unit/base || exit 1; \
+	done
+
+# Reset from X in Icarus
+test-netlist-reset:
+	@for unit in $(NETLIST_UNITS); do \
+	  dv/netlist/run_reset.sh $$unit $(PNR_DIR)/results/asap7/rim_small_$$unit/base || exit 1; \
+	done

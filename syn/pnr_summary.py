@@ -1,0 +1,108 @@
+#!/usr/bin/env python3
+"""Layout summary"""
+
+import json
+import re
+import sys
+from pathlib import Path
+
+SLACK_KEYS = ("setup_wc_ps", "hold_wc_ps", "setup_bc_ps", "hold_bc_ps")
+COUNT_KEYS = ("unrouted_nets",)
+SUMMARY_LINE = re.compile(r"^([a-z_]+) (-?\d+(?:\.\d+)?)$")
+FLOW_METRICS = {
+    "cells": "finish__design__instance__count__stdcell",
+    "macros": "finish__design__instance__count__macros",
+    "area": "finish__design__instance__area",
+    "utilization": "finish__design__instance__utilization",
+    "drc": "detailedroute__route__drc_errors",
+}
+COLUMNS = ("unit", "cells", "macros", "area (um2)", "utilization", "setup WC (ps)", "hold WC (ps)",
+           "setup BC (ps)", "hold BC (ps)", "unrouted nets", "DRC", "result")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_metrics(logs):
+    # Merge the metrics of every flow step
+    paths = sorted(logs.glob("*.json"))
+    if not paths:
+        raise ReportError(f"no flow metrics in {logs}")
+    metrics = {}
+    for path in paths:
+        try:
+            metrics.update(json.loads(path.read_text()))
+        except json.JSONDecodeError as error:
+            raise ReportError(f"unparsed {path.name}: {error}") from error
+    values = {}
+    for name, key in FLOW_METRICS.items():
+        if key not in metrics:
+            raise ReportError(f"no {key} in the flow metrics")
+        values[name] = float(metrics[key])
+    return values
+
+
+def read_summary(path):
+    # Accept only the known lines, each exactly once
+    if not path.is_file():
+        raise ReportError(f"missing {path.name}")
+    values = {}
+    for line in path.read_text().splitlines():
+        match = SUMMARY_LINE.match(line)
+        if not match or match.group(1) not in SLACK_KEYS + COUNT_KEYS:
+            raise ReportError(f"unparsed line in {path.name}: {line!r}")
+        if match.group(1) in values:
+            raise ReportError(f"repeated {match.group(1)} in {path.name}")
+        values[match.group(1)] = float(match.group(2))
+    for key in SLACK_KEYS + COUNT_KEYS:
+        if key not in values:
+            raise ReportError(f"no {key} in {path.name}")
+    return values
+
+
+def unit_row(root, unit):
+    name = f"rim_small_{unit}"
+    metrics = read_metrics(root / "logs" / "asap7" / name / "base")
+    summary = read_summary(root / "reports" / "asap7" / name / "base" / "pnr_summary.txt")
+
+    # Name every criterion that the run misses
+    misses = [key.removesuffix("_ps") for key in SLACK_KEYS if summary[key] < 0]
+    if summary["unrouted_nets"] > 0:
+        misses.append("unrouted nets")
+    if metrics["drc"] > 0:
+        misses.append("DRC")
+    result = "pass" if not misses else "miss: " + ", ".join(misses)
+    row = [f"rim_{unit}", f"{metrics['cells']:,.0f}", f"{metrics['macros']:.0f}",
+           f"{metrics['area']:,.0f}", f"{metrics['utilization'] * 100:.0f}%"]
+    row += [f"{summary[key]:,.1f}" for key in SLACK_KEYS]
+    row += [f"{summary['unrouted_nets']:.0f}", f"{metrics['drc']:.0f}", result]
+    return row, not misses
+
+
+def main():
+    if len(sys.argv) < 3:
+        print("usage: pnr_summary.py <layout folder> <unit> ...", file=sys.stderr)
+        return 2
+    root = Path(sys.argv[1])
+    rows = []
+    failed = False
+    for unit in sys.argv[2:]:
+        print(f"pnr_summary: reading rim_{unit}")
+        try:
+            row, passed = unit_row(root, unit)
+        except ReportError as error:
+            row, passed = [f"rim_{unit}"] + [""] * (len(COLUMNS) - 2) + [f"error: {error}"], False
+        rows.append(row)
+        failed |= not passed
+
+    # Print the table
+    widths = [max(len(str(row[i])) for row in rows + [list(COLUMNS)]) for i in range(len(COLUMNS))]
+    for row in [list(COLUMNS)] + rows:
+        print("  ".join(str(cell).ljust(width) for cell, width in zip(row, widths)).rstrip())
+    print(f"pnr_summary: {'a run missed or could not be read' if failed else 'every run passes'}")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
