@@ -3,9 +3,16 @@
 PNR_UNITS ?= ras link
 PNR_CORES ?= 2
 PNR_DIR := $(BUILD_DIR)/pnr
+
+# Lower the utilization of a unit whose pins do not fit on the die edge. At
+# the shared 40% the die of rim_link holds 2,624 pin positions for its 3,344
+# pins, so its die is grown until the edge is long enough.
+PNR_UTILIZATION_link := 22
+
 PNR_FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
            WORK_HOME=$(CURDIR)/$(PNR_DIR) RIM_ROOT=$(CURDIR) RIM_BUILD=small RIM_UNIT=$(RIM_UNIT) \
-           NUM_CORES=$(PNR_CORES)
+           NUM_CORES=$(PNR_CORES) \
+           $(if $(PNR_UTILIZATION_$(RIM_UNIT)),CORE_UTILIZATION=$(PNR_UTILIZATION_$(RIM_UNIT)))
 PNR_RUN = $(PNR_DIR)/rim_small_$(RIM_UNIT)
 PNR_RESULTS = $(CURDIR)/$(PNR_DIR)/results/asap7/rim_small_$(RIM_UNIT)/base
 PNR_REPORTS = $(CURDIR)/$(PNR_DIR)/reports/asap7/rim_small_$(RIM_UNIT)/base
