@@ -34,6 +34,12 @@ You run every check from the repository root.
      - the mutant table, described below
    * - ``make model``
      - the two protocol models, outside CI (see :doc:`models`)
+   * - ``make test-netlist``
+     - the unit testbench of each laid-out unit against its synthesized and
+       routed netlists, outside CI
+   * - ``make test-netlist-reset``
+     - a reset from unknown flop values on the same netlists in Icarus,
+       outside CI
 
 Unit testbenches
 ----------------
@@ -339,3 +345,34 @@ Large build has not been proved.
        rtl/order/rim_order_pkg.sv rtl/order/rim_order_pick2.sv rtl/order/rim_order_streams.sv
    python3 dv/mutants/prove_equivalent.py --row M21 --top rim_atom \
        rtl/common/rim_ram_1r1w.sv rtl/common/rim_arb_rr.sv rtl/atom/rim_atom.f
+
+Netlist tests
+-------------
+
+The netlist tests run after ``make pnr`` on the units that it laid out, which
+``NETLIST_UNITS`` selects (default ``ras link``). Each one runs twice, on the
+synthesized netlist (``1_2_yosys.v``) and on the routed netlist
+(``6_final.v``) of the Small build, both taken from ``build/pnr``.
+
+``make test-netlist`` builds the unit's own testbench in Verilator around the
+netlist instead of the RTL and runs the unit's full test list, from random
+initial flop values. The combinational cells use the stock ASAP7 models of
+the flow scripts, and the register-file macros their models in
+``rtl/common/models``. The flip-flops use the models in
+``dv/netlist/asap7_flops.v``, which update like the RTL's flops. Verilator
+updates the stock UDP flop models at once, so a testbench that samples
+outputs at the rising clock edge, as the rim_link testbench does, would see
+the next cycle's values. The bound checkers are left out, because the signals
+they watch are gone from the netlist, so only the testbench's own checks and
+its register or mesh model judge the run.
+
+``make test-netlist-reset`` starts the netlist in Icarus with the stock models
+of every cell, so every flop is unknown, which the test confirms at its first
+output sample. It holds the reset for eight cycles with every input at its
+idle value. For the 32 cycles after the release, every control output must be
+known. The control outputs are every valid, ready and credit, the link
+request, the interrupt, the link state and the valid bit of every message
+output. In rim_ras every output is checked. The testbenches are
+``dv/netlist/tb_rim_<unit>_reset.sv``.
+
+The whole bridge has no netlist test yet, as :doc:`known_issues` explains.

@@ -31,7 +31,18 @@ if [ ${#tests[@]} -eq 0 ]; then
 fi
 
 # Cell and macro models
-models=("${cells}"/asap7sc7p5t_*_RVT_TT_*.v "${cells}/empty.v" rtl/common/models/*.sv)
+# Take the stock models of every cell but the flip-flops. Verilator updates
+# the outputs of the stock UDP flops at once rather than as nonblocking
+# assignments, so a testbench that samples at the rising edge races them. The
+# flop models in dv/netlist update like the RTL's flops instead.
+models=()
+for file in "${cells}"/asap7sc7p5t_*_RVT_TT_*.v; do
+  case "${file}" in
+    *_SEQ_*) ;;
+    *) models+=("${file}") ;;
+  esac
+done
+models+=(dv/netlist/asap7_flops.v "${cells}/empty.v" rtl/common/models/*.sv)
 
 failed=0
 for stage in 1_2_yosys 6_final; do

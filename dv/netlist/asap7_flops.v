@@ -1,0 +1,57 @@
+// ASAP7 flip-flop models for Verilator
+
+module DFFASRHQNx1_ASAP7_75t_R (
+    output reg QN,
+    input      D,
+    input      RESETN,
+    input      SETN,
+    input      CLK
+);
+
+  always @(posedge CLK or negedge RESETN or negedge SETN) begin
+    if (!RESETN) QN <= 1'b1;
+    else if (!SETN) QN <= 1'b0;
+    else QN <= ~D;
+  end
+
+endmodule
+
+module DFFHQNx1_ASAP7_75t_R (
+    output reg QN,
+    input      D,
+    input      CLK
+);
+
+  always @(posedge CLK) QN <= ~D;
+
+endmodule
+
+module DFFHQNx2_ASAP7_75t_R (
+    output reg QN,
+    input      D,
+    input      CLK
+);
+
+  always @(posedge CLK) QN <= ~D;
+
+endmodule
+
+module DFFHQNx3_ASAP7_75t_R (
+    output reg QN,
+    input      D,
+    input      CLK
+);
+
+  always @(posedge CLK) QN <= ~D;
+
+endmodule
+
+module DFFHQx4_ASAP7_75t_R (
+    output reg Q,
+    input      D,
+    input      CLK
+);
+
+  always @(posedge CLK) Q <= D;
+
+endmodule
