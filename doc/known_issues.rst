@@ -66,13 +66,44 @@ Missed or unmeasured targets
 * rim_order in the Large build reached technology mapping after 9 minutes
   with 2.2 GB of memory and was stopped unfinished after 18 minutes, so it
   has no figures. The other units of the Large build and rim_top as a whole
-  have not been synthesized, no unit has been timed at the fast corner, and
-  the layout (``make pnr``) does not exist.
+  have not been synthesized, and no unit has been timed at the fast corner
+  after synthesis.
 * Coverage and formal targets do not exist yet.
 * CI misses its ten-minute aim. ``.ci/run`` from a clean clone took 1,755 s
   on a shared eight-core machine, mainly for the Verilator builds, the
   top-level tests and the mutant runs. It has not been timed on two cores,
   where it takes longer.
+
+Layout and netlist tests
+------------------------
+
+* ``make pnr`` closes only rim_ras of the Small build. rim_snp (about 30,000
+  cells) and the other units have not been laid out, because a layout of
+  30,000 cells takes about an hour and the runs go one at a time. No unit of
+  the Large build has been laid out.
+* The units that hold the register-file macros (rim_lbuf, rim_trk, rim_rd,
+  rim_atom) have not been laid out, so the line buffer in the fakeregfile
+  macros has not been through layout.
+* Each unit is laid out against the port delays of the shared constraints,
+  so a path that runs through two units is timed only against those budgets.
+* rim_link does not close in layout. The first run stopped at pin placement,
+  because at the shared 40% core utilization its die edge holds 2,624 of its
+  3,344 pins. The second run, at 22%, stopped in clock tree synthesis when the
+  hold repair reached the flow's buffer limit, with the worst hold slack at
+  −97 ps over both corners (``make pnr PNR_UNITS=link``). The endpoints in the
+  repair log are flops loaded from input ports and reset pins fed from
+  ``rst_n``. The minimum input delay of the shared constraints is timed from
+  the clock at the port, while the flops inside get the clock through a
+  four-level tree, so every such path misses hold by about the insertion
+  delay. Because every unit shares one clock tree, the minimum input delay
+  should include the launching unit's clock insertion delay. That is a change
+  to the constraints shared with synthesis and has not been made. rim_ras,
+  with 404 pins, closes with the same constraints.
+* rim_req (about 31,000 cells) has no layout figures yet.
+* The top-level netlist test, test_smoke_write and test_read_latency on the
+  netlist of rim_top, has not been run, because rim_top has no synthesized
+  netlist yet. The unit testbenches of the laid-out units run on their
+  netlists instead (``make test-netlist``).
 
 Design gaps
 -----------
@@ -115,6 +146,8 @@ Testbench weaknesses
   poison checks would fail rather than pass wrongly.
 * test_grant_errors in the tracker testbench runs without the snoop decision
   check, because its late grants leave lines recalled at the home.
+* The rim_ras testbench leaves ``ras_order_fence_set`` unconnected, so
+  neither the unit test nor the netlist test of rim_ras checks that output.
 
 Surviving mutants
 -----------------

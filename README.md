@@ -65,8 +65,8 @@ known-issues list in `doc/known_issues.rst`.
 | Small, unloaded AR to REQ flit | 4 cycles | 4 | `make test-top-small` (test_read_latency) |
 | Small, unloaded DAT flit to first R beat | 4 cycles | 4 | `make test-top-small` (test_read_latency) |
 
-No layout has been run, so the 360 MHz ASAP7 target is measured only after
-synthesis, unit by unit, as given below.
+The 360 MHz ASAP7 target is measured after synthesis for each unit, and after
+layout only for the units in the layout table below.
 
 ## Synthesis
 
@@ -123,10 +123,57 @@ make elab     # Yosys elaboration checks on both builds
 make mutants  # the mutant table against the unit tests
 make model    # the rumur protocol models (needs the rumur package)
 make synth    # unit synthesis and timing on ASAP7 (needs the OpenROAD flow scripts)
+make pnr      # unit layout on ASAP7 (needs the OpenROAD flow scripts)
 ```
 
 CI runs `.ci/run`, which calls `make lint`, `make test`, `make elab` and
 `make mutants`.
+
+## Layout
+
+`make pnr` places and routes units of the Small build with the stock OpenROAD
+flow scripts on ASAP7, outside CI. The bridge is well past 40,000 cells, so it
+is laid out unit by unit. Every run reads the same `syn/config.mk` and
+`syn/constraints.sdc` as synthesis, with setup and hold both checked at the
+slow (WC) and fast (BC) corners. `PNR_UNITS` (default `ras link`) selects the
+units, and each run uses two cores (`PNR_CORES`). The flow output goes to
+`build/pnr`, one log per unit, for example `build/pnr/rim_small_link.log`.
+
+After the flow, `syn/pnr_check.tcl` times the routed netlist with its
+extracted parasitics and propagated clock at both corners, with the reset
+recovery and removal checks on, and counts the signal nets that have no
+routed wire. `syn/pnr_summary.py` then prints the table from those reports
+and the flow's metrics. A run passes with every net routed, no DRC violation
+left by the detailed router, and no negative setup or hold slack at either
+corner. The script fails on a missing report, an unparsed line or a miss.
+
+| unit | cells | area (µm²) | utilization | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) | unrouted nets | DRC | make target |
+|---|---|---|---|---|---|---|---|---|---|---|
+| rim_ras | 2,847 | 312 | 48% | 1,032 | 3.8 | 1,376 | 23.4 | 0 | 0 | `make pnr PNR_UNITS=ras` |
+| rim_link | stopped in clock tree synthesis | | | | −97, worse of the two corners | | | | | `make pnr PNR_UNITS=link` |
+
+The cell count includes tap, tie, clock and repair buffer cells and leaves out
+the filler cells. Neither unit holds a register-file macro, so the line buffer
+macros are not laid out yet.
+
+rim_link is laid out at 22% core utilization, so that its pins fit on the die
+edge. It does not close, because the hold repair after clock tree synthesis
+stops at the flow's buffer limit before hold is met. The known-issues list
+gives the cause and the fix.
+
+The netlist tests run on the units that `make pnr` laid out, on both the
+synthesized netlist and the routed one.
+
+| target | test | rim_ras | rim_link |
+|---|---|---|---|
+| `make test-netlist` | the unit's own testbench and test list in Verilator, with the ASAP7 cell models and the macro models in `rtl/common/models` | 6 of 6 pass on each netlist | 8 of 8 pass on the synthesized netlist, no routed netlist |
+| `make test-netlist-reset` | from unknown flops in Icarus, every control output known after the reset | passes on each netlist | passes on the synthesized netlist, no routed netlist |
+
+A target fails when a netlist is missing, so both fail for rim_link until it
+is routed.
+
+`doc/verification.rst` describes both tests, and the known-issues list holds
+every unit and check that has not been run.
 
 ## Documents
 
