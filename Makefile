@@ -153,5 +153,7 @@ STA_RUN = RIM_SDC=$(CURDIR)/syn/constraints.sdc \
   RIM_WC_LIBS="$$($(SYNTH_FLOW) -s print-WC_LIB_FILES 2>/dev/null | sed -n 's/^WC_LIB_FILES: //p')" \
   RIM_BC_LIBS="$$($(SYNTH_FLOW) -s print-BC_LIB_FILES 2>/dev/null | sed -n 's/^BC_LIB_FILES: //p')"
 
+include syn/pnr.mk
+
 clean:
 	rm -rf $(BUILD_DIR)

@@ -155,6 +155,8 @@ Missed or unmeasured targets
   of rim_req within 30 minutes, while the Small build takes seconds, so that
   unit is not checked for inferred arrays over the flow's limit.
 * The layout (``make pnr``) does not exist.
+  have not been synthesized, and no unit has been timed at the fast corner
+  after synthesis.
 * Coverage and formal targets do not exist yet.
 * CI misses its ten-minute aim. ``.ci/run`` from a clean clone took 1,755 s
   on a shared eight-core machine, mainly for the Verilator builds, the
@@ -188,6 +190,37 @@ has count 0 and is named in ``dv/cover/known_misses.txt``, so
      - A home that keeps the protocol sends no such snoop (none before
        CompAck, none to a ReadOnce or to an escalated write), and the
        tracker testbench does not drive one.
+
+Layout and netlist tests
+------------------------
+
+* ``make pnr`` closes only rim_ras of the Small build. rim_snp (about 30,000
+  cells) and the other units have not been laid out, because a layout of
+  30,000 cells takes about an hour and the runs go one at a time. No unit of
+  the Large build has been laid out.
+* The units that hold the register-file macros (rim_lbuf, rim_trk, rim_rd,
+  rim_atom) have not been laid out, so the line buffer in the fakeregfile
+  macros has not been through layout.
+* Each unit is laid out against the port delays of the shared constraints,
+  so a path that runs through two units is timed only against those budgets.
+* rim_link does not close in layout. The first run stopped at pin placement,
+  because at the shared 40% core utilization its die edge holds 2,624 of its
+  3,344 pins. The second run, at 22%, stopped in clock tree synthesis when the
+  hold repair reached the flow's buffer limit, with the worst hold slack at
+  −97 ps over both corners (``make pnr PNR_UNITS=link``). The endpoints in the
+  repair log are flops loaded from input ports and reset pins fed from
+  ``rst_n``. The minimum input delay of the shared constraints is timed from
+  the clock at the port, while the flops inside get the clock through a
+  four-level tree, so every such path misses hold by about the insertion
+  delay. Because every unit shares one clock tree, the minimum input delay
+  should include the launching unit's clock insertion delay. That is a change
+  to the constraints shared with synthesis and has not been made. rim_ras,
+  with 404 pins, closes with the same constraints.
+* rim_req (about 31,000 cells) has no layout figures yet.
+* The top-level netlist test, test_smoke_write and test_read_latency on the
+  netlist of rim_top, has not been run, because rim_top has no synthesized
+  netlist yet. The unit testbenches of the laid-out units run on their
+  netlists instead (``make test-netlist``).
 
 Design gaps
 -----------
@@ -284,6 +317,8 @@ Testbench weaknesses
   no test delays a write's grant past its timeout and then sends it. Write
   timeouts in test_random_stress use grants that never come, which only a
   link reset ends.
+* The rim_ras testbench leaves ``ras_order_fence_set`` unconnected, so
+  neither the unit test nor the netlist test of rim_ras checks that output.
 
 Surviving mutants
 -----------------

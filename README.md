@@ -107,6 +107,8 @@ an idle machine gives. Each Verilator build used two jobs.
 limited to two cores was not made, so there is no two-core figure. No
 simulated cycles were cut, because the builds take most of the time and
 the longest top-level test runs for 139 s.
+The 360 MHz ASAP7 target is measured after synthesis for each unit, and after
+layout only for the units in the layout table below.
 
 ## Synthesis
 
@@ -189,6 +191,13 @@ make mutants       # the mutant table against the unit tests
 make model         # the rumur protocol models (needs the rumur package)
 make synth         # synthesis and two-corner timing on ASAP7 (needs the OpenROAD flow scripts)
 make synth-arrays  # inferred arrays over the flow's limit, with Yosys
+make lint     # Verilator -Wall and slang on both builds
+make test     # unit tests and top-level tests of both builds
+make elab     # Yosys elaboration checks on both builds
+make mutants  # the mutant table against the unit tests
+make model    # the rumur protocol models (needs the rumur package)
+make synth    # unit synthesis and timing on ASAP7 (needs the OpenROAD flow scripts)
+make pnr      # unit layout on ASAP7 (needs the OpenROAD flow scripts)
 ```
 
 CI runs `.ci/run`, which calls `make ci` with half as many make jobs as the
@@ -196,6 +205,52 @@ machine has cores (`CI_JOBS` overrides it). That target runs `make lint`,
 `make test`, `make elab`, `make formal` and `make mutants` side by side, and
 `make coverage` once the tests are done. The tests are built once, with
 coverage, and `make coverage` reads the data files that they leave.
+
+## Layout
+
+`make pnr` places and routes units of the Small build with the stock OpenROAD
+flow scripts on ASAP7, outside CI. The bridge is well past 40,000 cells, so it
+is laid out unit by unit. Every run reads the same `syn/config.mk` and
+`syn/constraints.sdc` as synthesis, with setup and hold both checked at the
+slow (WC) and fast (BC) corners. `PNR_UNITS` (default `ras link`) selects the
+units, and each run uses two cores (`PNR_CORES`). The flow output goes to
+`build/pnr`, one log per unit, for example `build/pnr/rim_small_link.log`.
+
+After the flow, `syn/pnr_check.tcl` times the routed netlist with its
+extracted parasitics and propagated clock at both corners, with the reset
+recovery and removal checks on, and counts the signal nets that have no
+routed wire. `syn/pnr_summary.py` then prints the table from those reports
+and the flow's metrics. A run passes with every net routed, no DRC violation
+left by the detailed router, and no negative setup or hold slack at either
+corner. The script fails on a missing report, an unparsed line or a miss.
+
+| unit | cells | area (µm²) | utilization | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) | unrouted nets | DRC | make target |
+|---|---|---|---|---|---|---|---|---|---|---|
+| rim_ras | 2,847 | 312 | 48% | 1,032 | 3.8 | 1,376 | 23.4 | 0 | 0 | `make pnr PNR_UNITS=ras` |
+| rim_link | stopped in clock tree synthesis | | | | −97, worse of the two corners | | | | | `make pnr PNR_UNITS=link` |
+
+The cell count includes tap, tie, clock and repair buffer cells and leaves out
+the filler cells. Neither unit holds a register-file macro, so the line buffer
+macros are not laid out yet.
+
+rim_link is laid out at 22% core utilization, so that its pins fit on the die
+edge. It does not close, because the hold repair after clock tree synthesis
+stops at the flow's buffer limit before hold is met. The known-issues list
+gives the cause and the fix.
+
+The netlist tests run on the units that `make pnr` laid out, on both the
+synthesized netlist and the routed one.
+
+| target | test | rim_ras | rim_link |
+|---|---|---|---|
+| `make test-netlist` | the unit's own testbench and test list in Verilator, with the ASAP7 cell models and the macro models in `rtl/common/models` | 6 of 6 pass on each netlist | 8 of 8 pass on the synthesized netlist, no routed netlist |
+| `make test-netlist-reset` | from unknown flops in Icarus, every control output known after the reset | passes on each netlist | passes on the synthesized netlist, no routed netlist |
+
+A target fails when a netlist is missing, so both fail for rim_link until it
+is routed.
+
+`doc/verification.rst` describes both tests, and the known-issues list holds
+every unit and check that has not been run.
 
 ## Documents
 
