@@ -89,7 +89,8 @@ The tables give the normal life of each kind. A chained piece first waits in
 ``TRK_REQUEST`` again, as described under `Retry and credit grants`_. A
 tracker whose line is taken by a snoop in ``TRK_OWNED`` or ``TRK_ATOMIC``
 returns to ``TRK_REQUEST`` and requests the line again, as described under
-losses in :doc:`spec_coherent_port`.
+losses in :doc:`spec_coherent_port`, unless its piece has failed (see
+`Commit`_).
 
 Full-line write
 ~~~~~~~~~~~~~~~
@@ -361,6 +362,12 @@ owned line's bytes, but a snoop receives no data from an uncommitted row.
 A commit and a snoop of one tracker are decided in one stage of the tracker
 pipeline. When both come in the same cycle, the commit wins and the snoop is
 answered with the committed line.
+
+A snoop that takes the line of a piece that has failed, or that fails in the
+same cycle, is answered with SnpResp and no data, and the tracker goes to
+``TRK_DONE`` without requesting the line again. The piece's burst may already
+have been answered, so a failed piece never sends a ReadUnique or MakeUnique,
+and the only request it still sends is the Evict of a line it owns.
 
 The commit of an atomic is its ALU row write. A snoop decided before that write
 releases the line, and the ALU result is discarded.

@@ -68,8 +68,10 @@ Unit testbenches
        CompAck rule, grants refused with an error, snoop decisions, retry
        and grant, late responses, a model of the line buffer's bank queues
        that writes each row only at its reported fill, with snoops and
-       commits next to the fill write (test_fill_race), and a refused Evict
-       that starts the drain (test_evict_retry)
+       commits next to the fill write (test_fill_race), a refused Evict
+       that starts the drain (test_evict_retry), and order failures held back
+       until a snoop of the same tracker comes in their cycle
+       (test_fail_snoop)
    * - ``test-snp``, ``test-req``
      - the line CAM and snoop flow with the snoops still to answer, and the
        oldest-first and kept-grant rules

@@ -145,13 +145,20 @@ module rim_trk_array
     end
 
     // Give up the line to a snoop
+    // A piece that has failed, or fails in this cycle, ends here instead of
+    // asking for the line again, because its burst may already be answered.
     if (act_release) begin
       snoop_answer.result = SNOOP_RELEASE;
-      d.state = TRK_REQUEST;
-      d.opcode = v.acquire_opcode;
-      d.hold = hold_t'(ReleaseHoldCycles);
-      d.reacquire = 1'b1;
-      d.started = 1'b0;
+      if (v.failed_now) begin
+        d.failed = 1'b1;
+        d.state  = TRK_DONE;
+      end else begin
+        d.state = TRK_REQUEST;
+        d.opcode = v.acquire_opcode;
+        d.hold = hold_t'(ReleaseHoldCycles);
+        d.reacquire = 1'b1;
+        d.started = 1'b0;
+      end
     end
 
     // Release an owned line of a failed piece

@@ -334,6 +334,14 @@ module rim_trk_checker
     else $error("rim_trk: chained tracker %0d sent a request", req_trk_sent[slot].idx);
   end
 
+  // Failed trackers only release their lines
+  for (genvar slot = 0; slot < 2; slot++) begin : g_sent_failed
+    assert property (@(posedge clk) disable iff (!rst_n)
+        req_trk_sent[slot].valid |-> !entry[req_trk_sent[slot].idx].failed ||
+        (entry[req_trk_sent[slot].idx].opcode == REQ_EVICT))
+    else $error("rim_trk: failed tracker %0d asked for its line again", req_trk_sent[slot].idx);
+  end
+
   // Write-back data on its way out
   // A command of the tracker's current generation puts its line's data into
   // the line buffer, and the link taking data of that tag ends it.

@@ -36,6 +36,8 @@ module tb_trk_snp;
   int                                percent_late;
   int                                percent_commit_hold;
   int                                percent_commit_on_snoop;
+  int                                percent_fail_hold;
+  int                                percent_fail_on_snoop;
   int                                percent_stall;
   int                                percent_snoop_at_wb;
   int                                dbid_delay_max;
@@ -293,6 +295,7 @@ module tb_trk_snp;
   int snoops_near_fill = 0;
   int commits_near_fill = 0;
   int fills_waited = 0;
+  int fails_on_snoop = 0;
   int evict_retry_idx = -1;
   longint evict_retry_cycle = -1;
   longint protocol_error_cycle = -1;
@@ -492,7 +495,9 @@ module tb_trk_snp;
           if (head_open && !(order_committed[idx] || order_failed[idx])) begin
             if (fenced[stream] && !relaxed && !order_started[idx]) begin
               kind = GRANT_FAIL;
-              granted = 1'b1;
+              granted = !chance(percent_fail_hold) ||
+                  (snp_trk_snoop.valid && (snp_trk_snoop.idx == trk_idx_t'(idx)) &&
+                   chance(percent_fail_on_snoop));
             end else if (piece.is_read) begin
               kind = GRANT_READ_RELEASE;
               granted = 1'b1;
@@ -543,6 +548,16 @@ module tb_trk_snp;
         end
       end
       order_trk_stream_busy[stream] <= busy;
+    end
+  end
+
+  // Count order failures that meet a snoop of their tracker
+  always @(posedge clk) begin
+    for (int slot = 0; slot < 2; slot++) begin
+      if (rst_n && order_trk_grant[slot].valid && (order_trk_grant[slot].kind == GRANT_FAIL) &&
+          snp_trk_snoop.valid && (snp_trk_snoop.idx == order_trk_grant[slot].idx)) begin
+        fails_on_snoop++;
+      end
     end
   end
 
@@ -1127,6 +1142,7 @@ module tb_trk_snp;
     bit committed_now;
     bit sent_now;
     bit written_now;
+    bit failing_now;
     committed_now = shadow_committed[idx] || commit_now[idx];
     written_now = atom_trk_written.valid && (atom_trk_written.idx == trk_idx_t'(idx));
     committed_now = committed_now || written_now;
@@ -1137,6 +1153,16 @@ module tb_trk_snp;
         sent_now = 1'b1;
       end
     end
+
+    // Let a failed piece release its line by snoop or by its Evict
+    failing_now = pieces[trk_seq[idx]].failed;
+    for (int slot = 0; slot < 2; slot++) begin
+      if (order_trk_grant[slot].valid && (order_trk_grant[slot].idx == trk_idx_t'(idx)) &&
+          (order_trk_grant[slot].kind == GRANT_FAIL)) begin
+        failing_now = 1'b1;
+      end
+    end
+
     expect_valid = 1'b1;
     expect_idx = idx;
     expect_either = 1'b0;
@@ -1152,7 +1178,7 @@ module tb_trk_snp;
       if (commit_now[idx]) begin
         commit_snoop_same_cycle++;
       end
-    end else if (shadow_held[idx] && !shadow_evicting[idx]) begin
+    end else if (shadow_held[idx] && !shadow_evicting[idx] && !failing_now) begin
       expect_result = SNOOP_RELEASE;
       foreach (atom_pending[position]) begin
         if (atom_pending[position].idx == idx) begin
@@ -1930,6 +1956,8 @@ module tb_trk_snp;
     percent_late = 0;
     percent_commit_hold = 0;
     percent_commit_on_snoop = 0;
+    percent_fail_hold = 0;
+    percent_fail_on_snoop = 0;
     percent_stall = 0;
     percent_snoop_at_wb = 0;
     dbid_delay_max = 0;
@@ -2013,6 +2041,15 @@ module tb_trk_snp;
         percent_partial = 30;
         percent_relaxed = 30;
         num_lines = 32;
+      end
+      "test_fail_snoop": begin
+        percent_nderr = 4;
+        percent_partial = 40;
+        percent_atomic = 10;
+        percent_snoop = 40;
+        percent_fail_hold = 90;
+        percent_fail_on_snoop = 100;
+        num_lines = 16;
       end
       "test_grant_errors": begin
         num_pieces = 1500;
@@ -2268,6 +2305,12 @@ module tb_trk_snp;
       "test_errors": begin
         if (fails_seen == 0) begin
           fail("no failed piece reported");
+        end
+      end
+      "test_fail_snoop": begin
+        $display("[%0d] order failures that met a snoop %0d", cycle, fails_on_snoop);
+        if (fails_on_snoop == 0) begin
+          fail("no order failure met a snoop of its tracker");
         end
       end
       "test_fill_race": begin
