@@ -73,11 +73,15 @@ and what was seen. The counts are in :doc:`verification`.
 * After a parity error drains the link, B is sent for bursts whose W beats
   have not all been taken, and pieces of bursts answered at the link reset
   still request their lines (the gap of test_burst_across_link_reset).
-* After a link reset one atomic was never answered (Small build).
-* After a hardware reset and an NDERR fence, a ReadUnique came for a piece
-  whose burst the testbench had seen answered (Large build).
 * After a hardware reset and a link reset, a read returned OKAY data for a
-  line whose home never sent it (Small build).
+  line whose home never sent it (Small build). Large seed 25 with
+  ``+STRESS_TXNS=60`` shows the same at cycle 906 with neither reset before
+  it, after a write timeout only.
+* After an NDERR fence and a hardware reset, the lines of the failed write's
+  burst (0x40002a00 to 0x40002ac0) differ at their homes from the reference,
+  which counts one write on each and poison 0x8 on the first (Large seed 32
+  with ``+STRESS_TXNS=60``). Whether the reference or the design is wrong is
+  not yet sorted.
 
 Top-level ECC coverage
 ----------------------
