@@ -11,8 +11,8 @@ Failing tests
 A test that fails is named in ``dv/cases/known_failures.txt`` with its reason
 and described here, and ``make test`` then reports it as a known failure
 without failing. Six design-gap tests fail today in both builds, each on one
-of the design gaps listed below, and so does one seed of test_random_stress
-in each build.
+of the design gaps listed below, and so do both seeds of test_random_stress
+in the Large build and one in the Small build.
 Every other test of both lists passes.
 
 .. list-table::
@@ -56,8 +56,9 @@ Every other test of both lists passes.
      - Large seed 91: a new request spends a kept CreditGrant while a refused
        tracker has waited on the same home for more than 16 cycles. Small
        seed 92: a refused read is passed over for its CreditGrant, times out
-       in TRK_RETRY_WAIT and returns SLVERR. Large seed 92 and Small seed 91
-       pass.
+       in TRK_RETRY_WAIT and returns SLVERR. Large seed 92: from cycle 15161
+       read 387 returns OKAY beats of line 0x145001880 before its home has
+       sent that line. Small seed 91 passes.
 
 Failures at seeds outside the lists
 -----------------------------------

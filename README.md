@@ -44,7 +44,7 @@ simulation models of the ASAP7 register-file macros.
   the link drain and reset (`make test-top-large`, `make test-top-small`).
   Every test in both builds' top-level lists passes, apart from six
   design-gap tests that fail on gaps named in the known-issues list, and
-  one seed of test_random_stress in each build.
+  both Large seeds and one Small seed of test_random_stress.
 - 28 of the 30 mutants in the table are killed or proved equivalent
   (`make mutants`). Two survive and are listed.
 - The two rumur protocol models pass (`make model`, outside CI).
