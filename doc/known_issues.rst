@@ -15,6 +15,8 @@ in both builds, each on one of the design gaps listed below. Every other test of
 without failing. Six design-gap tests fail today in both builds, each on one
 of the design gaps listed below, and so do three of the four runs of
 test_random_stress.
+of the design gaps listed below, and so do both seeds of test_random_stress
+in the Large build and one in the Small build.
 Every other test of both lists passes.
 
 .. list-table::
@@ -53,6 +55,11 @@ Every other test of both lists passes.
        home never sent it. Small seed 92: a refused read is passed over for
        its CreditGrant, times out in TRK_RETRY_WAIT and returns SLVERR. Small
        seed 91 passes.
+       tracker has waited on the same home for more than 16 cycles. Small
+       seed 92: a refused read is passed over for its CreditGrant, times out
+       in TRK_RETRY_WAIT and returns SLVERR. Large seed 92: from cycle 15161
+       read 387 returns OKAY beats of line 0x145001880 before its home has
+       sent that line. Small seed 91 passes.
 
 Failures at seeds outside the lists
 -----------------------------------
@@ -68,11 +75,15 @@ and what was seen. The counts are in :doc:`verification`.
 * After a parity error drains the link, B is sent for bursts whose W beats
   have not all been taken, and pieces of bursts answered at the link reset
   still request their lines (the gap of test_burst_across_link_reset).
-* After a link reset one atomic was never answered (Small build).
-* After a hardware reset and an NDERR fence, a ReadUnique came for a piece
-  whose burst the testbench had seen answered (Large build).
 * After a hardware reset and a link reset, a read returned OKAY data for a
-  line whose home never sent it (Small build).
+  line whose home never sent it (Small build). Large seed 25 with
+  ``+STRESS_TXNS=60`` shows the same at cycle 906 with neither reset before
+  it, after a write timeout only.
+* After an NDERR fence and a hardware reset, the lines of the failed write's
+  burst (0x40002a00 to 0x40002ac0) differ at their homes from the reference,
+  which counts one write on each and poison 0x8 on the first (Large seed 32
+  with ``+STRESS_TXNS=60``). Whether the reference or the design is wrong is
+  not yet sorted.
 
 Top-level ECC coverage
 ----------------------

@@ -79,6 +79,9 @@ Unit testbenches
        whose line is then logged lost (test_write_back_retry), and a drain
        that times out while the link holds a supplied line's SnpRespData
        (test_drain_supply_lost)
+       that starts the drain (test_evict_retry), and order failures held back
+       until a snoop of the same tracker comes in their cycle
+       (test_fail_snoop)
    * - ``test-snp``, ``test-req``
      - the line CAM and snoop flow with the snoops still to answer, and the
        oldest-first and kept-grant rules

@@ -48,6 +48,7 @@ simulation models of the ASAP7 register-file macros.
   Every test in both builds' top-level lists passes, apart from six
   design-gap tests that fail on gaps named in the known-issues list, and
   three of the four test_random_stress runs.
+  both Large seeds and one Small seed of test_random_stress.
 - 28 of the 30 mutants in the table are killed or proved equivalent
   (`make mutants`). Two survive and are listed.
 - The two rumur protocol models pass (`make model`, outside CI).
