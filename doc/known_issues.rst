@@ -11,9 +11,7 @@ Failing tests
 A test that fails is named in ``dv/cases/known_failures.txt`` with its reason
 and described here, and ``make test`` then reports it as a known failure
 without failing. Six design-gap tests fail today in both builds, each on one
-of the design gaps listed below, and so does one seed of test_random_stress
-in each build.
-Every other test of both lists passes.
+of the design gaps listed below. Every other test of both lists passes.
 
 .. list-table::
    :header-rows: 1
@@ -51,13 +49,6 @@ Every other test of both lists passes.
      - When the bad SNP parity and the RSP violation arrive in one cycle, only
        ``ERR_LINK_PARITY`` is logged and ``RegErrorOverflow`` stays clear. One
        or two cycles apart, both are logged.
-   * - ``test_random_stress``
-     - 91, 92
-     - Large seed 91: a new request spends a kept CreditGrant while a refused
-       tracker has waited on the same home for more than 16 cycles. Small
-       seed 92: a refused read is passed over for its CreditGrant, times out
-       in TRK_RETRY_WAIT and returns SLVERR. Large seed 92 and Small seed 91
-       pass.
 
 Failures at seeds outside the lists
 -----------------------------------
@@ -66,18 +57,22 @@ test_random_stress fails at many seeds of ``make regress`` for the design
 faults below. Each was sent for a fix with its seed, stimulus, expected result
 and what was seen. The counts are in :doc:`verification`.
 
-* A new request spends a kept CreditGrant while a refused tracker has waited
-  on the same home for more than 16 cycles, against the rule of the
-  coherent-port chapter. A refused read then times out in TRK_RETRY_WAIT and
-  returns SLVERR.
+* A new request was reported to spend a kept CreditGrant while a refused
+  tracker waited on the same home. At Large seed 91 and Small seed 92 this
+  was a testbench fault, now fixed (see :doc:`verification`). The other seeds
+  that failed this way in the stress results were not run again with the
+  fixed testbench.
 * After a parity error drains the link, B is sent for bursts whose W beats
   have not all been taken, and pieces of bursts answered at the link reset
   still request their lines (the gap of test_burst_across_link_reset).
 * After a link reset one atomic was never answered (Small build).
 * After a hardware reset and an NDERR fence, a ReadUnique came for a piece
   whose burst the testbench had seen answered (Large build).
-* After a hardware reset and a link reset, a read returned OKAY data for a
-  line whose home never sent it (Small build).
+* After a link reset, a read returns OKAY data for a line whose home never
+  sent it. The Small seed 106 of the stress results no longer fails with the
+  merged design. Large seed 92, run with a testbench built without coverage
+  (``RIM_COVERAGE=0``), fails this way at cycle 15161 on the FIXED read 387,
+  whatever the fix to the home model. The cause is not isolated.
 
 Top-level ECC coverage
 ----------------------

@@ -816,6 +816,18 @@ showed them pass with the fix.
 * test_random_stress accepted a credited WriteBackFull or Evict by default.
   Only a request that the home may refuse spends a kept CreditGrant, so the
   strict check is now the default.
+* A refused piece that a test only lets fail, such as one of a fenced stream,
+  left the home model's list of refused requests at once. Its tracker still
+  waits, and its credited resend on the next grant was then reported as a
+  new request that took a kept grant (Large seed 91). The entry now stays
+  until the piece fails or finishes, and only the waiting checks pass over it.
+* A read refused by the injected retry timeout fails in TRK_RETRY_WAIT, and
+  its tracker is freed once its R beats are sent. The next piece on its line
+  then requests the line, but the home model still held the failed piece as
+  the head of the line until the last beat of its burst, so it reported a
+  chain error and dropped the request, whose read then timed out with SLVERR
+  (Small seed 92). The home model now finishes such a piece when another tag
+  requests its line.
 
 The design faults that the runs found are listed in :doc:`known_issues`.
 

@@ -608,8 +608,12 @@ class rim_tb_home;
     return rng.chance(cfg.pct_retry);
   endfunction
 
+  local function bit retry_gone(rim_tb_retry r);
+    return r.piece == null || r.piece.failed || r.piece.done;
+  endfunction
+
   local function bit retry_stale(rim_tb_retry r);
-    return r.piece == null || r.piece.failed || r.piece.done || r.piece.retry_may_end;
+    return retry_gone(r) || r.piece.retry_may_end;
   endfunction
 
   // Check the CreditGrant rules on a request
@@ -689,7 +693,9 @@ class rim_tb_home;
     end
 
     // Drop refused entries whose pieces are gone
-    while (port.retried.size() != 0 && retry_stale(
+    // A piece that a test only lets time out keeps its entry, because its
+    // tracker may still get the grant and resend with credited set.
+    while (port.retried.size() != 0 && retry_gone(
         port.retried[0]
     )) begin
       void'(port.retried.pop_front());
@@ -835,6 +841,21 @@ class rim_tb_home;
             ) && tags[tag].active && tags[tag].refused && !m.credited &&
                 tags[tag].line_addr != m.line_addr) begin
           forget_refused(tag);
+        end
+
+        // Finish a refused piece whose wait a test let time out
+        // Its tracker is freed once the piece is answered, so the next piece
+        // on the line may request it before the last beat of a read burst
+        // fails the piece here.
+        if (refm.lines.exists(m.line_addr) && refm.lines[m.line_addr].pieces.size() != 0) begin
+          rim_tb_piece ahead;
+          ahead = refm.lines[m.line_addr].pieces[0];
+          if (ahead.bound && ahead.tag != tag && ahead.retry_may_end && tags.exists(
+                  ahead.tag
+              ) && tags[ahead.tag].active && tags[ahead.tag].refused &&
+                  tags[ahead.tag].piece == ahead) begin
+            forget_refused(ahead.tag);
+          end
         end
 
         // Take the release from a re-acquisition that overtook its SnpResp

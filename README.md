@@ -43,8 +43,7 @@ simulation models of the ASAP7 register-file macros.
   credit grants, escalation, NDERR fences, timeouts, poison, ECC errors and
   the link drain and reset (`make test-top-large`, `make test-top-small`).
   Every test in both builds' top-level lists passes, apart from six
-  design-gap tests that fail on gaps named in the known-issues list, and
-  one seed of test_random_stress in each build.
+  design-gap tests that fail on gaps named in the known-issues list.
 - 28 of the 30 mutants in the table are killed or proved equivalent
   (`make mutants`). Two survive and are listed.
 - The two rumur protocol models pass (`make model`, outside CI).
