@@ -49,6 +49,7 @@ simulation models of the ASAP7 register-file macros.
   design-gap tests that fail on gaps named in the known-issues list, and
   three of the four test_random_stress runs.
   both Large seeds and one Small seed of test_random_stress.
+  design-gap tests that fail on gaps named in the known-issues list.
 - 28 of the 30 mutants in the table are killed or proved equivalent
   (`make mutants`). Two survive and are listed.
 - The two rumur protocol models pass (`make model`, outside CI).
