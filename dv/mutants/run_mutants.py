@@ -10,7 +10,7 @@ import subprocess
 import sys
 import time
 
-COPY_ITEMS = ["rtl", "dv", "Makefile"]
+COPY_ITEMS = ["rtl", "dv", "syn", "Makefile"]
 
 
 def locate(lines, drawn, text):
