@@ -917,7 +917,33 @@ showed them pass with the fix.
   (Small seed 92). The home model now finishes such a piece when another tag
   requests its line.
 
-The design faults that the runs found are listed in :doc:`known_issues`.
+The runs also found these design faults. The ones still open are listed in
+:doc:`known_issues` with their seeds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Fault
+     - Outcome
+   * - A WriteBackFull or an Evict spent a kept CreditGrant
+     - Fixed in rim_req. Only a request that the home may refuse spends a
+       kept grant (coherent-port chapter).
+   * - B before the last W beat of a burst that a link reset answered, and
+       pieces of such bursts requesting lines after the reset
+     - Fixed in rim_axi_in, rim_order and rim_rd (ordering chapter, bursts
+       at the link reset). test_burst_across_link_reset covers it.
+   * - A ReadUnique for a piece whose burst was already answered
+     - A snoop release that met an order failure in one cycle dropped the
+       failure, and the tracker requested its line again. Fixed in rim_trk,
+       with test_fail_snoop in the tracker testbench. The seed now takes
+       another path, so the fix is not shown on it.
+   * - An atomic never answered after a link reset
+     - Not seen again after the link reset fixes (Small seed 96 and 20 more
+       seeds pass). The cause was not isolated.
+   * - R data for a line whose home never sent it
+     - Small seed 106 passes after the link reset fixes. Large seeds 25 and
+       92 still fail this way and are open.
 
 Mutants
 -------
@@ -926,8 +952,13 @@ The mutant table in ``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs,
 one-line faults drawn with ``shuf`` by ``dv/mutants/draw_mutants.py`` from the
 unit RTL, with the operator picked from a fixed list. ``make mutants`` applies
 each fault to a copy of the tree in ``build/mutants`` and runs the unit test
-named in its row, which must fail. A build error or a time-out counts as no
-kill. The product RTL is never changed. The mutant builds leave out
+named in its row, which must fail. The test stops at its first failing case,
+and each mutant has 30 minutes of wall-clock time. A build error or a
+wall-clock time-out counts as no kill, while the cycle watchdog of a
+testbench does. Row M25 left the table when its line was removed as dead
+code, because no response can reach an Evict's cancel flag once a RetryAck
+to an Evict is a link protocol violation, and row M31 was drawn in its place
+from the data lines of rim_trk. The product RTL is never changed. The mutant builds leave out
 coverage (``RIM_COVERAGE=0``), which only slows them. The rows of rim_link were drawn
 before rim_link had a testbench of its own and name the top-level test, so
 ``make mutants`` runs them against ``test-link-small``. rim_ras has no row.

@@ -40,22 +40,23 @@ simulation models of the ASAP7 register-file macros.
   (`make test-unit`).
 - In both builds, writes of every ordering class, reads and atomics go through
   every unit to the mesh model and back to B and R, with snoops, retries,
-  credit grants, escalation, NDERR fences, timeouts, poison, ECC errors and
-  the link drain and reset (`make test-top-large`, `make test-top-small`).
-  Every test in both builds' top-level lists passes, apart from two
-  design-gap tests and one coverage-hole test that fail on gaps named in the
-  known-issues list.
-  Every test in both builds' top-level lists passes, apart from six
-  design-gap tests that fail on gaps named in the known-issues list, and
-  three of the four test_random_stress runs.
-  both Large seeds and one Small seed of test_random_stress.
-  design-gap tests that fail on gaps named in the known-issues list.
+  credit grants, escalation, NDERR fences, timeouts, poison, ECC errors found
+  by every reader of the line buffer, and the link drain and reset
+  (`make test-top-large`, `make test-top-small`). test_random_stress mixes
+  every feature at random in one run. Every test of both top-level lists
+  passes except the ones named in `dv/cases/known_failures.txt`, which the
+  known-issues list describes.
+- `make coverage` reports line, branch and cover-point coverage of the
+  design from the same test runs, and `make formal` proves eleven properties
+  of rim_order, rim_snp, the tracker allocator, the FIFOs, the line buffer
+  queue and the list helper with SymbiYosys.
 - 28 of the 30 mutants in the table are killed or proved equivalent
   (`make mutants`). Two survive and are listed.
 - The two rumur protocol models pass (`make model`, outside CI).
 
-What does not work yet, every failing test and every missed target is in the
-known-issues list in `doc/known_issues.rst`.
+The bridge is not yet at release. What does not work yet, every failing test
+and every missed target is in the known-issues list in
+`doc/known_issues.rst`.
 
 ## Measured results
 
@@ -152,6 +153,12 @@ report or an unparsed line.
 |---|---|---|---|---|---|---|
 | rim_top | Small | 14a38f8 | 429,747 | 60,063 | 600 | -2 |
 | rim_ras | Small | bbdccb3 | 2,004 | 265 | 1,300 | 37 |
+| rim_ras | Large | d98b7d8 | 2,375 | 327 | 1,275 | 37 |
+| rim_link | Large | d98b7d8 | 13,722 | 2,152 | 1,144 | 35 |
+| rim_atom | Large | d98b7d8 | 36,442 | 7,685 | 778 | 6 |
+| rim_axi_in | Large | d98b7d8 | 27,825 | 3,986 | 783 | 36 |
+| rim_snp | Large | d98b7d8 | 124,675 | 15,928 | 912 | 40 |
+| rim_lbuf | Large | d98b7d8 | 110,238 | 21,812 | 908 | 21 |
 | rim_snp | Small | e91fd88 or older | 33,470 | 4,266 | 1,021 | not measured |
 | rim_order | Small | e91fd88 or older | 76,285 | 9,205 | 343 | not measured |
 | rim_trk | Small | e91fd88 or older | 93,354 | 10,993 | 788 | not measured |
@@ -164,42 +171,38 @@ report or an unparsed line.
 The area includes the register-file macros. The rows marked "e91fd88 or older"
 were measured at the slow corner only, on RTL older than the fixes merged
 since to rim_trk, rim_lbuf, rim_rd, rim_atom, rim_axi_in, rim_link, rim_req
-and rim_snp, and have not been measured again. They give a unit's own figures.
-rim_lbuf has no unit row of its own. The `rim_top` row times every path between units. Its worst setup path runs
-from rim_order's fence event register to a rim_trk entry over 37 cells. Its
+and rim_snp, and have not been measured again. The Large rows were measured
+on the RTL of d98b7d8, which differs from the landed RTL only in rim_trk, so
+they hold for the landed units. rim_order, rim_trk, rim_req and rim_rd of the
+Large build and the Large rim_top have not been synthesized.
+
+The `rim_top` row times every path between units. Its worst setup path runs
+from rim_order's fence event register to a rim_trk entry over 37 cells, so
+the commit grant loop between rim_order and rim_trk meets the clock. Its
 worst hold path runs from a rim_axi_in operand register straight into a
-rim_atom operand macro, whose hold time the ideal clock does not cover. No
-unit of the Large build has been synthesized. `make synth-arrays` finds no inferred array over the
-limit in any unit of either build, except that it does not finish on the Large
-build of rim_req within 30 minutes, so that unit is unchecked.
+rim_atom operand macro, whose hold time the ideal clock does not cover.
+`make synth-arrays` finds no inferred array over the limit in any unit of
+either build, except that it does not finish on the Large build of rim_req
+within 30 minutes, so that unit is unchecked.
 
 ## Running
 
-You need Verilator 5.052, slang, Verible and Yosys with `read_slang`.
+You need Verilator 5.052, slang, Verible, Yosys with `read_slang`, and
+SymbiYosys with Yices for the proofs.
 
 ```
-make lint      # Verilator -Wall and slang on both builds
-make -j4 test  # unit tests and top-level tests of both builds, built with coverage
-make coverage  # line, branch and cover-point report of the last make test
-make elab      # Yosys elaboration checks on both builds
-make mutants   # the mutant table against the unit tests
-make model     # the rumur protocol models (needs the rumur package)
-make regress   # test_random_stress on many seeds per build, outside CI
-make synth     # unit synthesis and timing on ASAP7 (needs the OpenROAD flow scripts)
 make lint          # Verilator -Wall and slang on both builds
-make test          # unit tests and top-level tests of both builds
+make -j4 test      # unit and top-level tests of both builds, built with coverage
+make coverage      # line, branch and cover-point report of the last make test
 make elab          # Yosys elaboration checks on both builds
+make formal        # the SymbiYosys proofs
 make mutants       # the mutant table against the unit tests
+make ci            # everything that CI runs
 make model         # the rumur protocol models (needs the rumur package)
+make regress       # test_random_stress on many seeds per build, outside CI
 make synth         # synthesis and two-corner timing on ASAP7 (needs the OpenROAD flow scripts)
 make synth-arrays  # inferred arrays over the flow's limit, with Yosys
-make lint     # Verilator -Wall and slang on both builds
-make test     # unit tests and top-level tests of both builds
-make elab     # Yosys elaboration checks on both builds
-make mutants  # the mutant table against the unit tests
-make model    # the rumur protocol models (needs the rumur package)
-make synth    # unit synthesis and timing on ASAP7 (needs the OpenROAD flow scripts)
-make pnr      # unit layout on ASAP7 (needs the OpenROAD flow scripts)
+make pnr           # unit layout on ASAP7 (needs the OpenROAD flow scripts)
 ```
 
 CI runs `.ci/run`, which calls `make ci` with half as many make jobs as the
