@@ -26,17 +26,6 @@ not fail either.
        OKAY beats of line 0x145001880 before its home has sent that line. The
        cause is not isolated. It fails the same way with and without the home
        model fix for refused pieces that may fail.
-   * - ``test_random_stress``, Large
-     - 91
-     - Failed on a home model fault (a refused piece of a held stream dropped
-       from the home's retry list), now fixed. It passed after the fix in a
-       build without coverage and stays listed until the coverage build of
-       ``make test`` confirms it.
-   * - ``test_random_stress``, Small
-     - 92
-     - Failed on a home model fault (a read failed by its retry timeout kept
-       at the head of its line), now fixed. Listed for the same reason as
-       Large seed 91.
 
 Failures at seeds outside the lists
 -----------------------------------
@@ -144,9 +133,11 @@ has count 0 and is named in ``dv/cover/known_misses.txt``, so
 
    * - Cover point
      - Reason
-   * - ``logged_ecc_corrected``
-     - No top-level test causes a correctable ECC error. Only the line
-       buffer testbench injects one.
+   * - ``snoop_in_retry_wait``
+     - A tracker waits in ``TRK_RETRY_WAIT`` only for a refused ownership
+       request, so it holds no line and a home that keeps the protocol does
+       not snoop it. A refused WriteBackFull, which used to wait there, is
+       now a link protocol violation.
    * - ``snoop_in_fill``, ``snoop_in_read_data``, ``snoop_in_write_ptl``
      - A home that keeps the protocol sends no such snoop (none before
        CompAck, none to a ReadOnce or to an escalated write), and the

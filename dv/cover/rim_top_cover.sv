@@ -25,7 +25,8 @@ module rim_top_cover
     input err_event_t axi_ras_error,
     input err_event_t trk_ras_error,
     input err_event_t lbuf_ras_error,
-    input err_event_t link_ras_error
+    input err_event_t link_ras_parity_error,
+    input err_event_t link_ras_protocol_error
 );
 
   localparam int unsigned NumErrCodes = 16;
@@ -88,7 +89,8 @@ module rim_top_cover
     code_logged[axi_ras_error.code] |= axi_ras_error.valid;
     code_logged[trk_ras_error.code] |= trk_ras_error.valid;
     code_logged[lbuf_ras_error.code] |= lbuf_ras_error.valid;
-    code_logged[link_ras_error.code] |= link_ras_error.valid;
+    code_logged[link_ras_parity_error.code] |= link_ras_parity_error.valid;
+    code_logged[link_ras_protocol_error.code] |= link_ras_protocol_error.valid;
   end
 
   // Atomic operation and data size at allocation
@@ -214,17 +216,18 @@ endmodule
 /* verilator lint_on UNUSEDSIGNAL */
 
 bind rim_top rim_top_cover u_rim_top_cover (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .trk_alloc_valid (trk_alloc_valid),
-    .trk_alloc       (trk_alloc),
-    .axi_atom_operand(axi_atom_operand),
-    .order_trk_grant (order_trk_grant),
-    .trk_order_fail  (trk_order_fail),
-    .link_drain      (link_drain),
-    .trk_snp_decision(trk_snp_decision),
-    .axi_ras_error   (axi_ras_error),
-    .trk_ras_error   (trk_ras_error),
-    .lbuf_ras_error  (lbuf_ras_error),
-    .link_ras_error  (link_ras_error)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .trk_alloc_valid        (trk_alloc_valid),
+    .trk_alloc              (trk_alloc),
+    .axi_atom_operand       (axi_atom_operand),
+    .order_trk_grant        (order_trk_grant),
+    .trk_order_fail         (trk_order_fail),
+    .link_drain             (link_drain),
+    .trk_snp_decision       (trk_snp_decision),
+    .axi_ras_error          (axi_ras_error),
+    .trk_ras_error          (trk_ras_error),
+    .lbuf_ras_error         (lbuf_ras_error),
+    .link_ras_parity_error  (link_ras_parity_error),
+    .link_ras_protocol_error(link_ras_protocol_error)
 );

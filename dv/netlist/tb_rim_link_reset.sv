@@ -34,6 +34,7 @@ module tb_rim_link_reset;
   logic                       lbuf_link_dat_pending;
   logic          [NumBanks:0] lbuf_link_dat_free;
   logic                       snp_link_snoop_credit;
+  logic                       snp_link_idle;
   logic                       trk_link_protocol_error;
   logic                       trk_link_idle;
   logic                       trk_link_lost_pending;
@@ -65,7 +66,8 @@ module tb_rim_link_reset;
   wire                        link_drain;
   wire                        link_reset;
   wire           [       2:0] link_ras_state;
-  err_event_t                 link_ras_error;
+  err_event_t                 link_ras_parity_error;
+  err_event_t                 link_ras_protocol_error;
 
   rim_link u_dut (
       .clk                    (clk),
@@ -111,6 +113,7 @@ module tb_rim_link_reset;
       .link_rx_dat_line       (link_rx_dat_line),
       .link_snp_snoop         (link_snp_snoop),
       .snp_link_snoop_credit  (snp_link_snoop_credit),
+      .snp_link_idle          (snp_link_idle),
       .trk_link_protocol_error(trk_link_protocol_error),
       .link_axi_accept        (link_axi_accept),
       .link_axi_reject        (link_axi_reject),
@@ -120,7 +123,8 @@ module tb_rim_link_reset;
       .trk_link_lost_pending  (trk_link_lost_pending),
       .ras_link_control       (ras_link_control),
       .link_ras_state         (link_ras_state),
-      .link_ras_error         (link_ras_error)
+      .link_ras_parity_error  (link_ras_parity_error),
+      .link_ras_protocol_error(link_ras_protocol_error)
   );
 
   always #1.39 clk = ~clk;
@@ -150,7 +154,8 @@ module tb_rim_link_reset;
     link_drain,
     link_reset,
     link_ras_state,
-    link_ras_error.valid
+    link_ras_parity_error.valid,
+    link_ras_protocol_error.valid
   };
 
   int errors = 0;
@@ -179,6 +184,7 @@ module tb_rim_link_reset;
     lbuf_link_dat_pending = 1'b0;
     lbuf_link_dat_free = '0;
     snp_link_snoop_credit = 1'b0;
+    snp_link_idle = 1'b1;
     trk_link_protocol_error = 1'b0;
     trk_link_idle = 1'b1;
     trk_link_lost_pending = 1'b0;

@@ -23,7 +23,8 @@ module tb_rim_ras_reset;
   err_event_t           axi_ras_error;
   err_event_t           trk_ras_error;
   err_event_t           lbuf_ras_error;
-  err_event_t           link_ras_error;
+  err_event_t           link_ras_parity_error;
+  err_event_t           link_ras_protocol_error;
   link_state_e          link_ras_state;
   stream_vec_t          order_ras_fenced;
 
@@ -38,29 +39,30 @@ module tb_rim_ras_reset;
   stream_vec_t          ras_order_fence_set;
 
   rim_ras u_dut (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .apb_psel             (apb_psel),
-      .apb_penable          (apb_penable),
-      .apb_pwrite           (apb_pwrite),
-      .apb_paddr            (apb_paddr),
-      .apb_pwdata           (apb_pwdata),
-      .apb_pstrb            (apb_pstrb),
-      .apb_pprot            (apb_pprot),
-      .apb_pready           (apb_pready),
-      .apb_prdata           (apb_prdata),
-      .apb_pslverr          (apb_pslverr),
-      .rim_irq              (rim_irq),
-      .axi_ras_error        (axi_ras_error),
-      .trk_ras_error        (trk_ras_error),
-      .lbuf_ras_error       (lbuf_ras_error),
-      .link_ras_error       (link_ras_error),
-      .ras_link_control     (ras_link_control),
-      .link_ras_state       (link_ras_state),
-      .ras_trk_timeout_base (ras_trk_timeout_base),
-      .order_ras_fenced     (order_ras_fenced),
-      .ras_order_fence_clear(ras_order_fence_clear),
-      .ras_order_fence_set  (ras_order_fence_set)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .apb_psel               (apb_psel),
+      .apb_penable            (apb_penable),
+      .apb_pwrite             (apb_pwrite),
+      .apb_paddr              (apb_paddr),
+      .apb_pwdata             (apb_pwdata),
+      .apb_pstrb              (apb_pstrb),
+      .apb_pprot              (apb_pprot),
+      .apb_pready             (apb_pready),
+      .apb_prdata             (apb_prdata),
+      .apb_pslverr            (apb_pslverr),
+      .rim_irq                (rim_irq),
+      .axi_ras_error          (axi_ras_error),
+      .trk_ras_error          (trk_ras_error),
+      .lbuf_ras_error         (lbuf_ras_error),
+      .link_ras_parity_error  (link_ras_parity_error),
+      .link_ras_protocol_error(link_ras_protocol_error),
+      .ras_link_control       (ras_link_control),
+      .link_ras_state         (link_ras_state),
+      .ras_trk_timeout_base   (ras_trk_timeout_base),
+      .order_ras_fenced       (order_ras_fenced),
+      .ras_order_fence_clear  (ras_order_fence_clear),
+      .ras_order_fence_set    (ras_order_fence_set)
   );
 
   always #1.39 clk = ~clk;
@@ -92,7 +94,8 @@ module tb_rim_ras_reset;
     axi_ras_error = '0;
     trk_ras_error = '0;
     lbuf_ras_error = '0;
-    link_ras_error = '0;
+    link_ras_parity_error = '0;
+    link_ras_protocol_error = '0;
     link_ras_state = LINK_DOWN;
     order_ras_fenced = '0;
 
