@@ -50,6 +50,13 @@ them, are listed there. These seeds still fail or were not run again.
   in test_random_stress stops a run that waits for the link.
 * Small seed 97 and Large seed 22 (``+STRESS_TXNS=60``) failed on the
   kept-grant check before the home model fix and were not run again.
+* On the landed RTL, Large seeds 106 to 200 (``+STRESS_TXNS=60``) gave 7
+  failures, none of them sorted. Seeds 116 and 168 return R data for a line
+  that its home had not sent, as Large seed 92 does. Seeds 121 and 183 stop
+  on the 20,000-cycle watchdog with three and four transactions outstanding.
+  Seeds 167 and 192 report a snoop not answered before the link went down,
+  which may come from a hardware reset that the check does not allow for.
+  Seed 106 returns an SLVERR R beat that the reference did not expect.
 
 Top-level ECC coverage
 ----------------------

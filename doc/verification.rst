@@ -876,6 +876,16 @@ Seeds that an assertion of the design stopped report no cycle count.
        back after a link error, 1 ReadUnique for an answered burst, 1 hang
        with a tag still open at its home, not yet sorted
 
+After the fixes, ``make regress`` ran Large seeds 106 to 200 again on the
+RTL that landed, with ``+STRESS_TXNS=60`` and a testbench built without
+coverage. 88 passed, in 391,743 cycles, and 7 failed: seeds 116 and 168 on R
+data for a line that its home had not sent, seeds 121 and 183 on the
+20,000-cycle watchdog with transactions outstanding, seeds 167 and 192 on a
+snoop not answered before the link went down, and seed 106 on an SLVERR R
+beat that the reference did not expect. None of the seven is sorted, and
+:doc:`known_issues` lists them. With the first runs, every Large seed from 1
+to 200 has run at least once.
+
 These testbench faults were found by the stress runs and fixed. The seeds that
 showed them pass with the fix.
 
