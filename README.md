@@ -234,8 +234,12 @@ corner. The script fails on a missing report, an unparsed line or a miss.
 | rim_ras | 2,847 | 312 | 48% | 1,032 | 3.8 | 1,376 | 23.4 | 0 | 0 | `make pnr PNR_UNITS=ras` |
 | rim_link | stopped in clock tree synthesis | | | | −97, worse of the two corners | | | | | `make pnr PNR_UNITS=link` |
 
-The cell count includes tap, tie, clock and repair buffer cells and leaves out
-the filler cells. Neither unit holds a register-file macro, so the line buffer
+These runs read the RTL of 6e4d1e9, before the fixes to rim_ras (defined
+status bits, a second link error source) and rim_link (the drain's wait for
+snoops, the grant order check, two error ports), and have not been run
+again on the landed RTL. The netlist testbenches have been brought to the
+landed ports. The cell count includes tap, tie, clock and repair buffer cells
+and leaves out the filler cells. Neither unit holds a register-file macro, so the line buffer
 macros are not laid out yet.
 
 rim_link is laid out at 22% core utilization, so that its pins fit on the die
