@@ -603,9 +603,9 @@ of ``make test`` on this branch, 192 data files from 32 targets.
      - 74 of 74
      - 100.0
    * - axi_in
-     - 363 of 363
+     - 397 of 397
      - 100.0
-     - 136 of 136
+     - 159 of 159
      - 100.0
    * - common
      - 166 of 166
@@ -613,19 +613,19 @@ of ``make test`` on this branch, 192 data files from 32 targets.
      - 66 of 66
      - 100.0
    * - lbuf
-     - 314 of 314
+     - 317 of 317
      - 100.0
-     - 113 of 114
+     - 115 of 116
      - 99.1
    * - link
-     - 263 of 263
-     - 100.0
-     - 127 of 128
-     - 99.2
+     - 303 of 305
+     - 99.3
+     - 139 of 141
+     - 98.6
    * - order
-     - 538 of 538
+     - 543 of 543
      - 100.0
-     - 131 of 131
+     - 133 of 133
      - 100.0
    * - ras
      - 154 of 154
@@ -633,12 +633,12 @@ of ``make test`` on this branch, 192 data files from 32 targets.
      - 81 of 81
      - 100.0
    * - rd
-     - 358 of 358
+     - 378 of 378
      - 100.0
-     - 153 of 153
+     - 167 of 167
      - 100.0
    * - req
-     - 316 of 316
+     - 319 of 319
      - 100.0
      - 101 of 102
      - 99.0
@@ -648,39 +648,32 @@ of ``make test`` on this branch, 192 data files from 32 targets.
      - 80 of 80
      - 100.0
    * - trk
-     - 675 of 680
-     - 99.3
-     - 196 of 199
-     - 98.5
+     - 684 of 687
+     - 99.6
+     - 198 of 200
+     - 99.0
    * - total
-     - 3,463 of 3,468
+     - 3,577 of 3,582
      - 99.9
-     - 1,258 of 1,264
+     - 1,313 of 1,319
      - 99.5
 
-The five missed lines are the two branches that follow. A timeout base of
-zero, which turns the timeouts off, is never written while a test runs, and
-no test sends a RetryAck to a tracker that failed while it waited for its
-grant. The other four missed branches are single arms of ``?:`` in rim_lbuf,
-rim_link, rim_req and rim_trk_select. ``build/coverage/missed.txt`` names
-each of them.
+The five missed lines are two in rim_link and three in rim_trk. No home
+sends enough RetryAcks to fill rim_link's refusal count of a home, and a
+timeout base of zero, which turns the timeouts off, is never written while a
+test runs. The six missed branches are those two and single arms of ``?:``
+and ``if`` in rim_lbuf, rim_link, rim_req and rim_trk_select.
+``build/coverage/missed.txt`` names each of them.
 
 The line figure is high partly because Verilator counts whole blocks, so a
 line is hit as soon as its block runs, whatever values it sees. The branch
 figure is the better guide. The lcov data counts every instance apart and
-gives 98.4% of 11,781 branch points, and the report prints that figure too.
+gives 98.8% of 12,061 branch points, and the report prints that figure too.
 
-151 of the 165 cover points were hit when ``make coverage`` last ran over
-both lists, before the coverage-hole tests were added. Those tests hit ten of
-the 14 points then missed (write timeouts of each ordering class, NDERR and a
-drain on a relaxed write, a write-back timeout, an escalated piece failing at
-its permission, and a snoop meeting a failed line before and after its Evict
-is sent). This was checked in the coverage data files of those tests in both
-builds, not by a new run of ``make coverage``. The four points left are named
-in ``dv/cover/known_misses.txt`` and described in :doc:`known_issues`. One is
-a corrected ECC error at the top level. The other three are snoops during a
-fill, during read data and during a WritePtl. A home that keeps the protocol
-never sends them, and the tracker testbench does not drive them.
+159 of the 163 cover points were hit in the last full run of ``make ci``.
+The four left are named in ``dv/cover/known_misses.txt`` and described in
+:doc:`known_issues`. A home that keeps the protocol never sends the snoops
+they need.
 
 ECC tests
 ~~~~~~~~~

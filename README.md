@@ -87,29 +87,19 @@ says what a line and a branch are and gives the figures per unit.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| lines of the design | 90% | 99.9% (3,463 of 3,468) | `make coverage` |
-| branches of the design | 90% | 99.5% (1,258 of 1,264) | `make coverage` |
-| cover points of the test plan | all | 151 of 165 at the last full run, 4 listed as known misses now | `make coverage` |
+| lines of the design | 90% | 99.9% (3,577 of 3,582) | `make coverage` |
+| branches of the design | 90% | 99.5% (1,313 of 1,319) | `make coverage` |
+| cover points of the test plan | all | 159 of 163, the other 4 listed as unreachable | `make coverage` |
 
 ## CI time
 
-The table gives times measured on a shared machine with 8 cores, where other
-work kept the load average between 12 and 20, so they are well above what
-an idle machine gives. Each Verilator build used two jobs.
+`.ci/run` from a clean clone with an empty HOME passed in 1,104 s (18.4
+minutes) on this eight-core machine, while a layout run and a synthesis run
+at low priority used part of it. It ran `make ci` with four make jobs, each
+Verilator build with two. The longest steps were the Large top-level
+testbench build (605 s) and its test list (892 s). A run limited to two cores
+was not made, so there is no two-core figure.
 
-| step | time |
-|---|---|
-| Large top-level testbench build, with coverage | 1,056 s and 1,261 s in two runs |
-| Small top-level testbench build, with coverage | 565 s |
-| Large top-level test list, two tests at a time | 483 s |
-| Small top-level test list, two tests at a time | 127 s |
-| Unit targets, two at a time | about 50 minutes, summed from runs made in parts |
-| `make coverage` | 5 s |
-
-`make test` was not timed in one piece, and neither was `.ci/run`. A run
-limited to two cores was not made, so there is no two-core figure. No
-simulated cycles were cut, because the builds take most of the time and
-the longest top-level test runs for 139 s.
 The 360 MHz ASAP7 target is measured after synthesis for each unit, and after
 layout only for the units in the layout table below.
 
