@@ -47,9 +47,9 @@ simulation models of the ASAP7 register-file macros.
   passes except the ones named in `dv/cases/known_failures.txt`, which the
   known-issues list describes.
 - `make coverage` reports line, branch and cover-point coverage of the
-  design from the same test runs, and `make formal` proves eleven properties
-  of rim_order, rim_snp, the tracker allocator, the FIFOs, the line buffer
-  queue and the list helper with SymbiYosys.
+  design from the same test runs, and `make formal` runs eleven SymbiYosys
+  proofs on rim_order, rim_snp, the tracker allocator, the FIFOs, the line
+  buffer queue and the list helper. Ten are proved and one is bounded.
 - 28 of the 30 mutants in the table are killed or proved equivalent
   (`make mutants`). Two survive and are listed.
 - The two rumur protocol models pass (`make model`, outside CI).
