@@ -247,3 +247,9 @@ reports them without failing, while any other survivor fails the run.
        partitions. A proof that matches registers one cycle deep would not
        decide it anyway, because the flag's register differs between the two
        designs. The table's two waivers are spent.
+       Later edits of rim_trk_array.sv put the same text, ``d.failed =
+       1'b1;``, of the Evict step at the row's line 168, and the runner
+       applies the fault where the drawn text is found, so ``make mutants``
+       now faults the Evict step, which test_grant_errors kills. The drawn
+       statement of the read-fail step is unchanged and still survives, so
+       the row stays named here.
