@@ -210,6 +210,11 @@ Testbench weaknesses
   no test delays a write's grant past its timeout and then sends it. Write
   timeouts in test_random_stress use grants that never come, which only a
   link reset ends.
+* ``dv/mutants/run_mutants.py`` applies a row's fault at the drawn line
+  number when the drawn text is there, and otherwise at the nearest line
+  that holds it. A row whose statement has moved can therefore fault another
+  statement with the same text, as row M31 now does. The other rows were not
+  checked for this.
 * The rim_ras testbench leaves ``ras_order_fence_set`` unconnected, so
   neither the unit test nor the netlist test of rim_ras checks that output.
 
