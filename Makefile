@@ -147,11 +147,22 @@ synth-timing:
 	  RIM_REPORTS=$(SYNTH_REPORTS) RIM_DESIGN=rim_$(RIM_UNIT) \
 	  sta -exit -no_init syn/sta.tcl > $(SYNTH_RUN)_sta.log 2>&1 || { echo "synth: rim_$(RIM_UNIT) timing failed"; exit 1; }
 	@grep '^sta: .*slack' $(SYNTH_RUN)_sta.log
+	@echo "synth: rim_$(RIM_UNIT), hold repair at the fast corner"
+	@$(STA_RUN) $(HOLD_RUN) RIM_NETLIST=$(CURDIR)/$(SYNTH_DIR)/results/asap7/rim_$(RIM_BUILD)_$(RIM_UNIT)/base/1_2_yosys.v \
+	  RIM_REPORTS=$(SYNTH_REPORTS) RIM_DESIGN=rim_$(RIM_UNIT) \
+	  openroad -exit -no_init syn/hold_repair.tcl > $(SYNTH_RUN)_hold.log 2>&1 || { echo "synth: rim_$(RIM_UNIT) hold repair failed"; exit 1; }
+	@grep '^hold: .*after repair' $(SYNTH_RUN)_hold.log
 
 # Two-corner timing with the libraries of the flow configuration
 STA_RUN = RIM_SDC=$(CURDIR)/syn/constraints.sdc \
   RIM_WC_LIBS="$$($(SYNTH_FLOW) -s print-WC_LIB_FILES 2>/dev/null | sed -n 's/^WC_LIB_FILES: //p')" \
   RIM_BC_LIBS="$$($(SYNTH_FLOW) -s print-BC_LIB_FILES 2>/dev/null | sed -n 's/^BC_LIB_FILES: //p')"
+
+# Cell abstracts and the cells the layout flow may not use, for hold repair
+HOLD_RUN = RIM_TECH_LEF="$$($(SYNTH_FLOW) -s print-TECH_LEF 2>/dev/null | sed -n 's/^TECH_LEF: //p')" \
+  RIM_SC_LEF="$$($(SYNTH_FLOW) -s print-SC_LEF 2>/dev/null | sed -n 's/^SC_LEF: //p')" \
+  RIM_MACRO_LEFS="$$($(SYNTH_FLOW) -s print-ADDITIONAL_LEFS 2>/dev/null | sed -n 's/^ADDITIONAL_LEFS: //p')" \
+  RIM_DONT_USE="$$($(SYNTH_FLOW) -s print-DONT_USE_CELLS 2>/dev/null | sed -n 's/^DONT_USE_CELLS: //p')"
 
 include syn/pnr.mk
 

@@ -10,6 +10,8 @@ PATH_LINE = re.compile(r"^\s*(?:\d+\s+)?-?[\d.]+\s+-?[\d.]+\s+[v^]\s+(\S+)/(\S+)
 SEQUENTIAL_CELL = re.compile(r"^(DFF|DHL|DLL|SDF|ICG|fakeregfile|fakeram)")
 SUMMARY_KEYS = ("setup_wc_ps", "hold_bc_ps", "setup_bc_ps", "hold_wc_ps", "internal_wc_ps")
 SUMMARY_LINE = re.compile(r"^(" + "|".join(SUMMARY_KEYS) + r") (-?\d+(?:\.\d+)?)$")
+HOLD_KEYS = ("hold_buffers", "hold_repaired_bc_ps", "setup_repaired_wc_ps")
+HOLD_LINE = re.compile(r"^(" + "|".join(HOLD_KEYS) + r") (-?\d+(?:\.\d+)?)$")
 HIERARCHY_HEADER = "=== design hierarchy ==="
 
 
@@ -38,19 +40,19 @@ def refused_memories(log_text):
     return rows
 
 
-def read_summary(text):
-    # Accept only the slack lines, each once
+def read_summary(text, name, pattern, keys):
+    # Accept only the listed lines, each once
     values = {}
     for line in text.splitlines():
-        match = SUMMARY_LINE.match(line)
+        match = pattern.match(line)
         if not match:
-            raise ReportError(f"unparsed line in sta_summary.txt: {line!r}")
+            raise ReportError(f"unparsed line in {name}: {line!r}")
         if match.group(1) in values:
-            raise ReportError(f"repeated {match.group(1)} in sta_summary.txt")
+            raise ReportError(f"repeated {match.group(1)} in {name}")
         values[match.group(1)] = float(match.group(2))
-    for key in SUMMARY_KEYS:
+    for key in keys:
         if key not in values:
-            raise ReportError(f"no {key} in sta_summary.txt")
+            raise ReportError(f"no {key} in {name}")
     return values
 
 
@@ -99,18 +101,28 @@ def summarize(work, build, unit):
     try:
         row["cells"], row["area"] = read_stat(read_text(reports / "synth_stat.txt"), row["name"])
 
-        # Read the timing of both corners
-        row.update(read_summary(read_text(reports / "sta_summary.txt")))
+        # Read the timing of both corners and after hold repair
+        row.update(read_summary(read_text(reports / "sta_summary.txt"), "sta_summary.txt",
+                                SUMMARY_LINE, SUMMARY_KEYS))
+        row.update(read_summary(read_text(reports / "hold_summary.txt"), "hold_summary.txt",
+                                HOLD_LINE, HOLD_KEYS))
         row["start"], row["end"], row["levels"] = worst_path(
             read_text(reports / "sta_setup.txt"), "sta_setup.txt")
         worst_path(read_text(reports / "sta_hold.txt"), "sta_hold.txt")
+        worst_path(read_text(reports / "sta_hold_repaired.txt"), "sta_hold_repaired.txt")
         row["commit"] = read_text(reports / "rtl_commit.txt").strip() or "unknown"
     except ReportError as error:
         row["status"] = str(error)
         return row
 
-    met = row["setup_wc_ps"] >= 0 and row["hold_bc_ps"] >= 0
-    row["status"] = "met" if met else "missed"
+    # Count a hold miss that the flow's hold repair closes without a setup loss
+    repaired = row["hold_repaired_bc_ps"] >= 0 and row["setup_repaired_wc_ps"] >= 0
+    if row["setup_wc_ps"] >= 0 and row["hold_bc_ps"] >= 0:
+        row["status"] = "met"
+    elif row["setup_wc_ps"] >= 0 and repaired:
+        row["status"] = "met after hold repair"
+    else:
+        row["status"] = "missed"
     return row
 
 
@@ -123,23 +135,26 @@ def main():
 
     print(f"report: {runs} runs in {work}")
     header = (f"{'unit':<12} {'build':<6} {'cells':>8} {'area um2':>10} {'setup ps':>9} "
-              f"{'hold ps':>8} {'reg-reg ps':>10} {'levels':>6}  {'commit':<14} result")
+              f"{'hold ps':>8} {'repaired':>8} {'buffers':>7} {'reg-reg ps':>10} {'levels':>6}  "
+              f"{'commit':<14} result")
     print(header)
     print("-" * len(header))
     failed = 0
     for build in builds:
         for unit in units:
             row = summarize(work, build, unit)
-            if row["status"] in ("met", "missed"):
+            if row["status"] in ("met", "met after hold repair", "missed"):
                 print(f"{row['name']:<12} {row['build']:<6} {row['cells']:>8} {row['area']:>10.1f} "
                       f"{row['setup_wc_ps']:>9.1f} {row['hold_bc_ps']:>8.1f} "
+                      f"{row['hold_repaired_bc_ps']:>8.1f} {int(row['hold_buffers']):>7} "
                       f"{row['internal_wc_ps']:>10.1f} {row['levels']:>6}  {row['commit']:<14} "
                       f"{row['status']}")
                 print(f"{'':<12} worst setup path {row['start']} -> {row['end']}")
             else:
                 print(f"{row['name']:<12} {row['build']:<6} {'-':>8} {'-':>10} {'-':>9} {'-':>8} "
+                      f"{'-':>8} {'-':>7} "
                       f"{'-':>10} {'-':>6}  {'-':<14} {row['status']}")
-            if row["status"] != "met":
+            if row["status"] not in ("met", "met after hold repair"):
                 failed += 1
 
     print(f"report: {failed} of {runs} runs failed or missed timing")
