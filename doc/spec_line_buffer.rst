@@ -121,7 +121,8 @@ Every read decodes every word it uses.
      - Action
    * - Correctable error in any word
      - The word is corrected on the read path and an error of code
-       ``ERR_ECC_CORRECTED`` is counted. The row itself is not rewritten.
+       ``ERR_ECC_CORRECTED`` is counted, also when the same read finds an
+       uncorrectable error in another word. The row itself is not rewritten.
    * - Uncorrectable error in a data word, read for SnpRespData, WriteBack
        or R data
      - The word is sent with its poison bit set and an error of code

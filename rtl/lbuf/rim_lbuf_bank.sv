@@ -461,7 +461,7 @@ module rim_lbuf_bank
     ecc_result.idx = read_idx_q;
     ecc_result.uncorrectable = (read_kind_q != READ_NONE) &&
         (meta_uncorrectable || |(word_uncorrectable & word_used));
-    ecc_result.corrected = (read_kind_q != READ_NONE) && !ecc_result.uncorrectable &&
+    ecc_result.corrected = (read_kind_q != READ_NONE) &&
         (meta_corrected || |(word_corrected & word_used));
   end
 

@@ -140,10 +140,6 @@ module rim_lbuf_bank_checker
   assert property (@(posedge clk) disable iff (!rst_n) fill_merge_issue |-> fill_issue)
   else $error("rim_lbuf_bank: merging read without a fill issue");
 
-  // One ECC verdict per read
-  assert property (@(posedge clk) disable iff (!rst_n) !(&ecc_flags))
-  else $error("rim_lbuf_bank: read both corrected and uncorrectable");
-
   assert property (@(posedge clk) disable iff (!rst_n) (|ecc_flags) |-> read_kind_q != READ_NONE)
   else $error("rim_lbuf_bank: ECC result without a read");
 

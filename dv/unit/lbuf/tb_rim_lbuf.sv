@@ -259,8 +259,7 @@ module tb_rim_lbuf;
 
     p.poison = p.meta_bad ? '1 : (model_line_poison[idx] | p.word_bad);
     p.uncorrectable = p.meta_bad || |(p.word_bad & p.used);
-    p.corrected = !p.uncorrectable &&
-        (mask_corrected || poison_corrected || |(word_corrected & p.used));
+    p.corrected = mask_corrected || poison_corrected || |(word_corrected & p.used);
     return p;
   endfunction
 
@@ -268,7 +267,8 @@ module tb_rim_lbuf;
   function automatic void expect_ecc(trk_idx_t idx, prediction_t p);
     if (p.uncorrectable) begin
       ue_expect[idx]++;
-    end else if (p.corrected) begin
+    end
+    if (p.corrected) begin
       ce_expect++;
     end
   endfunction
