@@ -97,8 +97,14 @@ says what a line and a branch are and gives the figures per unit.
 minutes) on this eight-core machine, while a layout run and a synthesis run
 at low priority used part of it. It ran `make ci` with four make jobs, each
 Verilator build with two. The longest steps were the Large top-level
-testbench build (605 s) and its test list (892 s). A run limited to two cores
-was not made, so there is no two-core figure.
+testbench build (605 s) and its test list (892 s).
+
+Limited to two cores with `taskset -c 0,1`, `.ci/run` from a clean clone of
+6cec47a with an empty HOME passed in 4,172 s (69.5 minutes), within the
+120-minute limit. It then runs `make ci` with one make job. The 30 mutants
+took about 21 minutes, the Large top-level testbench build 795 s and the
+Small one 222 s. The other six cores were busy with synthesis, layout and
+simulation during that run.
 
 The 360 MHz ASAP7 target is measured after synthesis for each unit, and after
 layout only for the units in the layout table below.
