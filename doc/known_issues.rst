@@ -124,8 +124,6 @@ Missed or unmeasured targets
   (synthesized only). The top-level netlist test (test_smoke_write and
   test_read_latency on the rim_top netlist) has not run, because no routed
   or test-ready rim_top netlist exists.
-* CI misses its 30-minute aim on two cores, where it took 69.5 minutes
-  (see the README). On eight cores it took 18.4 minutes.
 
 Missed cover points
 -------------------
