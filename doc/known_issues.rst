@@ -95,17 +95,26 @@ Open questions
 Missed or unmeasured targets
 ----------------------------
 
-* Synthesis covers the Small rim_top, the Small rim_ras and six units of the
-  Large build (rim_ras, rim_link, rim_atom, rim_axi_in, rim_snp and
+* Synthesis covers the Small rim_top and the Small units except rim_order,
+  rim_rd, rim_trk and rim_lbuf, which have not been measured on the landed
+  RTL, and six units of the Large build (rim_ras, rim_link, rim_atom, rim_axi_in, rim_snp and
   rim_lbuf, where the run finished). rim_order, rim_trk, rim_req and rim_rd
-  of the Large build and the Large rim_top have not been synthesized. The
-  other Small unit rows of the README predate the latest fixes and have no
-  hold figure.
-* The Small rim_top misses hold at the fast corner by 2 ps after synthesis,
-  on the path from a rim_axi_in operand register straight into a rim_atom
-  operand macro, whose hold time the ideal clock does not cover. It meets
-  setup with 600 ps to spare, so the rim_order and rim_trk commit loop needs
-  no register. The run read the RTL before the latest fixes.
+  of the Large build and the Large rim_top have not been synthesized.
+* The Small rim_top is synthesized hierarchically, so no logic is optimized
+  across the kept unit boundaries, and it read rim_lbuf from before the fix
+  that counts a corrected word next to an uncorrectable one. Its setup slack
+  before placement is thin, on a path from the rim_link state register
+  through rim_order's stream logic into a rim_trk response register, and
+  wire delay in layout is likely to take it. Driving ``link_reset`` from a
+  register in rim_link would remove the state decode from the start of that
+  path, and has not been done.
+* Hold before placement is thin wherever a register drives a fakeregfile
+  macro pin with no logic between them, because the macro models give every
+  input a fixed 50 ps hold time at both corners. A flat Small rim_top missed
+  hold on such a path. The hold repair of ``make synth`` found no
+  violation in any netlist measured since, so it has not been seen closing
+  such a miss on a full netlist, and no layout of a unit with a macro has
+  been run.
 * The array check of ``make synth-arrays`` does not finish on the Large
   build of rim_req within 30 minutes, while the Small build takes seconds,
   so that unit is not checked for inferred arrays over the flow's limit.

@@ -136,50 +136,103 @@ written as one register per entry. `make synth-arrays` runs Yosys on each
 selected unit and lists every inferred array, so you can find one over the
 limit in seconds instead of at the end of a long run.
 
+### Hierarchical synthesis of rim_top
+
+Set `SYNTH_HIERARCHICAL=1` on the command line to keep every module larger
+than the platform's `SYNTH_MINIMUM_KEEP_SIZE` (1,000 NAND2 areas on ASAP7) as
+its own netlist module, for example
+`make synth SYNTH_UNITS=top SYNTH_HIERARCHICAL=1`. Yosys and ABC then map each
+kept module on its own, which takes about half the time of one flat
+`rim_top`. The timing still reads the whole netlist, so every path between
+units is timed against the real ports. Logic is not optimized across a kept
+boundary, so the hierarchical netlist is larger and its paths between units
+are longer. The default is 0, a flat netlist. The Small `rim_top` row below
+comes from a hierarchical run.
+
+| Small rim_top | flat | hierarchical |
+|---|---|---|
+| RTL commit | 14a38f8 | 6cec47a |
+| Yosys and ABC time | 2 h 6 min | 58 min |
+| Yosys peak memory | 2 GB | 1.6 GB |
+| cells | 429,747 | 469,182 |
+| area (µm²) | 60,063 | 64,486 |
+| worst setup slack at WC (ps) | 600 | 34 |
+| worst hold slack at BC (ps) | -2 | 2.6 |
+
+The two runs also read different RTL, so only the run time and memory compare
+directly.
+
+### Timing and hold repair
+
 The timing is taken on the synthesized netlist, before placement, with an
 ideal clock and no wire load. Paths from `rst_n` and the recovery and removal
 checks are left out, because the reset net gets its buffer tree only in
 layout. A unit's worst path is often an input-to-output path timed against
 the port delays, so only the `rim_top` runs time the paths between units
-against the real ports. `syn/report.py` prints the table below from the
-reports, with the commit whose RTL each run read, and fails on a missing
-report or an unparsed line.
+against the real ports.
 
-| unit | build | RTL commit | cells | area (µm²) | worst setup slack (ps) | worst hold slack (ps) |
-|---|---|---|---|---|---|---|
-| rim_top | Small | 14a38f8 | 429,747 | 60,063 | 600 | -2 |
-| rim_ras | Small | bbdccb3 | 2,004 | 265 | 1,300 | 37 |
-| rim_ras | Large | d98b7d8 | 2,375 | 327 | 1,275 | 37 |
-| rim_link | Large | d98b7d8 | 13,722 | 2,152 | 1,144 | 35 |
-| rim_atom | Large | d98b7d8 | 36,442 | 7,685 | 778 | 6 |
-| rim_axi_in | Large | d98b7d8 | 27,825 | 3,986 | 783 | 36 |
-| rim_snp | Large | d98b7d8 | 124,675 | 15,928 | 912 | 40 |
-| rim_lbuf | Large | d98b7d8 | 110,238 | 21,812 | 908 | 21 |
-| rim_snp | Small | e91fd88 or older | 33,470 | 4,266 | 1,021 | not measured |
-| rim_order | Small | e91fd88 or older | 76,285 | 9,205 | 343 | not measured |
-| rim_trk | Small | e91fd88 or older | 93,354 | 10,993 | 788 | not measured |
-| rim_req | Small | e91fd88 or older | 30,636 | 3,422 | 682 | not measured |
-| rim_rd | Small | e91fd88 or older | 81,697 | 11,454 | 1,250 | not measured |
-| rim_atom | Small | e91fd88 or older | 31,197 | 5,447 | 1,198 | not measured |
-| rim_axi_in | Small | e91fd88 or older | 21,546 | 3,157 | 856 | not measured |
-| rim_link | Small | e91fd88 or older | 11,871 | 1,770 | 1,253 | not measured |
+After OpenSTA, `make synth` (and `make synth-timing` on its own) runs
+`syn/hold_repair.tcl`, which loads the netlist into OpenROAD and runs the
+flow's hold repair (`repair_timing -hold`) at the fast corner with the ideal
+clock. The layout flow takes the same step after clock tree synthesis. The
+repaired netlist is not written out. The table gives the hold slack before
+and after the repair and the number of buffers it inserted, and a run that
+closes hold only after the repair is reported as met after hold repair.
 
-The area includes the register-file macros. The rows marked "e91fd88 or older"
-were measured at the slow corner only, on RTL older than the fixes merged
-since to rim_trk, rim_lbuf, rim_rd, rim_atom, rim_axi_in, rim_link, rim_req
-and rim_snp, and have not been measured again. The Large rows were measured
-on the RTL of d98b7d8, which differs from the landed RTL only in rim_trk, so
-they hold for the landed units. rim_order, rim_trk, rim_req and rim_rd of the
-Large build and the Large rim_top have not been synthesized.
+A register that drives a register-file macro pin with no logic between them
+is the weakest hold path before layout. The fakeregfile Liberty models give
+every input pin a hold time of 50 ps at any slew, and one model serves both
+corners, while an ASAP7 flop's clock-to-output delay at the fast corner is
+close to that. The flat Small `rim_top` missed hold by 2 ps on such a path,
+from a rim_axi_in operand register into a rim_atom operand macro. No RTL
+change that synthesis keeps can add delay to that wire, and a timing
+exception would hide a real check, so the hold repair is the fix. In the
+hierarchical netlist the same path meets hold by 12.7 ps, only because the
+kept rim_axi_in boundary leaves a buffer on the operand output. The hold
+repair found no violation to fix there, so it has not yet been seen closing
+the flat miss on the full netlist.
+
+`syn/report.py` prints the table below from the reports, with the commit
+whose RTL each run read, and fails on a missing report or an unparsed line.
+
+| unit | build | RTL commit | cells | area (µm²) | worst setup slack (ps) | worst hold slack (ps) | hold slack after hold repair (ps) |
+|---|---|---|---|---|---|---|---|
+| rim_top | Small | 6cec47a | 469,182 | 64,486 | 34.0 | 2.6 | 2.6, 0 buffers |
+| rim_ras | Small | 4a26940 | 2,000 | 266 | 1,271 | 34.9 | 34.9, 0 buffers |
+| rim_link | Small | 4a26940 | 11,888 | 1,698 | 1,239 | 34.9 | 34.9, 0 buffers |
+| rim_snp | Small | 4a26940 | 32,922 | 4,225 | 1,084 | 40.4 | 40.4, 0 buffers |
+| rim_axi_in | Small | 4a26940 | 22,993 | 3,319 | 816 | 35.2 | 35.2, 0 buffers |
+| rim_atom | Small | 4a26940 | 31,231 | 5,452 | 1,206 | 5.6 | 5.6, 0 buffers |
+| rim_req | Small | 9dab6fc | 31,147 | 3,481 | 605 | 35.2 | 35.2, 0 buffers |
+| rim_order | Small | not measured | | | | | |
+| rim_rd | Small | not measured | | | | | |
+| rim_trk | Small | not measured | | | | | |
+| rim_lbuf | Small | not measured | | | | | |
+| rim_ras | Large | d98b7d8 | 2,375 | 327 | 1,275 | 37 | not run |
+| rim_link | Large | d98b7d8 | 13,722 | 2,152 | 1,144 | 35 | not run |
+| rim_atom | Large | d98b7d8 | 36,442 | 7,685 | 778 | 6 | not run |
+| rim_axi_in | Large | d98b7d8 | 27,825 | 3,986 | 783 | 36 | not run |
+| rim_snp | Large | d98b7d8 | 124,675 | 15,928 | 912 | 40 | not run |
+| rim_lbuf | Large | d98b7d8 | 110,238 | 21,812 | 908 | 21 | not run |
+
+The area includes the register-file macros. Each Small row names the commit
+that was checked out for its run. 4a26940 carries the RTL of 6cec47a, and
+9dab6fc is that RTL with the rim_lbuf fix of b01c4cd, so the Small `rim_top`
+row reads rim_lbuf from before that fix and every other Small row reads the
+landed RTL of its unit. The Large rows were measured on the RTL of d98b7d8,
+which differs from the landed RTL only in rim_trk, so they hold for the
+landed units. They predate the hold repair step. rim_order, rim_trk, rim_req
+and rim_rd of the Large build and the Large rim_top have not been
+synthesized.
 
 The `rim_top` row times every path between units. Its worst setup path runs
-from rim_order's fence event register to a rim_trk entry over 37 cells, so
-the commit grant loop between rim_order and rim_trk meets the clock. Its
-worst hold path runs from a rim_axi_in operand register straight into a
-rim_atom operand macro, whose hold time the ideal clock does not cover.
-`make synth-arrays` finds no inferred array over the limit in any unit of
-either build, except that it does not finish on the Large build of rim_req
-within 30 minutes, so that unit is unchecked.
+over 51 cells from rim_link's state register through rim_order's stream logic
+and the rim_trk entries into a rim_trk response register. Its worst hold path
+runs from a rim_trk select register through one inverter into the read
+address of a rim_trk information macro. `make synth-arrays` finds no inferred
+array over the limit in any unit of either build, except that it does not
+finish on the Large build of rim_req within 30 minutes, so that unit is
+unchecked.
 
 ## Running
 
