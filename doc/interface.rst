@@ -552,7 +552,10 @@ cycle.
    * - A read and a write of different lines, different streams
      - Free.
    * - Two reads of one line
-     - Performed in arrival order. Their R order follows the ID rules below.
+     - Performed in arrival order, unless the earlier read is held aside and
+       the later one has another ARID. The order is then free (see splitting
+       and held reads in :doc:`spec_ordering`). Their R order follows the ID
+       rules below.
    * - Bursts of one AWID, any streams
      - B in AW acceptance order. B of different AWIDs in any order.
    * - Bursts of one ARID, any streams

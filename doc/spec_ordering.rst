@@ -129,6 +129,14 @@ Reads with other IDs go on. Without this rule, later reads of that ID could take
 every read tracker while their R beats wait for the held read, which could then
 never be allocated.
 
+A read of another ARID can therefore be split ahead of an earlier read that is
+held aside, also when both reads belong to one stream. Its pieces take their
+trackers first, so on a line that both reads touch, the later read is chained
+ahead and performed first (see collision chains in :doc:`spec_trackers`). When
+both belong to one stream, no write of that stream was accepted between them,
+because such a write would wait for the held read and the later read for the
+write. Reads with one ARID are always split in arrival order.
+
 Burst records and B
 -------------------
 

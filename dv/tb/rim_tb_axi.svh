@@ -471,6 +471,7 @@ class rim_tb_axi;
     rim_pkg::addr_t byte_addr;
     rim_pkg::line_addr_t line_addr;
     rim_tb_piece p;
+    rim_tb_piece held;
     int unsigned ob;
     int unsigned bad_bytes;
     bit [rim_pkg::BeatWords-1:0] poison_expected;
@@ -517,6 +518,15 @@ class rim_tb_axi;
             p = t.pieces[k];
           end
         end
+
+        // Take the line served for a held read that this read passed
+        if (p != null && !p.read_data_valid) begin
+          held = refm.served_instead(p);
+          if (held != null) begin
+            refm.swap_reads(p, held);
+            home.swap_pieces(p, held);
+          end
+        end
         if (p == null || !p.read_data_valid) begin
           rim_tb_log::error("axi", $sformatf(
                             "R beat %0d of %s carries %s before its home sent the line",
@@ -528,6 +538,7 @@ class rim_tb_axi;
                             ));
           break;
         end
+        p.read_claimed = 1'b1;
         ob = int'(byte_addr[rim_pkg::LineOffsetWidth-1:0]);
         if (vif.rdata[8*j+:8] !== p.read_data[8*ob+:8] && !p.ecc_unknown[ob/8]) begin
           bad_bytes++;

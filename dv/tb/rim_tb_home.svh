@@ -1490,6 +1490,29 @@ class rim_tb_home;
     end
   endfunction
 
+  // Exchange two read pieces wherever the homes refer to them
+  function void swap_pieces(rim_tb_piece a, rim_tb_piece b);
+    foreach (tags[t]) begin
+      tags[t].piece = swapped(tags[t].piece, a, b);
+    end
+    foreach (ports[h]) begin
+      foreach (ports[h].retried[k]) begin
+        ports[h].retried[k].piece = swapped(ports[h].retried[k].piece, a, b);
+      end
+    end
+    foreach (lines[l]) begin
+      foreach (lines[l].ops[k]) begin
+        lines[l].ops[k].piece = swapped(lines[l].ops[k].piece, a, b);
+      end
+    end
+  endfunction
+
+  local function rim_tb_piece swapped(rim_tb_piece p, rim_tb_piece a, rim_tb_piece b);
+    if (p == a) return b;
+    if (p == b) return a;
+    return p;
+  endfunction
+
   // A piece failed on AXI while its tag waits for nothing at the homes
   function void piece_failed(rim_tb_piece p);
     rim_tb_hline ln;

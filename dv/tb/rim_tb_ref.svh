@@ -5,6 +5,7 @@ class rim_tb_line;
   rim_pkg::line_addr_t line_addr;
   rim_pkg::line_mask_t lanes;
   rim_tb_piece pieces[$];
+  rim_tb_piece served[$];
   rim_pkg::line_data_t ver_data[$];
   rim_pkg::line_poison_t ver_poison[$];
   rim_tb_piece ver_piece[$];
@@ -312,6 +313,7 @@ class rim_tb_ref;
     p.read_poison = poison;
     p.read_data_valid = 1'b1;
     p.data_cycle = rim_tb_log::now;
+    ln.served.push_back(p);
     if (ln.uncertain) begin
       return;
     end
@@ -325,6 +327,82 @@ class rim_tb_ref;
         poison == ln.ver_poison[p.version], "read", $sformatf(
         "ReadOnce of %s: poison 0x%0h, expected 0x%0h", p.name(), poison, ln.ver_poison[p.version]
         ));
+  endfunction
+
+  // Served read whose data a later read of the line returned
+  // A read held aside lets a later read of another ARID reach the line first,
+  // and the home takes that later read's ReadOnce as the held one's, because
+  // it serves a line's pieces in arrival order. The two reads see the same
+  // version of the line, so the held read's line goes to the later read.
+  function rim_tb_piece served_instead(rim_tb_piece p);
+    rim_tb_line  ln;
+    rim_tb_piece q;
+    ln = lines[p.line_addr];
+
+    // Drop lines that are claimed or whose reads are answered
+    for (int k = ln.served.size() - 1; k >= 0; k--) begin
+      q = ln.served[k];
+      if (q.read_claimed || q.failed || q.txn.answered) begin
+        ln.served.delete(k);
+      end
+    end
+    if (p.read_data_valid || p.failed || p.done) begin
+      return null;
+    end
+
+    // Take the oldest line served for an earlier read of another ARID
+    foreach (ln.served[k]) begin
+      q = ln.served[k];
+      if (q.done && q.kind == rim_pkg::KIND_READ && q.seq < p.seq && q.version == p.version &&
+          q.txn.id != p.txn.id) begin
+        return q;
+      end
+    end
+    return null;
+  endfunction
+
+  // Give the line served for q to p, and q the state p had
+  function void swap_reads(rim_tb_piece p, rim_tb_piece q);
+    rim_tb_piece held;
+    rim_tb_line  ln;
+    ln = lines[p.line_addr];
+    rim_tb_log::info($sformatf(
+                     "reference: %s returns the line served for the held %s", p.name(), q.name()));
+    held = new();
+    copy_request(held, p);
+    copy_request(p, q);
+    copy_request(q, held);
+
+    // Put q in the place that p held among the line's pieces
+    foreach (ln.pieces[k]) begin
+      if (ln.pieces[k] == p) begin
+        ln.pieces[k] = q;
+      end
+    end
+    foreach (ln.served[k]) begin
+      if (ln.served[k] == q) begin
+        ln.served[k] = p;
+      end
+    end
+    check_preds(p, "ReadOnce taken for a held read");
+  endfunction
+
+  // Copy what the homes recorded about a piece's request and data
+  local function void copy_request(rim_tb_piece to, rim_tb_piece from);
+    to.bound = from.bound;
+    to.tag = from.tag;
+    to.requested = from.requested;
+    to.requests = from.requests;
+    to.request_cycle = from.request_cycle;
+    to.done = from.done;
+    to.retry_may_end = from.retry_may_end;
+    to.ecc_poison = from.ecc_poison;
+    to.ecc_unknown = from.ecc_unknown;
+    to.read_data_valid = from.read_data_valid;
+    to.read_data = from.read_data;
+    to.read_poison = from.read_poison;
+    to.data_cycle = from.data_cycle;
+    to.data_flit_cycle = from.data_flit_cycle;
   endfunction
 
   // The piece's work on the mesh ended

@@ -41,8 +41,9 @@ class rim_tb_piece;
   rim_pkg::line_poison_t ecc_poison;
   rim_pkg::line_poison_t ecc_unknown;
 
-  // Read data given by the home
+  // Read data given by the home, and whether an R beat of this piece took it
   bit read_data_valid;
+  bit read_claimed;
   rim_pkg::line_data_t read_data;
   rim_pkg::line_poison_t read_poison;
   cycle_t request_cycle;
