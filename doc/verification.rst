@@ -462,6 +462,18 @@ answered with CompAck and did not keep.
        and a snoop of the line reaches the bridge in that time. It must be
        answered with SnpResp before the Comp arrives.
 
+Read order test
+~~~~~~~~~~~~~~~
+
+``test_read_passes_held_read`` in ``dv/tests/rim_tb_tests_reads.svh`` shows
+the free order of two reads of one line when the earlier read is held aside.
+A 4 KB write of stream 3 waits 300 cycles for its W beats. An AR of stream 3
+and ID 4 is then held behind it, an AR of stream 7 and ID 4 is held behind
+that AR, and an AR of stream 7 and ID 1 to the same line as the second is
+split at once. The third read must send its ReadOnce first and be answered
+before the held read sends its own, and both must return the line as it was.
+The test runs in both builds.
+
 Coverage
 --------
 
