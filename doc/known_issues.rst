@@ -13,19 +13,7 @@ and described here, and ``make test`` then reports it as a known failure
 without failing. A listed test that passes is reported with a note and does
 not fail either.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 28 8 64
-
-   * - Test
-     - Seed
-     - What fails
-   * - ``test_random_stress``, Large
-     - 92
-     - From cycle 15161, after a link reset at cycle 12119, read 387 returns
-       OKAY beats of line 0x145001880 before its home has sent that line. The
-       cause is not isolated. It fails the same way with and without the home
-       model fix for refused pieces that may fail.
+No test of either list fails at present.
 
 Failures at seeds outside the lists
 -----------------------------------
@@ -35,9 +23,6 @@ and 121 Large seeds before the last fixes, with the figures given in
 :doc:`verification`. The design faults it found then, and what became of
 them, are listed there. These seeds still fail or were not run again.
 
-* Large seed 25 (``+STRESS_TXNS=60``): a read returns OKAY data for a line
-  whose home never sent it, at cycle 906, after a write timeout and with no
-  reset before it. This is the fault of Large seed 92 above.
 * Large seed 32 (``+STRESS_TXNS=60``): after an NDERR fence and a hardware
   reset, the lines of the failed write's burst (0x40002a00 to 0x40002ac0)
   differ at their homes from the reference, which counts one write on each
@@ -51,8 +36,9 @@ them, are listed there. These seeds still fail or were not run again.
 * Small seed 97 and Large seed 22 (``+STRESS_TXNS=60``) failed on the
   kept-grant check before the home model fix and were not run again.
 * On the landed RTL, Large seeds 106 to 200 (``+STRESS_TXNS=60``) gave 7
-  failures, none of them sorted. Seeds 116 and 168 return R data for a line
-  that its home had not sent, as Large seed 92 does. Seeds 121 and 183 stop
+  failures. Seeds 116 and 168 showed a testbench fault, a read passing a held
+  read of its line, which :doc:`verification` lists as fixed. The other five
+  are not sorted. Seeds 121 and 183 stop
   on the 20,000-cycle watchdog with three and four transactions outstanding.
   Seeds 167 and 192 report a snoop not answered before the link went down,
   which may come from a hardware reset that the check does not allow for.
@@ -203,6 +189,16 @@ Testbench weaknesses
   It also skips the oldest-first grant checks for refused pieces of those
   streams, because a fenced piece can leave its retry wait long before its
   B tells the testbench.
+* The home model serves the pieces of a line in arrival order and cannot
+  tell which read's ReadOnce arrives when a read passes a held read of the
+  same line. It takes the request as the held read's, and the reference
+  model moves the served line to the passing read at that read's first R
+  beat, provided the two have different ARIDs and see the same version of
+  the line. The predecessor check of the passing read is therefore made at
+  that R beat, not at its ReadOnce. A write of another stream that passes a
+  held read of its line is not handled this way and would be reported as a
+  request out of order. test_random_stress reads only lines that no other
+  stream writes, so it never sends that case.
 * test_random_stress flips two bits only in full-line writes that wait for
   their grant, and does not model the poison of a two-bit flip that a fill,
   a snoop of an uncommitted line or the atomic ALU would find.

@@ -924,6 +924,16 @@ showed them pass with the fix.
   waits, and its credited resend on the next grant was then reported as a
   new request that took a kept grant (Large seed 91). The entry now stays
   until the piece fails or finishes, and only the waiting checks pass over it.
+* A read held aside in rim_axi_in can be passed by a later read of another
+  ARID, which the bridge then performs first on every line that both reads
+  touch, as the ordering chapter allows under splitting and held reads. The
+  home model serves the pieces of a line in arrival order, so it took the
+  later read's ReadOnce as the held read's and reported the later read's R
+  beats as data that its home had not sent (Large seeds 25, 92, 116 and 168).
+  The reference model now gives the later read the line served for the held
+  read when the later read's R beat shows the swap, provided the two reads
+  have different ARIDs and see the same version of the line.
+  test_read_passes_held_read covers the case.
 * A read refused by the injected retry timeout fails in TRK_RETRY_WAIT, and
   its tracker is freed once its R beats are sent. The next piece on its line
   then requests the line, but the home model still held the failed piece as
@@ -957,8 +967,9 @@ The runs also found these design faults. The ones still open are listed in
      - Not seen again after the link reset fixes (Small seed 96 and 20 more
        seeds pass). The cause was not isolated.
    * - R data for a line whose home never sent it
-     - Small seed 106 passes after the link reset fixes. Large seeds 25 and
-       92 still fail this way and are open.
+     - Small seed 106 passes after the link reset fixes. Large seeds 25, 92,
+       116 and 168 showed the testbench fault of a read that passes a held
+       read, listed above, and pass with its fix.
 
 Mutants
 -------
