@@ -40,9 +40,18 @@ them, are listed there. These seeds still fail or were not run again.
   read of its line, which :doc:`verification` lists as fixed. The other five
   are not sorted. Seeds 121 and 183 stop
   on the 20,000-cycle watchdog with three and four transactions outstanding.
-  Seeds 167 and 192 report a snoop not answered before the link went down,
-  which may come from a hardware reset that the check does not allow for.
+  Seeds 167 and 192 report a snoop not answered before the link went down.
   Seed 106 returns an SLVERR R beat that the reference did not expect.
+* Large seeds 201 to 240 (``+STRESS_TXNS=60``) gave 2 failures, both
+  apparently testbench faults that are not yet fixed. In seed 219, as in
+  seeds 167 and 192, the snoop that the link check reports as unanswered
+  arrived in the cycle after the test injected its parity error, so its SNP
+  flit was most likely the one with bad parity, which the bridge drops. The
+  home model still expects that snoop to be answered. In seed 210 a
+  refused ID-ordered partial write of a fenced stream fails in its retry
+  wait, and an atomic of another stream on the same line is then granted.
+  The home model finishes the refused piece but still checks the atomic's
+  grant against a line that holds the failed write's bytes.
 
 Top-level ECC coverage
 ----------------------

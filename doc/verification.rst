@@ -887,9 +887,15 @@ coverage. 88 passed, in 391,743 cycles, and 7 failed: seeds 116 and 168 on R
 data for a line that its home had not sent, seeds 121 and 183 on the
 20,000-cycle watchdog with transactions outstanding, seeds 167 and 192 on a
 snoop not answered before the link went down, and seed 106 on an SLVERR R
-beat that the reference did not expect. None of the seven is sorted, and
+beat that the reference did not expect. Seeds 116 and 168 showed a
+testbench fault listed below. The other five are not sorted, and
 :doc:`known_issues` lists them. With the first runs, every Large seed from 1
 to 200 has run at least once.
+
+With the fix for a read that passes a held read, ``make regress`` ran Large
+seeds 201 to 240 with ``+STRESS_TXNS=60`` on a testbench built without
+coverage. 38 passed and 2 failed, seeds 210 and 219, which
+:doc:`known_issues` describes.
 
 These testbench faults were found by the stress runs and fixed. The seeds that
 showed them pass with the fix.
