@@ -38,10 +38,10 @@ them, are listed there. These seeds still fail or were not run again.
 * On the landed RTL, Large seeds 106 to 200 (``+STRESS_TXNS=60``) gave 7
   failures. Seeds 116 and 168 showed a testbench fault, a read passing a held
   read of its line, which :doc:`verification` lists as fixed. The other five
-  are not sorted. Seeds 121 and 183 stop
-  on the 20,000-cycle watchdog with three and four transactions outstanding.
-  Seeds 167 and 192 report a snoop not answered before the link went down.
-  Seed 106 returns an SLVERR R beat that the reference did not expect.
+  are not sorted. Seeds 121 and 183 stop on the 20,000-cycle watchdog with
+  three and four transactions outstanding. Seeds 167 and 192 report a snoop
+  not answered before the link went down. Seed 106 returns an SLVERR R beat
+  that the reference did not expect.
 * Large seeds 201 to 240 (``+STRESS_TXNS=60``) gave 2 failures, both
   apparently testbench faults that are not yet fixed. In seed 219, as in
   seeds 167 and 192, the snoop that the link check reports as unanswered
@@ -51,7 +51,7 @@ them, are listed there. These seeds still fail or were not run again.
   refused ID-ordered partial write of a fenced stream fails in its retry
   wait, and an atomic of another stream on the same line is then granted.
   The home model finishes the refused piece but still checks the atomic's
-  grant against a line that holds the failed write's bytes.
+  grant against the version of the line that includes the failed write.
 
 Top-level ECC coverage
 ----------------------
