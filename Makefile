@@ -154,6 +154,7 @@ STA_RUN = RIM_SDC=$(CURDIR)/syn/constraints.sdc \
   RIM_BC_LIBS="$$($(SYNTH_FLOW) -s print-BC_LIB_FILES 2>/dev/null | sed -n 's/^BC_LIB_FILES: //p')"
 
 include syn/pnr.mk
+include dv/netlist/netlist_top.mk
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -95,7 +95,10 @@ module rim_tb_top;
 
   // Line buffer bit flips
   // rim_top builds the line buffer from the RAM wrapper's array in
-  // simulation, so the flips go straight into that array.
+  // simulation, so the flips go straight into that array. A netlist build
+  // (RIM_NETLIST) has register-file macros there instead, so it leaves the
+  // flips and the row watch out and stops any test that queues a flip.
+`ifndef RIM_NETLIST
   int unsigned flip_count;
   int unsigned flip_bank;
   int unsigned flip_address;
@@ -166,6 +169,14 @@ module rim_tb_top;
     end
   endfunction
 
+`else
+  function automatic void apply_line_buffer_flip();
+    if (rim_tb_lbuf_inject::pending.size() != 0) begin
+      $fatal(1, "line buffer flips need the RTL line buffer, which a netlist build does not have");
+    end
+  endfunction
+`endif
+
   // Test sequence
   // Inputs are driven one time step after the rising edge and every output
   // is sampled two steps before the next one, so the models see each
@@ -203,7 +214,9 @@ module rim_tb_top;
       end
       #1;
       env.sample(rst_n);
+`ifndef RIM_NETLIST
       rim_tb_lbuf_inject::watched_row = watch_row;
+`endif
       test.step();
       apply_line_buffer_flip();
       if (env.finished()) begin
