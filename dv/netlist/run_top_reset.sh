@@ -23,14 +23,28 @@ if [ ! -f "${netlist}" ]; then
 fi
 mkdir -p "${build_dir}"
 
-# Build with the stock cell models
-# The flops of these models read their data and reset through the delayed
-# nets of their timing checks, so the specify blocks must be compiled in.
+# Flip-flop models without timing checks
+# The stock flops read their pins through the delayed nets of their timing
+# checks, which Icarus drives only with the specify blocks compiled in. Those
+# blocks more than double the compiler's memory, past what the machine has for
+# the whole bridge, so the runner copies the stock flop models with the pins
+# wired straight to their UDPs and compiles every cell without timing.
+models=()
+for file in "${cells}"/asap7sc7p5t_*_RVT_*.v; do
+  case "${file}" in
+    *_SEQ_*) ;;
+    *) models+=("${file}") ;;
+  esac
+done
+sed -e '/^[[:space:]]*specify/,/^[[:space:]]*endspecify/d' -e '/wire delayed_/d' -e 's/delayed_//g' \
+  "${cells}"/asap7sc7p5t_SEQ_RVT_*.v >"${build_dir}/asap7_seq_untimed.v"
+models+=("${build_dir}/asap7_seq_untimed.v" "${cells}/empty.v" rtl/common/models/*.sv)
+
+# Build the reset testbench around the netlist
 echo "test-netlist-top-reset: building tb_rim_top_reset on ${netlist}"
 start=$(date +%s)
-if ! iverilog -g2012 -gspecify -o "${build_dir}/tb_rim_top_reset.vvp" -s tb_rim_top_reset \
-    rtl/cfg/small/rim_cfg_pkg.sv rtl/common/rim_pkg.sv "${netlist}" \
-    "${cells}"/asap7sc7p5t_*RVT*.v "${cells}/empty.v" rtl/common/models/*.sv \
+if ! iverilog -g2012 -o "${build_dir}/tb_rim_top_reset.vvp" -s tb_rim_top_reset \
+    rtl/cfg/small/rim_cfg_pkg.sv rtl/common/rim_pkg.sv "${netlist}" "${models[@]}" \
     dv/netlist/tb_rim_top_reset.sv >"${build_dir}/build.log" 2>&1; then
   grep -m 20 -i "error" "${build_dir}/build.log"
   echo "FAIL test-netlist-top-reset (build failed, log ${build_dir}/build.log)"
