@@ -121,9 +121,15 @@ Missed or unmeasured targets
   these figures were taken, and no other unit, no register-file macro and no
   unit of the Large build has been laid out.
 * The netlist tests have run on rim_ras (synthesized and routed) and rim_link
-  (synthesized only). The top-level netlist test (test_smoke_write and
-  test_read_latency on the rim_top netlist) has not run, because no routed
-  or test-ready rim_top netlist exists.
+  (synthesized only).
+* ``make test-netlist-top`` has not run on the synthesized Small rim_top,
+  because its Verilator build did not finish in the time it was given (see
+  :doc:`verification`). So no top-level test has passed on a netlist yet.
+  ``make test-netlist-top-reset`` passes on the same netlist. The top-level
+  netlist tests leave out the bound checkers, the cover modules and the line
+  buffer bit flips, so the ECC tests and test_random_stress cannot run on a
+  netlist. No top-level netlist test has run on the Large build or on a
+  routed netlist, since neither exists.
 * CI time: see the README. The 30-minute aim and the two-core figure are
   given there as measured.
 

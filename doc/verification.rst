@@ -51,6 +51,9 @@ You run every check from the repository root.
    * - ``make test-netlist-reset``
      - a reset from unknown flop values on the same netlists in Icarus,
        outside CI
+   * - ``make test-netlist-top``, ``make test-netlist-top-reset``
+     - the same two tests on the synthesized Small ``rim_top``, with the
+       top-level testbench, outside CI (see `Top-level netlist tests`_)
 
 Unit testbenches
 ----------------
@@ -1313,6 +1316,7 @@ a solver, so the checkers follow every item instead.
        granted only when no earlier entry of its stream is still waiting, no
        entry is committed, released or failed twice, and the two grant slots
        never name one tracker
+
 Netlist tests
 -------------
 
@@ -1342,4 +1346,96 @@ request, the interrupt, the link state and the valid bit of every message
 output. In rim_ras every output is checked. The testbenches are
 ``dv/netlist/tb_rim_<unit>_reset.sv``.
 
-The whole bridge has no netlist test yet, as :doc:`known_issues` explains.
+Top-level netlist tests
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The whole bridge is far past the size that ``make pnr`` lays out, so its
+netlist tests run on the synthesized netlist of the Small ``rim_top`` only.
+You make it with ``make synth SYNTH_BUILDS=small SYNTH_UNITS=top
+SYNTH_HIERARCHICAL=1``, which leaves
+``build/synth/results/asap7/rim_small_top/base/1_2_yosys.v``. ``NETLIST_TOP``
+names another netlist file. Both targets fail when the netlist is missing,
+and neither runs in CI.
+
+``make test-netlist-top`` builds the top-level testbench in Verilator around
+the netlist, with the cell and macro models of ``make test-netlist``, and runs
+each test from random initial flop values at its seed of the default list.
+``NETLIST_TOP_TESTS`` replaces the list, for example
+``NETLIST_TOP_TESTS="test_escalation:18"``. A test passes with a clean exit
+and its ``RESULT PASS`` line, so the reference model, the scoreboard and the
+testbench monitors judge the netlist as they judge the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Seed
+   * - ``test_smoke_write``
+     - 1
+   * - ``test_read_latency``
+     - 16
+   * - ``test_write_after_reset``
+     - 2
+   * - ``test_atomics``
+     - 20
+
+The netlist build defines ``RIM_NETLIST`` and leaves out everything that
+reaches inside the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Left out
+     - Reason
+     - Effect
+   * - bound checker modules (``rtl/rim_checkers.f``)
+     - they bind to RTL modules and signals that synthesis removes
+     - no design assertion runs
+   * - cover modules (``dv/cover/rim_cover.f``)
+     - they bind to the units in the same way
+     - no coverage data
+   * - line buffer bit flips and the row watch of ``rim_tb_top``
+     - they write and read the RAM wrapper's array, which the netlist
+       replaces with register-file macros
+     - the ECC tests, ``test_fill_uncorrectable_poison`` and
+       ``test_random_stress`` cannot run. A test that queues a flip stops
+       with a fatal error, so it fails rather than passing untested.
+
+``make test-netlist-top-reset`` starts the netlist in Icarus from unknown
+flops, as ``make test-netlist-reset`` does for the units, with
+``dv/netlist/tb_rim_top_reset.sv``. It confirms that the control outputs are
+unknown before the reset, asserts ``rst_n`` before the first clock edge and
+holds it for eight cycles with every input idle. The control outputs are the
+ones of the hardware reset table in :doc:`spec_reset`. Each must be low on
+every cycle of the reset and of the two synchronizer cycles after the release,
+and known on each of the 32 cycles after that. The flit and beat payloads are
+registered without a reset, so they are not checked.
+
+The stock flip-flop models read their pins through the delayed nets of their
+timing checks, which Icarus drives only with the specify blocks compiled in.
+On the whole bridge those blocks take the compiler past the machine's memory,
+so the runner copies the stock flop models with each pin wired straight to
+its UDP and compiles every cell without timing. The UDPs, and so the handling
+of unknown values, are those of the stock models.
+
+The netlist of the last run read the RTL of 6cec47a. The figures were taken
+on the eight-core machine while other builds shared it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Target
+     - Result
+     - Build and run
+   * - ``make test-netlist-top``
+     - not run. Verilator had not finished reading and optimizing the
+       469,182 cells of the netlist after 60 minutes, so the build was
+       stopped.
+     - Verilator held 4.5 GB for those 60 minutes
+   * - ``make test-netlist-top-reset``
+     - passes. Every control output is low through the reset and the
+       synchronizer cycles and known for the 32 cycles after them.
+     - built in 1,022 s and run in 107 s, at most 5.0 GB

@@ -248,6 +248,18 @@ synthesized netlist and the routed one.
 A target fails when a netlist is missing, so both fail for rim_link until it
 is routed.
 
+The whole bridge is too large to lay out, so its netlist tests run on the
+synthesized Small `rim_top` that `make synth SYNTH_BUILDS=small
+SYNTH_UNITS=top SYNTH_HIERARCHICAL=1` leaves in `build/synth`. `NETLIST_TOP`
+names another netlist file. Both targets fail when the netlist is missing.
+
+| target | test | Small rim_top, synthesized |
+|---|---|---|
+| `make test-netlist-top` | test_smoke_write, test_read_latency, test_write_after_reset and test_atomics of the top-level testbench in Verilator, with the models of `make test-netlist`, without the bound checkers, the cover modules and the line buffer bit flips | not run, the Verilator build did not finish |
+| `make test-netlist-top-reset` | from unknown flops in Icarus, the outputs of the hardware reset table low through the reset and known for 32 cycles after it | passes |
+
+The netlist tested read the RTL of 6cec47a.
+
 `doc/verification.rst` describes both tests, and the known-issues list holds
 every unit and check that has not been run.
 
