@@ -130,8 +130,6 @@ Missed or unmeasured targets
   buffer bit flips, so the ECC tests and test_random_stress cannot run on a
   netlist. No top-level netlist test has run on the Large build or on a
   routed netlist, since neither exists.
-* CI time: see the README. The 30-minute aim and the two-core figure are
-  given there as measured.
 
 Missed cover points
 -------------------
