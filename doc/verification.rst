@@ -1438,4 +1438,10 @@ on the eight-core machine while other builds shared it.
    * - ``make test-netlist-top-reset``
      - passes. Every control output is low through the reset and the
        synchronizer cycles and known for the 32 cycles after them.
-     - built in 1,022 s and run in 107 s, at most 5.0 GB
+     - built in 221 to 1,022 s, depending on the machine's load, and run in
+       107 s, at most 5.0 GB
+
+To show that the reset test can fail, it was also run on a copy of the netlist
+in which the reset input of rim_link was tied high. It fails, because
+``rim_mesh_dat_valid``, the three ``rim_mesh_*_credit`` outputs and
+``rim_mesh_link_req`` stay unknown through the reset and after it.
