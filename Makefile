@@ -165,6 +165,7 @@ HOLD_RUN = RIM_TECH_LEF="$$($(SYNTH_FLOW) -s print-TECH_LEF 2>/dev/null | sed -n
   RIM_DONT_USE="$$($(SYNTH_FLOW) -s print-DONT_USE_CELLS 2>/dev/null | sed -n 's/^DONT_USE_CELLS: //p')"
 
 include syn/pnr.mk
+include dv/netlist/netlist_top.mk
 
 clean:
 	rm -rf $(BUILD_DIR)
