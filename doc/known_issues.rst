@@ -90,11 +90,11 @@ Open questions
 Missed or unmeasured targets
 ----------------------------
 
-* Synthesis covers the Small rim_top and the Small units except rim_order,
-  rim_rd, rim_trk and rim_lbuf, which have not been measured on the landed
-  RTL, and six units of the Large build (rim_ras, rim_link, rim_atom, rim_axi_in, rim_snp and
-  rim_lbuf, where the run finished). rim_order, rim_trk, rim_req and rim_rd
-  of the Large build and the Large rim_top have not been synthesized.
+* Synthesis covers the Small rim_top and the Small units except rim_trk and
+  rim_lbuf, whose runs did not fit in the time after the others, and six
+  units of the Large build (rim_ras, rim_link, rim_atom, rim_axi_in, rim_snp
+  and rim_lbuf, where the run finished). rim_order, rim_trk, rim_req and
+  rim_rd of the Large build and the Large rim_top have not been synthesized.
 * The Small rim_top is synthesized hierarchically, so no logic is optimized
   across the kept unit boundaries, and it read rim_lbuf from before the fix
   that counts a corrected word next to an uncorrectable one. Its setup slack

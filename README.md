@@ -154,13 +154,13 @@ comes from a hierarchical run.
 | RTL commit | 14a38f8 | 6cec47a |
 | Yosys and ABC time | 2 h 6 min | 58 min |
 | Yosys peak memory | 2 GB | 1.6 GB |
-| cells | 429,747 | 469,182 |
-| area (µm²) | 60,063 | 64,486 |
-| worst setup slack at WC (ps) | 600 | 34 |
-| worst hold slack at BC (ps) | -2 | 2.6 |
+| `make synth` time, with timing and hold repair | not recorded | 66 min |
+| peak memory of the whole run | not recorded | 2.8 GB, in the hold repair |
 
-The two runs also read different RTL, so only the run time and memory compare
-directly.
+The flat run gave 429,747 cells, 60,063 µm², a setup slack of 600 ps and a
+hold slack of -2 ps. The hierarchical run is the `rim_top` row of the table
+below. It has 9% more cells and a much smaller setup slack, but the two runs
+also read different RTL, so only the run time and memory compare directly.
 
 ### Timing and hold repair
 
@@ -183,8 +183,8 @@ A register that drives a register-file macro pin with no logic between them
 is the weakest hold path before layout. The fakeregfile Liberty models give
 every input pin a hold time of 50 ps at any slew, and one model serves both
 corners, while an ASAP7 flop's clock-to-output delay at the fast corner is
-close to that. The flat Small `rim_top` missed hold by 2 ps on such a path,
-from a rim_axi_in operand register into a rim_atom operand macro. No RTL
+close to that. The flat Small `rim_top` missed hold on such a path, from a
+rim_axi_in operand register into a rim_atom operand macro. No RTL
 change that synthesis keeps can add delay to that wire, and a timing
 exception would hide a real check, so the hold repair is the fix. In the
 hierarchical netlist the same path meets hold by 12.7 ps, only because the
@@ -204,8 +204,8 @@ whose RTL each run read, and fails on a missing report or an unparsed line.
 | rim_axi_in | Small | 4a26940 | 22,993 | 3,319 | 816 | 35.2 | 35.2, 0 buffers |
 | rim_atom | Small | 4a26940 | 31,231 | 5,452 | 1,206 | 5.6 | 5.6, 0 buffers |
 | rim_req | Small | 9dab6fc | 31,147 | 3,481 | 605 | 35.2 | 35.2, 0 buffers |
-| rim_order | Small | not measured | | | | | |
-| rim_rd | Small | not measured | | | | | |
+| rim_order | Small | 9dab6fc | 75,766 | 9,198 | 310 | 36.9 | 36.9, 0 buffers |
+| rim_rd | Small | a858369 | 86,345 | 11,890 | 1,164 | 4.5 | 4.5, 0 buffers |
 | rim_trk | Small | not measured | | | | | |
 | rim_lbuf | Small | not measured | | | | | |
 | rim_ras | Large | d98b7d8 | 2,375 | 327 | 1,275 | 37 | not run |
@@ -216,14 +216,14 @@ whose RTL each run read, and fails on a missing report or an unparsed line.
 | rim_lbuf | Large | d98b7d8 | 110,238 | 21,812 | 908 | 21 | not run |
 
 The area includes the register-file macros. Each Small row names the commit
-that was checked out for its run. 4a26940 carries the RTL of 6cec47a, and
-9dab6fc is that RTL with the rim_lbuf fix of b01c4cd, so the Small `rim_top`
-row reads rim_lbuf from before that fix and every other Small row reads the
-landed RTL of its unit. The Large rows were measured on the RTL of d98b7d8,
-which differs from the landed RTL only in rim_trk, so they hold for the
-landed units. They predate the hold repair step. rim_order, rim_trk, rim_req
-and rim_rd of the Large build and the Large rim_top have not been
-synthesized.
+that was checked out for its run. 4a26940 carries the RTL of 6cec47a.
+9dab6fc adds the rim_lbuf fix of b01c4cd to it, and the later commits change
+no RTL, so the Small `rim_top` row reads rim_lbuf from before that fix and
+every other Small row reads the landed RTL of its unit. The Large rows were
+measured on the RTL of d98b7d8, which differs from the landed RTL in rim_trk
+and in that rim_lbuf fix. They predate the hold repair step. rim_order,
+rim_trk, rim_req and rim_rd of the Large build and the Large rim_top have not
+been synthesized.
 
 The `rim_top` row times every path between units. Its worst setup path runs
 over 51 cells from rim_link's state register through rim_order's stream logic
