@@ -332,6 +332,9 @@ module rim_trk
   );
 
   // Pack the tracker outputs
+  // A link reset clears every tracker at the end of its cycle, so a done or
+  // fail report picked in that cycle would reach rim_order one cycle late for
+  // a piece that the reset has already answered. Hold both requests off.
   trk_vec_t done_request;
   trk_vec_t done_error;
   trk_vec_t fail_request;
@@ -350,9 +353,9 @@ module rim_trk
       trk_req_gen[index] = entry[index].gen;
       trk_order_commit_ready[index] = entry[index].commit_ready;
       trk_order_start_ready[index] = entry[index].start_ready;
-      done_request[index] = entry[index].done_pending;
+      done_request[index] = entry[index].done_pending && !link_reset;
       done_error[index] = entry[index].done_error;
-      fail_request[index] = entry[index].fail_pending;
+      fail_request[index] = entry[index].fail_pending && !link_reset;
       rdrep_request[index] = entry[index].rdrep_pending;
       err_request[index] = entry[index].err_pending;
       err_code[index] = entry[index].err_code;
