@@ -210,6 +210,19 @@ module rim_link
     end
   end
 
+  // Register the link reset
+  // link_reset fans out to every unit and starts the longest path of
+  // rim_top, so it leaves a flop of its own rather than a state decode.
+  logic link_reset_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_reset_q <= 1'b0;
+    end else begin
+      link_reset_q <= (link_state_d == LINK_RESET);
+    end
+  end
+
   // Count the drain timeout in steps of 256 cycles; zero waits for idle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -233,7 +246,7 @@ module rim_link
   assign link_axi_accept = link_up && !ras_link_control.hold_down;
   assign link_axi_reject = (link_state_q == LINK_DOWN) && ras_link_control.hold_down;
   assign link_drain = (link_state_q == LINK_DRAIN);
-  assign link_reset = (link_state_q == LINK_RESET);
+  assign link_reset = link_reset_q;
   assign link_ras_state = link_state_q;
 
   //--------------------------------------------------------------------------

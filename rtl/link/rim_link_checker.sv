@@ -126,6 +126,8 @@ module rim_link_checker
   // Link state outputs
   a_reset_pulse :
   assert property (link_reset |=> !link_reset);
+  a_reset_state :
+  assert property (link_reset == (link_state_q == LINK_RESET));
   a_accept_reject :
   assert property (!(link_axi_accept && link_axi_reject));
   a_accept_not_drain :
