@@ -96,20 +96,20 @@ Missed or unmeasured targets
   and rim_lbuf, where the run finished). rim_order, rim_trk, rim_req and
   rim_rd of the Large build and the Large rim_top have not been synthesized.
 * The Small rim_top is synthesized hierarchically, so no logic is optimized
-  across the kept unit boundaries, and it read rim_lbuf from before the fix
-  that counts a corrected word next to an uncorrectable one. Its setup slack
-  before placement is thin, on a path from the rim_link state register
-  through rim_order's stream logic into a rim_trk response register, and
-  wire delay in layout is likely to take it. Driving ``link_reset`` from a
-  register in rim_link would remove the state decode from the start of that
-  path, and has not been done.
+  across the kept unit boundaries. Its setup slack before placement is thin,
+  on a path from the rim_link state register through rim_order's stream
+  logic into a rim_trk response register, and wire delay in layout is likely
+  to take it. rim_link now drives ``link_reset`` from a register of its own,
+  which removes the state decode from the start of that path, but the run
+  read the RTL from before that change and before the later rim_lbuf and
+  rim_trk fixes, and has not been repeated. The Small rim_link row also
+  predates the ``link_reset`` register.
 * Hold before placement is thin wherever a register drives a fakeregfile
   macro pin with no logic between them, because the macro models give every
   input a fixed 50 ps hold time at both corners. A flat Small rim_top missed
-  hold on such a path. The hold repair of ``make synth`` found no
-  violation in any netlist measured since, so it has not been seen closing
-  such a miss on a full netlist, and no layout of a unit with a macro has
-  been run.
+  hold on such a path. The hold repair of ``make synth`` found no violation
+  in any netlist measured since, so it has not been seen closing such a miss
+  on a full netlist, and no layout of a unit with a macro has been run.
 * The array check of ``make synth-arrays`` does not finish on the Large
   build of rim_req within 30 minutes, while the Small build takes seconds,
   so that unit is not checked for inferred arrays over the flow's limit.

@@ -216,14 +216,15 @@ whose RTL each run read, and fails on a missing report or an unparsed line.
 | rim_lbuf | Large | d98b7d8 | 110,238 | 21,812 | 908 | 21 | not run |
 
 The area includes the register-file macros. Each Small row names the commit
-that was checked out for its run. 4a26940 carries the RTL of 6cec47a.
-9dab6fc adds the rim_lbuf fix of b01c4cd to it, and the later commits change
-no RTL, so the Small `rim_top` row reads rim_lbuf from before that fix and
-every other Small row reads the landed RTL of its unit. The Large rows were
-measured on the RTL of d98b7d8, which differs from the landed RTL in rim_trk
-and in that rim_lbuf fix. They predate the hold repair step. rim_order,
-rim_trk, rim_req and rim_rd of the Large build and the Large rim_top have not
-been synthesized.
+that was checked out for its run. 4a26940 carries the RTL of 6cec47a, 9dab6fc
+adds the rim_lbuf fix of b01c4cd, and a858369 and 9de1f4e change no RTL.
+Since those runs, 15a4b44 has changed rim_trk and 08b04bd has changed
+rim_link, so the rim_link row and the `rim_top` row read older RTL than the
+landed one, and every other Small row reads the landed RTL of its unit. The
+Large rows were measured on the RTL of d98b7d8, which differs from the landed
+RTL in rim_trk, rim_link and the rim_lbuf fix. They predate the hold repair
+step. rim_order, rim_trk, rim_req and rim_rd of the Large build and the Large
+rim_top have not been synthesized.
 
 The `rim_top` row times every path between units. Its worst setup path runs
 over 51 cells from rim_link's state register through rim_order's stream logic
