@@ -91,10 +91,11 @@ Missed or unmeasured targets
 ----------------------------
 
 * Synthesis covers the Small rim_top and the Small units except rim_trk and
-  rim_lbuf, whose runs did not fit in the time after the others, and six
-  units of the Large build (rim_ras, rim_link, rim_atom, rim_axi_in, rim_snp
-  and rim_lbuf, where the run finished). rim_order, rim_trk, rim_req and
-  rim_rd of the Large build and the Large rim_top have not been synthesized.
+  rim_lbuf. The rim_trk run was stopped in ABC after 24 minutes for lack of
+  time, and rim_lbuf was not started. It also covers six units of the Large
+  build (rim_ras, rim_link, rim_atom, rim_axi_in, rim_snp and rim_lbuf, where
+  the run finished). rim_order, rim_trk, rim_req and rim_rd of the Large
+  build and the Large rim_top have not been synthesized.
 * The Small rim_top is synthesized hierarchically, so no logic is optimized
   across the kept unit boundaries. Its setup slack before placement is thin,
   on a path from the rim_link state register through rim_order's stream

@@ -217,7 +217,7 @@ whose RTL each run read, and fails on a missing report or an unparsed line.
 
 The area includes the register-file macros. Each Small row names the commit
 that was checked out for its run. 4a26940 carries the RTL of 6cec47a, 9dab6fc
-adds the rim_lbuf fix of b01c4cd, and a858369 and 9de1f4e change no RTL.
+adds the rim_lbuf fix of b01c4cd, and a858369 changes no RTL.
 Since those runs, 15a4b44 has changed rim_trk and 08b04bd has changed
 rim_link, so the rim_link row and the `rim_top` row read older RTL than the
 landed one, and every other Small row reads the landed RTL of its unit. The
