@@ -38,10 +38,13 @@ module rim_req_retry_list #(
 
   // Per-node state
   // Links are read only while their node is listed and its neighbour exists,
-  // so they are datapath and stay unreset.
+  // so they are datapath and stay unreset. They are packed arrays so that
+  // synthesis keeps one register per node. As unpacked arrays they become a
+  // memory with one write port per node, whose port priorities Yosys does not
+  // finish sorting out at 256 nodes.
   logic  [NumNodes-1:0] node_listed_q;
-  node_t                node_next_q   [NumNodes];
-  node_t                node_prev_q   [NumNodes];
+  node_t [NumNodes-1:0] node_next_q;
+  node_t [NumNodes-1:0] node_prev_q;
 
   // Pop side
   logic                 pop_fire;
