@@ -23,6 +23,11 @@ endif
 
 # Front end and mapping
 export SYNTH_HDL_FRONTEND = slang
+
+# Set SYNTH_HIERARCHICAL to 1 on the make command line to keep every module
+# above the platform's SYNTH_MINIMUM_KEEP_SIZE as its own netlist module, so
+# each unit is mapped on its own instead of as one flat rim_top.
+export SYNTH_HIERARCHICAL ?= 0
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 

@@ -10,6 +10,7 @@ PATH_LINE = re.compile(r"^\s*(?:\d+\s+)?-?[\d.]+\s+-?[\d.]+\s+[v^]\s+(\S+)/(\S+)
 SEQUENTIAL_CELL = re.compile(r"^(DFF|DHL|DLL|SDF|ICG|fakeregfile|fakeram)")
 SUMMARY_KEYS = ("setup_wc_ps", "hold_bc_ps", "setup_bc_ps", "hold_wc_ps", "internal_wc_ps")
 SUMMARY_LINE = re.compile(r"^(" + "|".join(SUMMARY_KEYS) + r") (-?\d+(?:\.\d+)?)$")
+HIERARCHY_HEADER = "=== design hierarchy ==="
 
 
 class ReportError(Exception):
@@ -53,6 +54,21 @@ def read_summary(text):
     return values
 
 
+def read_stat(text, design):
+    # A hierarchical netlist lists each kept module, then the whole design
+    if HIERARCHY_HEADER in text:
+        text = text.split(HIERARCHY_HEADER, 1)[1]
+        area = re.search(r"^\s*Chip area for top module '\\" + re.escape(design) + r"': ([\d.]+)",
+                         text, re.M)
+    else:
+        area = re.search(r"^\s*Chip area for module '\\" + re.escape(design) + r"': ([\d.]+)",
+                         text, re.M)
+    cells = re.search(r"^\s*(\d+)\s+(?:\S+\s+)?cells$", text, re.M)
+    if not (cells and area):
+        raise ReportError("no cell count or area in synth_stat.txt")
+    return int(cells.group(1)), float(area.group(1))
+
+
 def worst_path(report_text, name):
     # Take the start, end and combinational cells of the worst path
     start = re.search(r"^Startpoint: (\S+)", report_text, re.M)
@@ -81,13 +97,7 @@ def summarize(work, build, unit):
         row["status"] = "refused: " + ", ".join(refused_memories(synth_log))
         return row
     try:
-        stat = read_text(reports / "synth_stat.txt")
-        cells = re.search(r"^\s*(\d+)\s+\S+\s+cells$", stat, re.M)
-        area = re.search(r"^\s*Chip area for module '\\\S+': ([\d.]+)", stat, re.M)
-        if not (cells and area):
-            raise ReportError("no cell count or area in synth_stat.txt")
-        row["cells"] = int(cells.group(1))
-        row["area"] = float(area.group(1))
+        row["cells"], row["area"] = read_stat(read_text(reports / "synth_stat.txt"), row["name"])
 
         # Read the timing of both corners
         row.update(read_summary(read_text(reports / "sta_summary.txt")))
