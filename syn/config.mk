@@ -31,6 +31,11 @@ export SYNTH_HIERARCHICAL ?= 0
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 
+# Raise the front end's unroll limit as elaboration does. The per-tracker loops
+# of the Large rim_trk call functions that loop again, which passes the default
+# of 4,000 iterations.
+export SYNTH_SLANG_ARGS = --unroll-limit=1000000
+
 # Register-file macros
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
                          $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
