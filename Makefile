@@ -102,6 +102,7 @@ SYNTH_FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR
              WORK_HOME=$(CURDIR)/$(SYNTH_DIR) RIM_ROOT=$(CURDIR) RIM_BUILD=$(RIM_BUILD) RIM_UNIT=$(RIM_UNIT)
 SYNTH_RUN = $(SYNTH_DIR)/rim_$(RIM_BUILD)_$(RIM_UNIT)
 SYNTH_REPORTS = $(CURDIR)/$(SYNTH_DIR)/reports/asap7/rim_$(RIM_BUILD)_$(RIM_UNIT)/base
+SYNTH_NETLIST = $(CURDIR)/$(SYNTH_DIR)/results/asap7/rim_$(RIM_BUILD)_$(RIM_UNIT)/base/1_2_yosys.v
 
 synth:
 	@mkdir -p $(SYNTH_DIR)
@@ -132,8 +133,14 @@ synth-unit:
 	@mkdir -p $(SYNTH_DIR)
 	@rm -f $(SYNTH_REPORTS)/sta_*.txt $(SYNTH_REPORTS)/rtl_commit.txt
 	@echo "synth: rim_$(RIM_UNIT), $(RIM_BUILD) build, log in $(SYNTH_RUN).log"
-	@# Record the commit that was read, marked dirty when the RTL had local changes
 	@mkdir -p $(SYNTH_REPORTS)
+	@# Start again when SYNTH_HIERARCHICAL differs from the netlist's, because the
+	@# flow does not see that as a change. Runs that left no record were flat.
+	@[ ! -f $(SYNTH_NETLIST) ] || \
+	  [ "$$(cat $(SYNTH_REPORTS)/hierarchical.txt 2>/dev/null || echo 0)" = $(or $(SYNTH_HIERARCHICAL),0) ] || \
+	  { echo "synth: rim_$(RIM_UNIT), hierarchy changed, synthesizing again"; $(SYNTH_FLOW) clean_synth > /dev/null; }
+	@echo $(or $(SYNTH_HIERARCHICAL),0) > $(SYNTH_REPORTS)/hierarchical.txt
+	@# Record the commit that was read, marked dirty when the RTL had local changes
 	@commit=$$(git rev-parse --short=7 HEAD 2>/dev/null || echo unknown); \
 	  git diff --quiet HEAD -- rtl 2>/dev/null || commit=$$commit-dirty; \
 	  echo $$commit > $(SYNTH_REPORTS)/rtl_commit.txt
