@@ -106,9 +106,6 @@ Missed or unmeasured targets
   operand macro, whose hold time the ideal clock does not cover. It meets
   setup with 600 ps to spare, so the rim_order and rim_trk commit loop needs
   no register. The run read the RTL before the latest fixes.
-* The array check of ``make synth-arrays`` does not finish on the Large
-  build of rim_req within 30 minutes, while the Small build takes seconds,
-  so that unit is not checked for inferred arrays over the flow's limit.
 * ``make pnr`` closes rim_ras only. rim_link misses hold after two
   attempts. At 40% utilization its 3,344 pins did not fit on the die edge,
   and at 22% the hold repair after clock tree synthesis stopped at the flow's

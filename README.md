@@ -128,7 +128,11 @@ the PDK's fakeregfile macros. The flow refuses any other inferred array over
 the rim_lbuf queues and the rim_rd tracker and record fields, is therefore
 written as one register per entry. `make synth-arrays` runs Yosys on each
 selected unit and lists every inferred array, so you can find one over the
-limit in seconds instead of at the end of a long run.
+limit in minutes instead of at the end of a long run. An unpacked array that
+a loop writes entry by entry becomes an array with one write port per entry,
+and Yosys's write port priority pass did not finish in 30 minutes on the 256
+ports of such an array in the Large build. Per-entry storage of that kind is
+therefore written as a packed array, as the rim_req retry list links are.
 
 The timing is taken on the synthesized netlist, before placement, with an
 ideal clock and no wire load. Paths from `rst_n` and the recovery and removal
@@ -172,8 +176,8 @@ the commit grant loop between rim_order and rim_trk meets the clock. Its
 worst hold path runs from a rim_axi_in operand register straight into a
 rim_atom operand macro, whose hold time the ideal clock does not cover.
 `make synth-arrays` finds no inferred array over the limit in any unit of
-either build, except that it does not finish on the Large build of rim_req
-within 30 minutes, so that unit is unchecked.
+either build. On the Large build the longest check is rim_trk's, at about
+ten minutes.
 
 ## Running
 
