@@ -159,6 +159,7 @@ report or an unparsed line.
 | rim_axi_in | Large | d98b7d8 | 27,825 | 3,986 | 783 | 36 |
 | rim_snp | Large | d98b7d8 | 124,675 | 15,928 | 912 | 40 |
 | rim_lbuf | Large | d98b7d8 | 110,238 | 21,812 | 908 | 21 |
+| rim_rd | Large | 6cec47a | 304,832 | 41,020 | 934 | 13 |
 | rim_snp | Small | e91fd88 or older | 33,470 | 4,266 | 1,021 | not measured |
 | rim_order | Small | e91fd88 or older | 76,285 | 9,205 | 343 | not measured |
 | rim_trk | Small | e91fd88 or older | 93,354 | 10,993 | 788 | not measured |
@@ -171,16 +172,38 @@ report or an unparsed line.
 The area includes the register-file macros. The rows marked "e91fd88 or older"
 were measured at the slow corner only, on RTL older than the fixes merged
 since to rim_trk, rim_lbuf, rim_rd, rim_atom, rim_axi_in, rim_link, rim_req
-and rim_snp, and have not been measured again. The Large rows were measured
-on the RTL of d98b7d8, which differs from the landed RTL only in rim_trk, so
-they hold for the landed units. rim_order, rim_trk, rim_req and rim_rd of the
-Large build and the Large rim_top have not been synthesized.
+and rim_snp, and have not been measured again. The Large rows of d98b7d8
+hold for the landed rim_ras, rim_link, rim_atom, rim_axi_in and rim_snp,
+whose RTL has not changed since. The landed rim_lbuf differs from that RTL
+in how a corrected word is counted, and its row has not been measured again.
+The Large rim_rd row holds for the landed RTL.
 
-The `rim_top` row times every path between units. Its worst setup path runs
-from rim_order's fence event register to a rim_trk entry over 37 cells, so
-the commit grant loop between rim_order and rim_trk meets the clock. Its
-worst hold path runs from a rim_axi_in operand register straight into a
-rim_atom operand macro, whose hold time the ideal clock does not cover.
+The Large rim_order, rim_trk and rim_req and the Large `rim_top` have no row,
+because their runs did not finish within the time that was given to them on
+a machine shared with simulation and layout runs (a load of about 25 on
+eight cores). The table below gives each Large run of the landed RTL with
+its elapsed time and the peak memory of its largest process. The rim_order,
+rim_trk and `rim_top` runs used hierarchical synthesis, which you select with
+`SYNTH_HIERARCHICAL=1` (for example `make synth SYNTH_BUILDS=large
+SYNTH_UNITS=top SYNTH_HIERARCHICAL=1`). It keeps every module above the
+platform's keep size of 1,000 NAND2 equivalents as a module of the netlist,
+so ABC maps each of them on its own, while the timing still runs across the
+module boundaries to the real ports.
+
+| run | elapsed | peak memory | where it ended |
+|---|---|---|---|
+| rim_rd | 1 h 28 min | 1.5 GB | finished, with 96% of the synthesis CPU time in ABC |
+| rim_req | 1 h 26 min | 0.7 GB | stopped in ABC, after 1 h 21 min on the 166,161 gates of the flat unit, when the time set aside for the runs was up |
+| rim_order | 1 h 28 min | 2.7 GB | killed from outside the flow after 1 h 15 min of synthesis, in ABC on rim_order_streams with rim_order_trackers still to map, in the minute in which the machine ran out of memory |
+| rim_trk | 20 min | 2.7 GB | stopped in elaboration, to leave the cores to the other runs |
+| `rim_top` | 1 h 33 min | 5.8 GB | stopped after 17 min of elaboration and 1 h 16 min of synthesis, in the optimization after the generic techmap and before any cell mapping, with its memory still growing |
+
+The Small `rim_top` row times every path between units. Its worst setup
+path runs from rim_order's fence event register to a rim_trk entry over 37
+cells, so the commit grant loop between rim_order and rim_trk meets the
+clock. Its worst hold path runs from a rim_axi_in operand register straight
+into a rim_atom operand macro, whose hold time the ideal clock does not
+cover.
 `make synth-arrays` finds no inferred array over the limit in any unit of
 either build. On the Large build the longest check is rim_trk's, at about
 ten minutes.
