@@ -26,6 +26,12 @@ not fail either.
        OKAY beats of line 0x145001880 before its home has sent that line. The
        cause is not isolated. It fails the same way with and without the home
        model fix for refused pieces that may fail.
+   * - ``test_ecc_two_words_uncorrectable``, Large and Small
+     - 97
+     - One WriteBack data read finds uncorrectable errors in words 1 and 5
+       and a correctable error in word 6. Word 6 reaches the home corrected,
+       but ``RegIrqStatus`` bit 7 stays clear and ``RegEccCorrected`` reads
+       zero, so the correctable event of that read is dropped.
 
 Failures at seeds outside the lists
 -----------------------------------
@@ -63,23 +69,20 @@ Top-level ECC coverage
 
 At the top level a corrected and an uncorrectable error are each tested for
 SnpRespData, WriteBack data, the atomic ALU and R data (the eight
-``test_ecc_*`` tests), and an uncorrectable error for a fill
-(test_fill_uncorrectable_poison). test_random_stress adds single-bit flips in
-any live row and two-bit flips in waiting full-line writes. Every flip goes
-through a simulation-only hook into the RAM wrapper's array. These cases are
-not covered at the top level:
+``test_ecc_*`` tests), an uncorrectable error for a fill
+(test_fill_uncorrectable_poison), a corrected error for a fill, both kinds in
+the byte mask word and in the poison word, both kinds in two words found by
+one read, and an uncorrectable error found by WritePtl data in a word that
+the byte mask sends and in one that it does not (the tests of
+``dv/tests/rim_tb_tests_ecc_rows.svh``). test_random_stress adds single-bit
+flips in any live row and two-bit flips in waiting full-line writes. Every
+flip goes through a simulation-only hook into the RAM wrapper's array. These
+cases are not covered at the top level:
 
-* A corrected error found by a fill.
-* An error in the byte mask word or the poison word of a row, which only the
-  unit testbench of rim_lbuf injects.
-* An uncorrectable error found by WritePtl data, which test_random_stress
-  reaches only when a flipped write escalates.
-* Two errors found in one cycle, which ``RegEccCorrected`` and
-  ``RegEccUncorrected`` count once.
-
-The ECC tests wait a fixed 40 cycles after the row is complete before they
-flip the bits. A later row write would make the tests fail rather than pass
-wrongly.
+* Two errors found in one cycle by reads of the two banks of the Large
+  build. Only one read that finds errors in several words is tested.
+* An error in the byte mask word found by WritePtl data, or in the poison
+  word found by a fill.
 
 Open questions
 --------------
@@ -91,6 +94,13 @@ Open questions
 * The order in which rim_req places new reads and new writes in its REQ
   slots is not specified, so test_read_flood_write_progress allows four
   cycles of slack in its bound.
+* Which fields of the first-error log apply to a line buffer error is not
+  specified. The design logs the row's tracker and an address of zero for
+  ``ERR_ECC_UNCORRECTED``, and the ECC tests check the tracker only.
+* Whether one row read that finds uncorrectable errors in several words makes
+  one log event or one per word, and so whether it sets
+  ``RegErrorOverflow``, is not specified. test_ecc_two_words_uncorrectable
+  leaves the overflow bit unchecked.
 
 Missed or unmeasured targets
 ----------------------------

@@ -680,15 +680,18 @@ ECC tests
 
 No port can cause a line buffer bit error, so the ECC tests flip stored bits
 through the simulation-only hook of ``dv/tb/rim_tb_lbuf_flip.svh``, which
-writes the RAM wrapper's array by hierarchical reference. Each test flips one
-data bit, or two, of word 3 of one tracker row while the row holds a complete
-line that nothing has read, and then lets exactly one read of that row find
-the error. A corrected word must reach the mesh or R with its original data.
-An uncorrectable word must leave poisoned, and its data is not compared. The
-register reference (``rim_tb_ras_ref``) then gives ``RegIrqStatus``, the
-first-error log with the row's tracker, ``RegErrorOverflow`` and both ECC
-counters, which the test reads over APB. The counter of the error's kind must
-read one and the other zero.
+writes the RAM wrapper's array by hierarchical reference. The hook also copies
+one watched row out of the array every cycle, and a test flips the row as soon
+as the watched row holds the data that the read under test will use, so no
+test waits a fixed number of cycles. Each test then lets exactly one read of
+that row find the error. A corrected word must reach the mesh or R with its
+original data. An uncorrectable word must leave poisoned, and its data is not
+compared. The register reference (``rim_tb_ras_ref``) then gives
+``RegIrqStatus``, the first-error log with the row's tracker,
+``RegErrorOverflow`` and both ECC counters, which the test reads over APB. Both
+counters count cycles with an event, so errors that one read finds count once.
+
+The first eight tests flip one data bit, or two, of word 3.
 
 .. list-table::
    :header-rows: 1
@@ -702,21 +705,64 @@ read one and the other zero.
        must answer with SnpRespData and never write back.
    * - WriteBack data
      - A full-line write waits 200 cycles for its grant. The bits are flipped
-       in that wait, and the WriteBack data after the commit is the first
-       read of the row.
+       once its W piece is in the row, and the WriteBack data after the commit
+       is the first read of the row.
    * - atomic ALU
      - An eight-byte AtomicLoad ADD on word 3 waits behind a slow head of its
-       stream. The bits are flipped after its fill, and the ALU read is the
-       first read of the row. The original value on R and the result word
-       must carry the poison of an uncorrectable error.
+       stream. The bits are flipped once its fill is in the row, and the ALU
+       read is the first read of the row. The original value on R and the
+       result word must carry the poison of an uncorrectable error.
    * - R data
      - Two reads of one ARID, the first held 400 cycles at its home. The
-       second read's data is written to its row, the bits are flipped, and R
+       bits are flipped once the second read's data is in its row, and R
        reads the row once the first read has returned.
 
-Each case runs as ``test_ecc_<read>_corrected`` and
+Each of these runs as ``test_ecc_<read>_corrected`` and
 ``test_ecc_<read>_uncorrectable``, with ``<read>`` one of ``snoop``,
 ``writeback``, ``atomic`` and ``read``, in both builds.
+
+The tests in ``dv/tests/rim_tb_tests_ecc_rows.svh`` reach the other reads and
+fields of a row. Every one runs in both builds, and each reads the line back
+over AXI to check its poison at the home.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Flip and what must follow
+   * - ``test_ecc_fill_corrected``
+     - One bit of a byte under the mask of a partial write, before its fill.
+       The fill must merge the corrected byte, and ``RegEccCorrected`` reads
+       one.
+   * - ``test_ecc_mask_corrected``
+     - One bit of the byte mask word, before the fill, on a byte the piece
+       writes. The fill must keep the piece's byte.
+   * - ``test_ecc_mask_uncorrectable``
+     - Two bits of the byte mask word, before the fill. Every W-poison and
+       line poison bit is set, so the line reaches its home with every word
+       poisoned, and the error is logged.
+   * - ``test_ecc_poison_corrected``
+     - One line poison bit of a full-line write with W poison in word 5. The
+       WriteBack data carries the W poison alone.
+   * - ``test_ecc_poison_uncorrectable``
+     - A line poison bit and a check bit of the poison word. The WriteBack
+       data carries poison in every word, and its data is compared.
+   * - ``test_ecc_two_words_corrected``
+     - One bit in each of words 1 and 5, found by the WriteBack data read.
+       ``RegEccCorrected`` reads one.
+   * - ``test_ecc_two_words_uncorrectable``
+     - Two bits in each of words 1 and 5 and one bit in word 6, found by the
+       WriteBack data read. Words 1 and 5 are poisoned, and both counters
+       read one. ``RegErrorOverflow`` is not checked, because whether one
+       read makes one log event or one per word is not specified.
+   * - ``test_ecc_write_ptl_uncorrectable``
+     - Two bits of word 1 of a partial write after its fourth loss, before
+       its WritePtl. The byte mask sends part of word 1, so the WritePtl data
+       carries its poison.
+   * - ``test_ecc_write_ptl_unsent_word``
+     - As above in word 5, which the byte mask does not send. The error is
+       logged, and the WritePtl data carries the W poison alone.
 
 Random stress
 ~~~~~~~~~~~~~

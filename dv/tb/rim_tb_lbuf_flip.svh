@@ -11,6 +11,12 @@ localparam int unsigned LbufRowBits = rim_pkg::WordsPerLine * rim_pkg::CodeWidth
 
 typedef logic [LbufRowBits-1:0] lbuf_row_bits_t;
 
+// First stored bits of the byte mask code word and the poison word
+localparam int unsigned LbufMaskBase = rim_pkg::WordsPerLine * rim_pkg::CodeWidth;
+localparam int unsigned LbufLinePoisonBase = LbufMaskBase + rim_pkg::CodeWidth;
+localparam int unsigned LbufWritePoisonBase = LbufLinePoisonBase + rim_pkg::WordsPerLine;
+localparam int unsigned LbufPoisonCheckBase = LbufWritePoisonBase + rim_pkg::WordsPerLine;
+
 // One flip of stored row bits
 class rim_tb_lbuf_flip;
   int unsigned bank;
@@ -76,6 +82,38 @@ class rim_tb_lbuf_inject;
                      flip.bank,
                      flip.address
                      ));
+    pending.push_back(flip);
+  endfunction
+
+  // Whether every data byte of the watched row equals a line
+  // Check bits, byte mask and poison are left out, so this matches a row
+  // written by a fill or by fabric data whatever its byte mask holds.
+  static function bit row_data_is(rim_pkg::line_data_t data);
+    int unsigned base;
+    for (int unsigned b = 0; b < rim_pkg::LineBytes; b++) begin
+      base = (b / 8) * rim_pkg::CodeWidth + (b % 8) * 8;
+      if (watched_row[base+:8] !== data[8*b+:8]) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Queue one flip of any stored bits of a tracker row
+  // Positions count from bit 0 of the stored row, so they reach the byte mask
+  // code word and the poison word as well as the data words.
+  static function void flip_row_bits(int unsigned tracker, int unsigned positions[$], string what);
+    rim_tb_lbuf_flip flip;
+    flip = new();
+    flip.bank = tracker % rim_pkg::NumBanks;
+    flip.address = tracker / rim_pkg::NumBanks;
+    flip.bits = '0;
+    foreach (positions[i]) begin
+      flip.bits[positions[i]] = 1'b1;
+    end
+    rim_tb_log::info(
+        $sformatf(
+        "line buffer: flipping %0d bits of tracker row %0d (%s)", positions.size(), tracker, what));
     pending.push_back(flip);
   endfunction
 

@@ -11,10 +11,11 @@ typedef enum int {
 // A correctable or uncorrectable error found by one kind of row read
 // The test flips one bit, or two, of one stored data word through the
 // simulation-only line buffer hook while the row holds a complete line that
-// nothing reads, then lets exactly one read of that row find the error.
+// nothing reads, then lets exactly one read of that row find the error. The
+// flip goes in as soon as the watched row holds the whole line.
 class rim_tb_ecc_test extends rim_tb_error_test;
   localparam int unsigned BadWord = 3;
-  localparam int unsigned RowSettleCycles = 40;
+  localparam int unsigned RowWriteLimit = 100;
 
   rim_tb_ecc_path_e path;
   bit two_bits;
@@ -116,13 +117,24 @@ class rim_tb_ecc_test extends rim_tb_error_test;
     ras.event_seen(ERR_ECC_UNCORRECTED, -1, tracker, line, 1'b0);
   endfunction
 
-  // Whether the row holds the line that the flipped word's read will use
+  // Whether the home has sent the line that the flipped word's read will use
   function bit row_ready(rim_tb_hline ln);
     case (path)
       ECC_AT_SNOOP: return ln.owner_acked;
       ECC_AT_ATOMIC: return ln.grants == 1;
       ECC_AT_READ: return piece.read_data_valid;
       default: return 1'b1;
+    endcase
+  endfunction
+
+  // Whether the watched row holds that line
+  // A full-line write's row is complete with its W piece. An atomic's row
+  // and a read's row are complete once the granted or read line is written.
+  function bit row_written(rim_tb_hline ln);
+    case (path)
+      ECC_AT_ATOMIC: return rim_tb_lbuf_inject::row_data_is(ln.grant_data);
+      ECC_AT_READ: return rim_tb_lbuf_inject::row_data_is(piece.read_data);
+      default: return rim_tb_lbuf_inject::row_holds(piece.data, piece.mask);
     endcase
   endfunction
 
@@ -143,15 +155,29 @@ class rim_tb_ecc_test extends rim_tb_error_test;
       1:
       if (piece.bound) begin
         tracker = tracker_of(subject);
+        rim_tb_lbuf_inject::watch_tracker(tracker);
         next_phase($sformatf("request seen at the home, tracker %0d", tracker));
       end
       2:
       if (row_ready(ln)) begin
         mark = env.now;
-        next_phase("row complete, waiting for it to settle");
+        next_phase("line sent to the bridge, waiting for its row write");
       end
       3:
-      if (env.now >= mark + RowSettleCycles) begin
+      if (!row_written(ln)) begin
+        if (env.now > mark + RowWriteLimit) begin
+          rim_tb_log::error("test", $sformatf(
+                            "row %0d did not hold the line within %0d cycles (%s)",
+                            tracker,
+                            RowWriteLimit,
+                            path.name()
+                            ));
+          env.finish();
+        end
+      end else begin
+        rim_tb_log::info(
+            $sformatf("row %0d complete %0d cycles after the line was sent", tracker, env.now - mark
+            ));
         expect_true(row_unread(ln), $sformatf("the row was read before the flip (%s)", path.name()
                     ));
         inject();
@@ -200,11 +226,10 @@ class rim_tb_ecc_test extends rim_tb_error_test;
                     ));
       end
       ECC_AT_WRITE_BACK, ECC_AT_ATOMIC: begin
-        expect_true(ln.supplies == 0 && piece.data_seen, $sformatf(
-                    "%0d snoop supplies and data seen %0b, expected 0 and 1",
-                    ln.supplies,
-                    piece.data_seen
-                    ));
+        expect_true(
+            ln.supplies == 0 && piece.data_seen, $sformatf(
+            "%0d snoop supplies and data seen %0b, expected 0 and 1", ln.supplies, piece.data_seen
+            ));
       end
       default: begin
         expect_true(piece.read_data_valid && subject.beats_done == subject.beats(),
@@ -242,7 +267,7 @@ class rim_tb_ecc_factory;
       "test_ecc_atomic_uncorrectable": t = new(env, ECC_AT_ATOMIC, 1'b1);
       "test_ecc_read_corrected": t = new(env, ECC_AT_READ, 1'b0);
       "test_ecc_read_uncorrectable": t = new(env, ECC_AT_READ, 1'b1);
-      default: t = null;
+      default: return rim_tb_ecc_rows_factory::create(env);
     endcase
     return t;
   endfunction
