@@ -32,6 +32,14 @@ not fail either.
        and a correctable error in word 6. Word 6 reaches the home corrected,
        but ``RegIrqStatus`` bit 7 stays clear and ``RegEccCorrected`` reads
        zero, so the correctable event of that read is dropped.
+   * - ``test_write_back_retry_ack_untimed``, Large and Small
+     - 102
+     - With ``drain_timeout`` zero, the drain that a RetryAck to a
+       WriteBackFull starts never ends (see the design gaps below).
+   * - ``test_dbid_parity_drop_untimed``, Large and Small
+     - 105
+     - With ``drain_timeout`` zero, the drain that a CompDBIDResp dropped for
+       bad parity starts never ends (see the design gaps below).
 
 Failures at seeds outside the lists
 -----------------------------------
@@ -167,8 +175,9 @@ Design gaps
   a link protocol violation, but the tracker keeps its committed line in
   ``TRK_WRITE_BACK``, so the drain ends only by its timeout, and never when
   ``drain_timeout`` is zero. A CompDBIDResp dropped for bad parity does the
-  same. Only the tracker testbench covers the RetryAck
-  (test_write_back_retry). No top-level test sends one.
+  same. test_write_back_retry_ack and test_dbid_parity_drop show both drains
+  ending by the timeout at the top level, and their forms with
+  ``drain_timeout`` zero fail (see the failing tests above).
 * ``rim_list`` in ``rtl/common`` is not instantiated by any unit. It has a
   unit testbench and a formal proof, and is kept as a common piece.
 
@@ -216,10 +225,10 @@ Testbench weaknesses
 * test_random_stress flips two bits only in full-line writes that wait for
   their grant, and does not model the poison of a two-bit flip that a fill,
   a snoop of an uncommitted line or the atomic ALU would find.
-* The home model does not answer a late grant to a write that timed out, so
-  no test delays a write's grant past its timeout and then sends it. Write
-  timeouts in test_random_stress use grants that never come, which only a
-  link reset ends.
+* The home model takes a line back at the CompAck of a late grant only when
+  a test marks the grant as late, as test_write_grant_after_timeout does.
+  Write timeouts in test_random_stress use grants that never come, which
+  only a link reset ends.
 * ``dv/mutants/run_mutants.py`` applies a row's fault at the drawn line
   number when the drawn text is there, and otherwise at the nearest line
   that holds it. A row whose statement has moved can therefore fault another

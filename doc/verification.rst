@@ -462,6 +462,65 @@ answered with CompAck and did not keep.
        and a snoop of the line reaches the bridge in that time. It must be
        answered with SnpResp before the Comp arrives.
 
+Write-back fault tests
+~~~~~~~~~~~~~~~~~~~~~~
+
+The tests in ``dv/tests/rim_tb_tests_writeback.svh`` break the write-back of
+a committed full-line write on stream 6 while a write of stream 7 waits 400
+cycles for its grant. A home can refuse a WriteBackFull with RetryAck, which
+it never does, or send its CompDBIDResp with bad parity, and a test can tell
+a home that the next grant of a line comes after its requester timed out, so
+that the home takes the line back at the CompAck. Each test checks the
+registers against the register reference after the link is up again, then
+clears the fences and writes the faulted line once more.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 12 56
+
+   * - Test
+     - Builds
+     - What it shows
+   * - ``test_write_back_retry_ack``
+     - Large, Small
+     - With ``drain_timeout`` at 2 (512 cycles) the home answers the
+       WriteBackFull with RetryAck. B is OKAY, ``ERR_LINK_PROTOCOL`` is logged
+       first and ``ERR_LOST_LINE`` for the line and stream 6 second, and
+       streams 6 and 7 are fenced. The WriteBackFull is sent once, no
+       WriteBack data follows, and the link must go down within the drain
+       timeout and 300 cycles of the RetryAck. After the restart an ordered
+       write of each fenced stream fails and a write of stream 9 completes.
+   * - ``test_write_back_retry_ack_untimed``
+     - Large, Small
+     - As above with ``drain_timeout`` at 0. The drain must still end, within
+       3,000 cycles of the RetryAck, because a link error must leave the
+       bridge idle without a chip reset.
+   * - ``test_write_back_retry_ack_snooped``
+     - Large, Small
+     - As ``test_write_back_retry_ack``, with a CPU load of the line 20
+       cycles after the RetryAck. The bridge must answer the snoop with
+       SnpRespData holding the committed line, so no line is lost and stream
+       6 stays open.
+   * - ``test_dbid_parity_drop``
+     - Large, Small
+     - With ``drain_timeout`` at 2 the CompDBIDResp of the WriteBackFull has
+       bad parity. ``ERR_LINK_PARITY`` is logged first and ``ERR_LOST_LINE``
+       second, no WriteBack data is sent, and the rest is as for the
+       RetryAck.
+   * - ``test_dbid_parity_drop_untimed``
+     - Large, Small
+     - As above with ``drain_timeout`` at 0, and the same 3,000-cycle bound.
+   * - ``test_write_grant_after_timeout``
+     - Large, Small
+     - ``RegTimeoutBase`` is 100, and the home grants an ordered full-line
+       write after 900 cycles, long after its SLVERR. ``ERR_WRITE_TIMEOUT``
+       is logged for its stream, tracker and line, the stream is fenced and a
+       later ordered write fails. The late Comp must be answered with CompAck
+       within 16 cycles and counted in ``RegLateResponses``, and no Evict,
+       WriteBackFull or snoop answer may follow, so a CPU store to the line
+       needs no snoop. After the fence clear an ordered write to the line
+       completes.
+
 Coverage
 --------
 

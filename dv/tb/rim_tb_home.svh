@@ -94,6 +94,11 @@ class rim_tb_hline;
   int unsigned evict_retries;
   int unsigned write_ptls_seen;
   rim_pkg::line_poison_t write_ptl_poison;
+  int unsigned write_back_retries;
+  int unsigned dbid_parity_errors;
+
+  // Grants a test sends after their requester timed out
+  int unsigned late_grants;
 endclass
 
 // An outstanding snoop to the bridge
@@ -189,6 +194,9 @@ class rim_tb_home;
   int unsigned bad_dbids;
   int unsigned retry_timeouts;
   int unsigned early_releases;
+  int unsigned write_back_refusals;
+  int unsigned dropped_dbids;
+  int unsigned late_grants_answered;
 
   function new(rim_tb_cfg cfg, rim_tb_rng rng, rim_tb_ref refm, rim_tb_link link);
     this.cfg  = cfg;
@@ -768,10 +776,44 @@ class rim_tb_home;
           return;
         end
         tags[tag].wbf_seen = 1'b1;
+
+        // Refuse the WriteBackFull, which a home never does
+        // The bridge keeps the committed line, so the tag stays open and a
+        // snoop may still take the line until the link reset.
+        if (ln.write_back_retries != 0) begin
+          ln.write_back_retries--;
+          write_back_refusals++;
+          rim_tb_log::info($sformatf(
+                           "home: RetryAck to the WriteBackFull of tag 0x%0h for %s",
+                           tag,
+                           rim_tb_line_name(
+                               m.line_addr
+                           )
+                           ));
+          send_rsp_at(rim_tb_log::now + cfg.retry_latency, make_rsp(
+                      rim_pkg::RSP_RETRY_ACK, m.home, tag, OUT_PLAIN));
+          return;
+        end
         write_backs++;
         begin
           rim_tb_rsp_out o;
           o = make_rsp(rim_pkg::RSP_COMP_DBID, m.home, tag, OUT_DBID);
+
+          // Break the parity of the CompDBIDResp, so the bridge drops it
+          // It never counts as delivered, and no WriteBack data may follow.
+          if (ln.dbid_parity_errors != 0) begin
+            ln.dbid_parity_errors--;
+            dropped_dbids++;
+            o.kind = OUT_PLAIN;
+            o.corrupt = 1'b1;
+            rim_tb_log::info($sformatf(
+                             "home: CompDBIDResp of tag 0x%0h for %s queued with bad parity",
+                             tag,
+                             rim_tb_line_name(
+                                 m.line_addr
+                             )
+                             ));
+          end
 
           // A response error here is a protocol violation the bridge must drop
           if (ln.dbid_errors != 0) begin
@@ -1121,6 +1163,29 @@ class rim_tb_home;
         rim_tb_log::check(m.home == rim_pkg::home_of(t.line_addr), "link", $sformatf(
                           "CompAck tag 0x%0h to home %0d", tag, m.home));
         t.acked = 1'b1;
+
+        // Take the line back from a grant sent after its requester timed out
+        // The bridge answers such a grant with CompAck and does not keep the
+        // line, so no WriteBackFull, Evict or snoop answer follows.
+        if (ln.late_grants != 0 && ln.bridge_owned && ln.owner_tag == tag) begin
+          ln.late_grants--;
+          late_grants_answered++;
+          ln.bridge_owned = 1'b0;
+          rim_tb_log::info($sformatf(
+                           "home: CompAck of tag 0x%0h ends the late grant of %s",
+                           tag,
+                           rim_tb_line_name(
+                               t.line_addr
+                           )
+                           ));
+          if (ln.ops.size() != 0 && ln.ops[0].stage == STAGE_WAIT_ACK && ln.ops[0].tag == tag) begin
+            void'(ln.ops.pop_front());
+          end
+          refm.release_without_data(t.piece, "late grant");
+          finish_tag(tag);
+          process_line(ln);
+          return;
+        end
         if (ln.bridge_owned && ln.owner_tag == tag) begin
           ln.owner_acked = 1'b1;
         end
