@@ -212,9 +212,13 @@ Testbench weaknesses
 * test_grant_errors in the tracker testbench runs without the snoop decision
   check, because its late grants leave lines recalled at the home.
 * The stall watchdog of the top-level testbench counts CPU loads and stores
-  as progress, so a hang in a test with CPU traffic runs to the cycle limit.
-  test_random_stress stops itself after 20,000 cycles without an AXI answer
-  or without an end, but the other random tests do not.
+  as progress. The random tests (test_random_writes, test_random_mixed,
+  test_reset_midtraffic, test_reset_atomics, test_link_parity,
+  test_throughput_ordered, test_throughput_snooped and
+  test_fill_snoop_bank_conflict) also stop after 10,000 cycles without an
+  AXI handshake while a transaction is outstanding, and test_random_stress
+  after 20,000 cycles without an AXI answer or without an end. A directed
+  test with CPU traffic that hangs still runs to its cycle limit.
 * test_random_stress accepts OKAY or SLVERR for every transaction that an
   injected error can fail: the queued and outstanding transactions of a
   stream from the injection until its fence is cleared, and every

@@ -147,7 +147,11 @@ The reference model checks every B and R response, the data at the homes,
 per-stream visibility order and the producer-consumer rule. Monitors check
 one owner per line, exactly one answer per accepted transaction and the
 16-cycle snoop bound. A cycle watchdog fails a test that stops making
-progress.
+progress. Because CPU loads and stores count as progress there, the random
+tests also set ``answer_stall_cycles`` in the test configuration, and a
+second watchdog then fails the test when that many cycles pass without an
+accepted AW, AR or W beat, a B or the last R beat of a burst while an AXI
+transaction is outstanding.
 
 Error tests
 ~~~~~~~~~~~

@@ -32,6 +32,8 @@ class rim_tb_env;
   cycle_t last_progress;
   int unsigned last_progress_sum;
   bit link_seen_up;
+  cycle_t last_axi_progress;
+  int unsigned last_axi_sum;
 
   // End of test
   bit draining;
@@ -151,6 +153,7 @@ class rim_tb_env;
       leave_reset_count = 2;
       reset_release_cycle = now;
       last_progress = now;
+      last_axi_progress = now;
     end
 
     // The block leaves reset on the second rising edge after rst_n rises
@@ -199,6 +202,27 @@ class rim_tb_env;
       stop($sformatf(
            "no progress for %0d cycles with %0d AXI transactions outstanding",
            cfg.stall_cycles,
+           axi.outstanding()
+           ));
+    end
+    axi_watchdog();
+  endfunction
+
+  // Stop a run whose AXI port stalls while other traffic goes on
+  // Only AXI handshakes count here, so CPU loads, stores and snoops, which
+  // keep the stall watchdog above quiet, cannot hide a hang.
+  local function void axi_watchdog();
+    int unsigned sum;
+    sum = axi.writes_accepted + axi.reads_accepted + axi.w_beats + axi.writes_answered +
+        axi.reads_answered;
+    if (sum != last_axi_sum || axi.idle()) begin
+      last_axi_sum = sum;
+      last_axi_progress = now;
+    end
+    if (cfg.answer_stall_cycles != 0 && now > last_axi_progress + cfg.answer_stall_cycles) begin
+      stop($sformatf(
+           "no AXI handshake for %0d cycles with %0d AXI transactions outstanding",
+           cfg.answer_stall_cycles,
            axi.outstanding()
            ));
     end

@@ -229,6 +229,7 @@ class test_random_writes extends rim_tb_test;
     cfg.pct_single_slot = 10;
     cfg.pct_empty_flit = 1;
     cfg.max_cycles = 60000;
+    cfg.answer_stall_cycles = 10000;
   endfunction
 
   virtual function void start();
@@ -560,6 +561,7 @@ class test_throughput_ordered extends rim_tb_test;
     cfg.pct_w_bubble = 0;
     cfg.max_outstanding_writes = 64;
     cfg.max_cycles = 30000;
+    cfg.answer_stall_cycles = 10000;
   endfunction
 
   virtual function void start();
@@ -640,6 +642,7 @@ class test_reset_midtraffic extends rim_tb_test;
     cfg.pct_retry = 5;
     cfg.cpu_snoop_pct = 5;
     cfg.max_cycles = 40000;
+    cfg.answer_stall_cycles = 10000;
   endfunction
 
   virtual function void start();
@@ -1137,6 +1140,7 @@ class test_link_parity extends rim_tb_test;
     cfg.parity_error_flit = 150;
     cfg.allow_failures = 1'b1;
     cfg.max_cycles = 40000;
+    cfg.answer_stall_cycles = 10000;
   endfunction
 
   virtual function void start();

@@ -114,6 +114,7 @@ class test_fill_snoop_bank_conflict extends rim_tb_gap_test;
     cfg.max_outstanding_writes = 64;
     cfg.max_outstanding_reads = 32;
     cfg.max_cycles = 40000;
+    cfg.answer_stall_cycles = 10000;
   endfunction
 
   // A partial mask that cuts through most words
