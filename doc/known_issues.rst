@@ -207,8 +207,14 @@ Testbench weaknesses
   rim_lbuf's report of the row write, and the tracker testbench's
   test_fill_race drives that race directly.
 * Every test checks that each snoop is answered before the link goes down,
-  but of the tests that reset the link only test_drain_snoop_at_end sends
-  snoops, so the check is exercised there alone.
+  but of the directed tests that reset the link only test_drain_snoop_at_end
+  and test_write_back_retry_ack_snooped send snoops. The check leaves out a
+  hardware reset, which abandons every transaction as the reset chapter
+  gives, a snoop whose flit the mesh sent with bad parity, which the bridge
+  drops, and, in test_random_stress, a snoop that arrived less than 16
+  cycles before a drain that its timeout ended. The last is judged from the
+  cycle in which the test saw the link error, so a drain that ends by itself
+  just at the timeout is also excused.
 * test_grant_errors in the tracker testbench runs without the snoop decision
   check, because its late grants leave lines recalled at the home.
 * The stall watchdog of the top-level testbench counts CPU loads and stores

@@ -394,7 +394,13 @@ In every test the homes also check that each snoop whose flit arrived while
 ``rim_mesh_link_req`` was high is answered before the request falls, and
 ``+CHECK_SNOOPS_AT_LINK_RESET=0`` turns the check off. A flit that the mesh
 sends in the cycle in which the request is already low is ignored by the
-bridge, and is not counted.
+bridge, and is not counted. Nor are a snoop whose flit had bad parity, which
+the bridge drops, snoops open at a hardware reset, which abandons every
+transaction, and snoops that arrived less than 16 cycles before the end of a
+drain that its timeout ended, since the timeout does not wait for them.
+test_random_stress tells the homes its drain timeout and the cycle in which
+it saw each link error, and no other test does, so elsewhere such a snoop is
+still an error.
 
 Coverage-hole tests
 ~~~~~~~~~~~~~~~~~~~

@@ -71,6 +71,7 @@ class rim_tb_cfg;
   bit check_tag_reuse = 1'b0;
   bit kept_grant_any_request = 1'b0;
   bit check_snoops_at_link_reset = 1'b1;
+  cycle_t drain_timeout_cycles = 0;
   int unsigned kept_grant_slack = 16;
 
   // Read the seed, the test name and knob overrides from plusargs

@@ -266,6 +266,7 @@ class rim_tb_env;
     if (stop_reason != "") begin
       axi.report_outstanding();
       home.report_open();
+      link.report_open();
     end else begin
       foreach (home.lines[a]) begin
         ln = home.lines[a];

@@ -197,6 +197,8 @@ class rim_tb_home;
   int unsigned write_back_refusals;
   int unsigned dropped_dbids;
   int unsigned late_grants_answered;
+  int unsigned snoops_cut_by_drain_timeout;
+  cycle_t drain_started_at;
 
   function new(rim_tb_cfg cfg, rim_tb_rng rng, rim_tb_ref refm, rim_tb_link link);
     this.cfg  = cfg;
@@ -1531,6 +1533,16 @@ class rim_tb_home;
     int key;
     int unsigned queued;
     key = int'(o.msg.home) * 1024 + int'(o.msg.txn_id);
+
+    // Leave a snoop whose flit had bad parity open without an answer due
+    // The bridge drops the flit, and the link reset that follows ends the snoop.
+    if (o.corrupt) begin
+      rim_tb_log::info(
+          $sformatf(
+          "mesh: snoop of %s sent with bad parity, no answer due", rim_tb_line_name(o.msg.line_addr)
+          ));
+      return;
+    end
     if (snoops.exists(key)) begin
       snoops[key].delivered = 1'b1;
       snoops[key].arrival   = rim_tb_log::now;
@@ -1575,6 +1587,7 @@ class rim_tb_home;
     cycle_t k;
     rim_tb_event q[$];
     rim_tb_event keep[cycle_t][$];
+    bit drain_timed_out;
     if (link.activations != 0) begin
       link_resets++;
       rim_tb_log::info("mesh: link down, homes abandon every transaction with the bridge");
@@ -1582,9 +1595,24 @@ class rim_tb_home;
 
     // Every snoop whose flit reached the bridge must be answered before the link goes down
     // A flit in the cycle in which the request is already low is ignored by the bridge.
+    // A drain that its timeout ends may cut a snoop inside its answer bound,
+    // because the timeout does not wait for the snoops.
+    drain_timed_out = cfg.drain_timeout_cycles != 0 && drain_started_at != 0 &&
+        link.req_fall_cycle >= drain_started_at + cfg.drain_timeout_cycles;
     if (!hardware) begin
       foreach (snoops[key]) begin
-        if (snoops[key].delivered && snoops[key].arrival < link.req_fall_cycle) begin
+        if (drain_timed_out && snoops[key].delivered &&
+            snoops[key].arrival + rim_pkg::SnoopAnswerBound > link.req_fall_cycle) begin
+          snoops_cut_by_drain_timeout++;
+          rim_tb_log::info($sformatf(
+                           "mesh: snoop of %s arrived at %0d, %0d cycles before the drain timeout ended the link",
+                           rim_tb_line_name(
+                               snoops[key].line_addr
+                           ),
+                           snoops[key].arrival,
+                           link.req_fall_cycle - snoops[key].arrival
+                           ));
+        end else if (snoops[key].delivered && snoops[key].arrival < link.req_fall_cycle) begin
           unanswered_at_link_reset++;
           if (cfg.check_snoops_at_link_reset) begin
             rim_tb_log::error("snoop", $sformatf(
@@ -1628,8 +1656,16 @@ class rim_tb_home;
       ports[h].held_grants = 0;
     end
     refm.abandon_all();
+    drain_started_at = 0;
     foreach (lines[a]) begin
       process_line(lines[a]);
+    end
+  endfunction
+
+  // A test saw a link drain start
+  function void drain_starting();
+    if (drain_started_at == 0) begin
+      drain_started_at = rim_tb_log::now;
     end
   endfunction
 

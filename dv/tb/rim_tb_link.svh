@@ -156,6 +156,32 @@ class rim_tb_link;
     down_count = 0;
   endfunction
 
+  // Describe the link state at a stop
+  function void report_open();
+    rim_tb_log::info($sformatf(
+                     {
+                       "link: up %0b, request %0b, %0d activations, credits held for the bridge ",
+                       "RSP %0d SNP %0d DAT %0d, queued RSP %0d SNP %0d DAT %0d, credits given ",
+                       "REQ %0d/%0d RSP %0d/%0d DAT %0d/%0d (given/used)"
+                     },
+                     up(),
+                     req_seen,
+                     activations,
+                     held_rsp,
+                     held_snp,
+                     held_dat,
+                     rsp_q.size(),
+                     snp_q.size(),
+                     dat_q.size() + (dat_cur != null),
+                     given[ChReq],
+                     taken[ChReq],
+                     given[ChRsp],
+                     taken[ChRsp],
+                     given[ChDat],
+                     taken[ChDat]
+                     ));
+  endfunction
+
   function void drive_idle();
     vif.req_credit = 1'b0;
     vif.rsp_out_credit = 1'b0;
@@ -550,7 +576,8 @@ class rim_tb_link;
     flit.payload.msg = snp_sent.msg;
     flit.parity = rim_tb_snp_parity(flit.payload);
     if (corrupt_next() || snp_sent.corrupt) begin
-      flit.parity[0] = ~flit.parity[0];
+      flit.parity[0]   = ~flit.parity[0];
+      snp_sent.corrupt = 1'b1;
     end
     held_snp--;
     snp_valid_d  = 1'b1;

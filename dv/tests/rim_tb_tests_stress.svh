@@ -211,6 +211,7 @@ class test_random_stress extends rim_tb_test;
   function void program_registers();
     void'(env.apb.write(RegTimeoutBase, 32'(TimeoutBase), "RegTimeoutBase"));
     void'(env.apb.write(RegLinkControl, 32'(DrainTimeoutSteps), "RegLinkControl"));
+    cfg.drain_timeout_cycles = 256 * DrainTimeoutSteps;
   endfunction
 
   // Streams open for new traffic
@@ -827,6 +828,7 @@ class test_random_stress extends rim_tb_test;
       fence_clears.delete(s);
     end
     count_link_errors++;
+    env.home.drain_starting();
     rim_tb_log::info($sformatf("stress: %s, waiting for the link reset", why));
   endfunction
 
