@@ -1034,6 +1034,20 @@ showed them pass with the fix.
   chain error and dropped the request, whose read then timed out with SLVERR
   (Small seed 92). The home model now finishes such a piece when another tag
   requests its line.
+* A snoop whose SNP flit the mesh sent with bad parity counted as open at the
+  link reset, although the bridge drops it (Small seed 6). The mesh model now
+  marks such a snoop as dropped.
+* A drain that its timeout ends does not wait for a snoop that has just
+  arrived, and the homes reported it as unanswered (Small seed 83). They now
+  excuse a snoop that arrived less than 16 cycles before such a drain ended.
+* A credit starvation that began before a link error was never ended while
+  the link recovered, so after the restart the bridge could not answer its
+  grants and the run stopped on the stall watchdog (Small seed 13). The
+  starvation now ends on time during the recovery too.
+* A late CreditGrant set up for a retry timeout stayed on its home across a
+  hardware reset, and timed out the first refused request after the reset,
+  whose SLVERR the test did not allow (Small seed 77). The reset now clears
+  it.
 
 The runs also found these design faults. The ones still open are listed in
 :doc:`known_issues` with their seeds.

@@ -877,11 +877,14 @@ class test_random_stress extends rim_tb_test;
       cfg.allow_failures = 1'b0;
       blocked.delete();
       fence_clears.delete();
-      retry_watch = 1'b0;
-      if (retry_window_end != 0) begin
+      // Drop a late grant set up before the reset, or it times out the next refused request
+      if (retry_watch || retry_window_end != 0) begin
+        env.home.ports[retry_watch_home].force_retries = 0;
+        env.home.ports[retry_watch_home].grant_delay_override = 0;
         env.home.ports[retry_watch_home].no_random_retries = 1'b0;
-        retry_window_end = 0;
       end
+      retry_watch = 1'b0;
+      retry_window_end = 0;
       if (starve_channel >= 0) begin
         env.link.credit_hold[starve_channel] = 1'b0;
         starve_channel = -1;
@@ -971,6 +974,11 @@ class test_random_stress extends rim_tb_test;
           env.link.parity_injected ? "a parity error was injected" :
                            "a CompDBIDResp carried NDERR");
       env.link.parity_injected = 1'b0;
+    end
+    // End a credit starvation on time while the link recovers, or no grant can be answered
+    if (starve_channel >= 0 && env.now >= starve_until) begin
+      env.link.credit_hold[starve_channel] = 1'b0;
+      starve_channel = -1;
     end
     if (link_error) begin
       leave_link_error();
