@@ -71,6 +71,13 @@ them, are listed there. These seeds still fail or were not run again.
   Seeds 167 and 192 report a snoop not answered before the link went down,
   which may come from a hardware reset that the check does not allow for.
   Seed 106 returns an SLVERR R beat that the reference did not expect.
+* A later sweep of Small seeds 1 to 100 and Large seeds 301 to 340
+  (``+STRESS_TXNS=60``, see :doc:`verification`) found one design fault.
+  With the testbench before its credit starvation fix, Small seed 65 stops on
+  the rim_order assertion "record counts more pieces than it waits for" at
+  the link reset that ends a drain in which the mesh gave no credits of one
+  channel. The current testbench ends the starvation on time and the seed
+  passes, so no test in the lists shows this fault.
 
 Top-level ECC coverage
 ----------------------

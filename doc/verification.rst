@@ -994,6 +994,19 @@ beat that the reference did not expect. None of the seven is sorted, and
 :doc:`known_issues` lists them. With the first runs, every Large seed from 1
 to 200 has run at least once.
 
+A later sweep ran Small seeds 1 to 100 and Large seeds 301 to 340 with
+``+STRESS_TXNS=60``, on the RTL of the main branch and the testbench before
+the fixes below that name these seeds, two simulations at a time. Small
+passed 95 seeds in 537,615 cycles and failed 5. Seeds 6, 13, 77 and 83 were
+testbench faults and pass with the fixes. Seed 65 stopped on an assertion of
+rim_order at the link reset after a drain in which the mesh gave no credits
+of one channel, and it passes once the testbench ends its credit starvation
+on time, so the fault no longer shows on this testbench. Large passed 38
+seeds in 182,449 cycles and failed 2, both testbench faults. In seed 322 an
+NDERR failed a write whose burst a hardware reset then abandoned before its
+B, and the reference still expected the write at its home. In seed 334 the
+flit with the injected parity error was a snoop, as in Small seed 6.
+
 These testbench faults were found by the stress runs and fixed. The seeds that
 showed them pass with the fix.
 
@@ -1035,8 +1048,8 @@ showed them pass with the fix.
   (Small seed 92). The home model now finishes such a piece when another tag
   requests its line.
 * A snoop whose SNP flit the mesh sent with bad parity counted as open at the
-  link reset, although the bridge drops it (Small seed 6). The mesh model now
-  marks such a snoop as dropped.
+  link reset, although the bridge drops it (Small seed 6, Large seed 334).
+  The mesh model now marks such a snoop as dropped.
 * A drain that its timeout ends does not wait for a snoop that has just
   arrived, and the homes reported it as unanswered (Small seed 83). They now
   excuse a snoop that arrived less than 16 cycles before such a drain ended.
@@ -1048,6 +1061,11 @@ showed them pass with the fix.
   hardware reset, and timed out the first refused request after the reset,
   whose SLVERR the test did not allow (Small seed 77). The reset now clears
   it.
+* A write that an NDERR failed ends at its home without data, but the
+  reference learns that it failed only from its SLVERR. When a hardware reset
+  abandoned the burst before its B, the reference still expected the write
+  at its home (Large seeds 322 and 32). The reference now stops comparing a
+  line at a hardware reset if any of its writes has not reached its home.
 
 The runs also found these design faults. The ones still open are listed in
 :doc:`known_issues` with their seeds.

@@ -126,6 +126,7 @@ class rim_tb_env;
       cpu.reset();
       apb.reset();
       refm.abandon_all();
+      refm.abandon_unwritten();
     end
     resets++;
     drive_idle();

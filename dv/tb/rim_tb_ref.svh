@@ -372,6 +372,20 @@ class rim_tb_ref;
     recent.delete();
   endfunction
 
+  // Stop comparing lines that a hardware reset leaves without a known write
+  // A piece that ended at its home without its data, such as a write that an
+  // NDERR failed, has no SLVERR to tell the model so once the reset abandons
+  // its burst, and its version would otherwise stay expected.
+  function void abandon_unwritten();
+    foreach (lines[a]) begin
+      for (int v = 1; v <= lines[a].last_version(); v++) begin
+        if (lines[a].ver_piece[v] != null && !lines[a].ver_piece[v].data_seen) begin
+          lines[a].uncertain = 1'b1;
+        end
+      end
+    end
+  endfunction
+
   // Newest version whose DMA bytes match the data
   function int version_of(rim_tb_line ln, rim_pkg::line_data_t data);
     for (int v = ln.last_version(); v >= 0; v--) begin
