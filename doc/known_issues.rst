@@ -26,12 +26,6 @@ not fail either.
        OKAY beats of line 0x145001880 before its home has sent that line. The
        cause is not isolated. It fails the same way with and without the home
        model fix for refused pieces that may fail.
-   * - ``test_ecc_two_words_uncorrectable``, Large and Small
-     - 97
-     - One WriteBack data read finds uncorrectable errors in words 1 and 5
-       and a correctable error in word 6. Word 6 reaches the home corrected,
-       but ``RegIrqStatus`` bit 7 stays clear and ``RegEccCorrected`` reads
-       zero, so the correctable event of that read is dropped.
    * - ``test_write_back_retry_ack_untimed``, Large and Small
      - 102
      - With ``drain_timeout`` zero, the drain that a RetryAck to a
@@ -52,25 +46,23 @@ them, are listed there. These seeds still fail or were not run again.
 * Large seed 25 (``+STRESS_TXNS=60``): a read returns OKAY data for a line
   whose home never sent it, at cycle 906, after a write timeout and with no
   reset before it. This is the fault of Large seed 92 above.
-* Large seed 32 (``+STRESS_TXNS=60``): after an NDERR fence and a hardware
-  reset, the lines of the failed write's burst (0x40002a00 to 0x40002ac0)
-  differ at their homes from the reference, which counts one write on each
-  and poison 0x8 on the first. Whether the reference or the design is wrong
-  is not sorted.
-* Large seed 26 (``+STRESS_TXNS=60``): a snoop is not answered before the
-  link goes down. Not yet sorted.
-* Large seed 51 hangs with a tag still open at its home, and Large seed 56
-  waits for a link that never comes up again. Neither is sorted, and nothing
-  in test_random_stress stops a run that waits for the link.
 * Small seed 97 and Large seed 22 (``+STRESS_TXNS=60``) failed on the
   kept-grant check before the home model fix and were not run again.
 * On the landed RTL, Large seeds 106 to 200 (``+STRESS_TXNS=60``) gave 7
-  failures, none of them sorted. Seeds 116 and 168 return R data for a line
-  that its home had not sent, as Large seed 92 does. Seeds 121 and 183 stop
-  on the 20,000-cycle watchdog with three and four transactions outstanding.
-  Seeds 167 and 192 report a snoop not answered before the link went down,
-  which may come from a hardware reset that the check does not allow for.
-  Seed 106 returns an SLVERR R beat that the reference did not expect.
+  failures. Seeds 116 and 168 returned R data for a line that its home had
+  not sent, as Large seed 92 does. Seeds 121 and 183 stopped on the
+  20,000-cycle watchdog with three and four transactions outstanding.
+  Seeds 167 and 192 reported a snoop not answered before the link went down,
+  and seed 106 an SLVERR R beat that the reference did not expect.
+* Run again as test_random_stress_short with this testbench on the landed RTL,
+  Large seeds 32, 51, 56, 106, 116, 121, 167, 183 and 192 pass. Seed 32 was
+  a testbench fault, the reference that kept expecting a write that an NDERR
+  had failed once a hardware reset abandoned its burst. Seeds 25 and 168
+  still return R data for a line that its home had not sent. Seed 26 now
+  runs past its old failure and then supplies a later ordered write of a
+  stream to a snoop with SnpRespData while an earlier ordered write of that
+  stream is still requesting its line, which breaks the stream's commit
+  order. It is not isolated.
 * A later sweep of Small seeds 1 to 100 and Large seeds 301 to 340
   (``+STRESS_TXNS=60``, see :doc:`verification`) found one design fault.
   With the testbench before its credit starvation fix, Small seed 65 stops on
