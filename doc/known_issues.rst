@@ -13,7 +13,21 @@ and described here, and ``make test`` then reports it as a known failure
 without failing. A listed test that passes is reported with a note and does
 not fail either.
 
-No test of either list fails at present.
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 64
+
+   * - Test
+     - Seed
+     - What fails
+   * - ``test_write_back_retry_ack_untimed``, Large and Small
+     - 102
+     - With ``drain_timeout`` zero, the drain that a RetryAck to a
+       WriteBackFull starts never ends (see the design gaps below).
+   * - ``test_dbid_parity_drop_untimed``, Large and Small
+     - 105
+     - With ``drain_timeout`` zero, the drain that a CompDBIDResp dropped for
+       bad parity starts never ends (see the design gaps below).
 
 Failures at seeds outside the lists
 -----------------------------------
@@ -23,16 +37,6 @@ and 121 Large seeds before the last fixes, with the figures given in
 :doc:`verification`. The design faults it found then, and what became of
 them, are listed there. These seeds still fail or were not run again.
 
-* Large seed 32 (``+STRESS_TXNS=60``): after an NDERR fence and a hardware
-  reset, the lines of the failed write's burst (0x40002a00 to 0x40002ac0)
-  differ at their homes from the reference, which counts one write on each
-  and poison 0x8 on the first. Whether the reference or the design is wrong
-  is not sorted.
-* Large seed 26 (``+STRESS_TXNS=60``): a snoop is not answered before the
-  link goes down. Not yet sorted.
-* Large seed 51 hangs with a tag still open at its home, and Large seed 56
-  waits for a link that never comes up again. Neither is sorted, and nothing
-  in test_random_stress stops a run that waits for the link.
 * Small seed 97 and Large seed 22 (``+STRESS_TXNS=60``) failed on the
   kept-grant check before the home model fix and were not run again.
 * On the landed RTL, Large seeds 106 to 200 (``+STRESS_TXNS=60``) gave 7
@@ -52,29 +56,44 @@ them, are listed there. These seeds still fail or were not run again.
   wait, and an atomic of another stream on the same line is then granted.
   The home model finishes the refused piece but still checks the atomic's
   grant against the version of the line that includes the failed write.
+* Run again as test_random_stress_short with this testbench, before the fix
+  of the held-read fault, Large seeds 32, 51, 56, 106, 116, 121, 167, 183
+  and 192 pass. Seed 32 was a testbench fault, the reference that kept
+  expecting a write that an NDERR had failed once a hardware reset abandoned
+  its burst. The snoop with bad parity of seeds 167, 192 and 219 is now left
+  unanswered by the home model. Seeds 25 and 168 failed on the held-read
+  fault, whose fix that run did not have.
+  Seed 26 now runs past its old failure and then supplies a later ordered
+  write of a stream to a snoop with SnpRespData while an earlier ordered
+  write of that stream is still requesting its line, which breaks the
+  stream's commit order. It is not isolated.
+* A later sweep of Small seeds 1 to 100 and Large seeds 301 to 340
+  (``+STRESS_TXNS=60``, see :doc:`verification`) found one design fault.
+  With the testbench before its credit starvation fix, Small seed 65 stops on
+  the rim_order assertion "record counts more pieces than it waits for" at
+  the link reset that ends a drain in which the mesh gave no credits of one
+  channel. The current testbench ends the starvation on time and the seed
+  passes, so no test in the lists shows this fault.
 
 Top-level ECC coverage
 ----------------------
 
 At the top level a corrected and an uncorrectable error are each tested for
 SnpRespData, WriteBack data, the atomic ALU and R data (the eight
-``test_ecc_*`` tests), and an uncorrectable error for a fill
-(test_fill_uncorrectable_poison). test_random_stress adds single-bit flips in
-any live row and two-bit flips in waiting full-line writes. Every flip goes
-through a simulation-only hook into the RAM wrapper's array. These cases are
-not covered at the top level:
+``test_ecc_*`` tests), an uncorrectable error for a fill
+(test_fill_uncorrectable_poison), a corrected error for a fill, both kinds in
+the byte mask word and in the poison word, both kinds in two words found by
+one read, and an uncorrectable error found by WritePtl data in a word that
+the byte mask sends and in one that it does not (the tests of
+``dv/tests/rim_tb_tests_ecc_rows.svh``). test_random_stress adds single-bit
+flips in any live row and two-bit flips in waiting full-line writes. Every
+flip goes through a simulation-only hook into the RAM wrapper's array. These
+cases are not covered at the top level:
 
-* A corrected error found by a fill.
-* An error in the byte mask word or the poison word of a row, which only the
-  unit testbench of rim_lbuf injects.
-* An uncorrectable error found by WritePtl data, which test_random_stress
-  reaches only when a flipped write escalates.
-* Two errors found in one cycle, which ``RegEccCorrected`` and
-  ``RegEccUncorrected`` count once.
-
-The ECC tests wait a fixed 40 cycles after the row is complete before they
-flip the bits. A later row write would make the tests fail rather than pass
-wrongly.
+* Two errors found in one cycle by reads of the two banks of the Large
+  build. Only one read that finds errors in several words is tested.
+* An error in the byte mask word found by WritePtl data, or in the poison
+  word found by a fill.
 
 Open questions
 --------------
@@ -86,6 +105,13 @@ Open questions
 * The order in which rim_req places new reads and new writes in its REQ
   slots is not specified, so test_read_flood_write_progress allows four
   cycles of slack in its bound.
+* Which fields of the first-error log apply to a line buffer error is not
+  specified. The design logs the row's tracker and an address of zero for
+  ``ERR_ECC_UNCORRECTED``, and the ECC tests check the tracker only.
+* Whether one row read that finds uncorrectable errors in several words makes
+  one log event or one per word, and so whether it sets
+  ``RegErrorOverflow``, is not specified. test_ecc_two_words_uncorrectable
+  leaves the overflow bit unchecked.
 
 Missed or unmeasured targets
 ----------------------------
@@ -156,8 +182,9 @@ Design gaps
   a link protocol violation, but the tracker keeps its committed line in
   ``TRK_WRITE_BACK``, so the drain ends only by its timeout, and never when
   ``drain_timeout`` is zero. A CompDBIDResp dropped for bad parity does the
-  same. Only the tracker testbench covers the RetryAck
-  (test_write_back_retry). No top-level test sends one.
+  same. test_write_back_retry_ack and test_dbid_parity_drop show both drains
+  ending by the timeout at the top level, and their forms with
+  ``drain_timeout`` zero fail (see the failing tests above).
 * ``rim_list`` in ``rtl/common`` is not instantiated by any unit. It has a
   unit testbench and a formal proof, and is kept as a common piece.
 
@@ -187,14 +214,24 @@ Testbench weaknesses
   rim_lbuf's report of the row write, and the tracker testbench's
   test_fill_race drives that race directly.
 * Every test checks that each snoop is answered before the link goes down,
-  but of the tests that reset the link only test_drain_snoop_at_end sends
-  snoops, so the check is exercised there alone.
+  but of the directed tests that reset the link only test_drain_snoop_at_end
+  and test_write_back_retry_ack_snooped send snoops. The check leaves out a
+  hardware reset, which abandons every transaction as the reset chapter
+  gives, a snoop whose flit the mesh sent with bad parity, which the bridge
+  drops, and, in test_random_stress, a snoop that arrived less than 16
+  cycles before a drain that its timeout ended. The last is judged from the
+  cycle in which the test saw the link error, so a drain that ends by itself
+  just at the timeout is also excused.
 * test_grant_errors in the tracker testbench runs without the snoop decision
   check, because its late grants leave lines recalled at the home.
 * The stall watchdog of the top-level testbench counts CPU loads and stores
-  as progress, so a hang in a test with CPU traffic runs to the cycle limit.
-  test_random_stress stops itself after 20,000 cycles without an AXI answer
-  or without an end, but the other random tests do not.
+  as progress. The random tests (test_random_writes, test_random_mixed,
+  test_reset_midtraffic, test_reset_atomics, test_link_parity,
+  test_throughput_ordered, test_throughput_snooped and
+  test_fill_snoop_bank_conflict) also stop after 10,000 cycles without an
+  AXI handshake while a transaction is outstanding, and test_random_stress
+  after 20,000 cycles without an AXI answer or without an end. A directed
+  test with CPU traffic that hangs still runs to its cycle limit.
 * test_random_stress accepts OKAY or SLVERR for every transaction that an
   injected error can fail: the queued and outstanding transactions of a
   stream from the injection until its fence is cleared, and every
@@ -215,10 +252,10 @@ Testbench weaknesses
 * test_random_stress flips two bits only in full-line writes that wait for
   their grant, and does not model the poison of a two-bit flip that a fill,
   a snoop of an uncommitted line or the atomic ALU would find.
-* The home model does not answer a late grant to a write that timed out, so
-  no test delays a write's grant past its timeout and then sends it. Write
-  timeouts in test_random_stress use grants that never come, which only a
-  link reset ends.
+* The home model takes a line back at the CompAck of a late grant only when
+  a test marks the grant as late, as test_write_grant_after_timeout does.
+  Write timeouts in test_random_stress use grants that never come, which
+  only a link reset ends.
 * ``dv/mutants/run_mutants.py`` applies a row's fault at the drawn line
   number when the drawn text is there, and otherwise at the nearest line
   that holds it. A row whose statement has moved can therefore fault another

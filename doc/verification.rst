@@ -150,7 +150,11 @@ The reference model checks every B and R response, the data at the homes,
 per-stream visibility order and the producer-consumer rule. Monitors check
 one owner per line, exactly one answer per accepted transaction and the
 16-cycle snoop bound. A cycle watchdog fails a test that stops making
-progress.
+progress. Because CPU loads and stores count as progress there, the random
+tests also set ``answer_stall_cycles`` in the test configuration, and a
+second watchdog then fails the test when that many cycles pass without an
+accepted AW, AR or W beat, a B or the last R beat of a burst while an AXI
+transaction is outstanding.
 
 Error tests
 ~~~~~~~~~~~
@@ -393,7 +397,13 @@ In every test the homes also check that each snoop whose flit arrived while
 ``rim_mesh_link_req`` was high is answered before the request falls, and
 ``+CHECK_SNOOPS_AT_LINK_RESET=0`` turns the check off. A flit that the mesh
 sends in the cycle in which the request is already low is ignored by the
-bridge, and is not counted.
+bridge, and is not counted. Nor are a snoop whose flit had bad parity, which
+the bridge drops, snoops open at a hardware reset, which abandons every
+transaction, and snoops that arrived less than 16 cycles before the end of a
+drain that its timeout ended, since the timeout does not wait for them.
+test_random_stress tells the homes its drain timeout and the cycle in which
+it saw each link error, and no other test does, so elsewhere such a snoop is
+still an error.
 
 Coverage-hole tests
 ~~~~~~~~~~~~~~~~~~~
@@ -464,6 +474,65 @@ answered with CompAck and did not keep.
      - The home answers the Evict of a failed owned line after 100 cycles,
        and a snoop of the line reaches the bridge in that time. It must be
        answered with SnpResp before the Comp arrives.
+
+Write-back fault tests
+~~~~~~~~~~~~~~~~~~~~~~
+
+The tests in ``dv/tests/rim_tb_tests_writeback.svh`` break the write-back of
+a committed full-line write on stream 6 while a write of stream 7 waits 400
+cycles for its grant. A home can refuse a WriteBackFull with RetryAck, which
+it never does, or send its CompDBIDResp with bad parity, and a test can tell
+a home that the next grant of a line comes after its requester timed out, so
+that the home takes the line back at the CompAck. Each test checks the
+registers against the register reference after the link is up again, then
+clears the fences and writes the faulted line once more.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 12 56
+
+   * - Test
+     - Builds
+     - What it shows
+   * - ``test_write_back_retry_ack``
+     - Large, Small
+     - With ``drain_timeout`` at 2 (512 cycles) the home answers the
+       WriteBackFull with RetryAck. B is OKAY, ``ERR_LINK_PROTOCOL`` is logged
+       first and ``ERR_LOST_LINE`` for the line and stream 6 second, and
+       streams 6 and 7 are fenced. The WriteBackFull is sent once, no
+       WriteBack data follows, and the link must go down within the drain
+       timeout and 300 cycles of the RetryAck. After the restart an ordered
+       write of each fenced stream fails and a write of stream 9 completes.
+   * - ``test_write_back_retry_ack_untimed``
+     - Large, Small
+     - As above with ``drain_timeout`` at 0. The drain must still end, within
+       3,000 cycles of the RetryAck, because a link error must leave the
+       bridge idle without a chip reset.
+   * - ``test_write_back_retry_ack_snooped``
+     - Large, Small
+     - As ``test_write_back_retry_ack``, with a CPU load of the line 20
+       cycles after the RetryAck. The bridge must answer the snoop with
+       SnpRespData holding the committed line, so no line is lost and stream
+       6 stays open.
+   * - ``test_dbid_parity_drop``
+     - Large, Small
+     - With ``drain_timeout`` at 2 the CompDBIDResp of the WriteBackFull has
+       bad parity. ``ERR_LINK_PARITY`` is logged first and ``ERR_LOST_LINE``
+       second, no WriteBack data is sent, and the rest is as for the
+       RetryAck.
+   * - ``test_dbid_parity_drop_untimed``
+     - Large, Small
+     - As above with ``drain_timeout`` at 0, and the same 3,000-cycle bound.
+   * - ``test_write_grant_after_timeout``
+     - Large, Small
+     - ``RegTimeoutBase`` is 100, and the home grants an ordered full-line
+       write after 900 cycles, long after its SLVERR. ``ERR_WRITE_TIMEOUT``
+       is logged for its stream, tracker and line, the stream is fenced and a
+       later ordered write fails. The late Comp must be answered with CompAck
+       within 16 cycles and counted in ``RegLateResponses``, and no Evict,
+       WriteBackFull or snoop answer may follow, so a CPU load of the line
+       needs no snoop. After the fence clear an ordered write to the line
+       completes.
 
 Read order test
 ~~~~~~~~~~~~~~~
@@ -695,15 +764,18 @@ ECC tests
 
 No port can cause a line buffer bit error, so the ECC tests flip stored bits
 through the simulation-only hook of ``dv/tb/rim_tb_lbuf_flip.svh``, which
-writes the RAM wrapper's array by hierarchical reference. Each test flips one
-data bit, or two, of word 3 of one tracker row while the row holds a complete
-line that nothing has read, and then lets exactly one read of that row find
-the error. A corrected word must reach the mesh or R with its original data.
-An uncorrectable word must leave poisoned, and its data is not compared. The
-register reference (``rim_tb_ras_ref``) then gives ``RegIrqStatus``, the
-first-error log with the row's tracker, ``RegErrorOverflow`` and both ECC
-counters, which the test reads over APB. The counter of the error's kind must
-read one and the other zero.
+writes the RAM wrapper's array by hierarchical reference. The hook also copies
+one watched row out of the array every cycle, and a test flips the row as soon
+as the watched row holds the data that the read under test will use, so no
+test waits a fixed number of cycles. Each test then lets exactly one read of
+that row find the error. A corrected word must reach the mesh or R with its
+original data. An uncorrectable word must leave poisoned, and its data is not
+compared. The register reference (``rim_tb_ras_ref``) then gives
+``RegIrqStatus``, the first-error log with the row's tracker,
+``RegErrorOverflow`` and both ECC counters, which the test reads over APB. Both
+counters count cycles with an event, so errors that one read finds count once.
+
+The first eight tests flip one data bit, or two, of word 3.
 
 .. list-table::
    :header-rows: 1
@@ -717,21 +789,64 @@ read one and the other zero.
        must answer with SnpRespData and never write back.
    * - WriteBack data
      - A full-line write waits 200 cycles for its grant. The bits are flipped
-       in that wait, and the WriteBack data after the commit is the first
-       read of the row.
+       once its W piece is in the row, and the WriteBack data after the commit
+       is the first read of the row.
    * - atomic ALU
      - An eight-byte AtomicLoad ADD on word 3 waits behind a slow head of its
-       stream. The bits are flipped after its fill, and the ALU read is the
-       first read of the row. The original value on R and the result word
-       must carry the poison of an uncorrectable error.
+       stream. The bits are flipped once its fill is in the row, and the ALU
+       read is the first read of the row. The original value on R and the
+       result word must carry the poison of an uncorrectable error.
    * - R data
      - Two reads of one ARID, the first held 400 cycles at its home. The
-       second read's data is written to its row, the bits are flipped, and R
+       bits are flipped once the second read's data is in its row, and R
        reads the row once the first read has returned.
 
-Each case runs as ``test_ecc_<read>_corrected`` and
+Each of these runs as ``test_ecc_<read>_corrected`` and
 ``test_ecc_<read>_uncorrectable``, with ``<read>`` one of ``snoop``,
 ``writeback``, ``atomic`` and ``read``, in both builds.
+
+The tests in ``dv/tests/rim_tb_tests_ecc_rows.svh`` reach the other reads and
+fields of a row. Every one runs in both builds, and each reads the line back
+over AXI to check its poison at the home.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Flip and what must follow
+   * - ``test_ecc_fill_corrected``
+     - One bit of a byte under the mask of a partial write, before its fill.
+       The fill must merge the corrected byte, and ``RegEccCorrected`` reads
+       one.
+   * - ``test_ecc_mask_corrected``
+     - One bit of the byte mask word, before the fill, on a byte the piece
+       writes. The fill must keep the piece's byte.
+   * - ``test_ecc_mask_uncorrectable``
+     - Two bits of the byte mask word, before the fill. Every W-poison and
+       line poison bit is set, so the line reaches its home with every word
+       poisoned, and the error is logged.
+   * - ``test_ecc_poison_corrected``
+     - One line poison bit of a full-line write with W poison in word 5. The
+       WriteBack data carries the W poison alone.
+   * - ``test_ecc_poison_uncorrectable``
+     - A line poison bit and a check bit of the poison word. The WriteBack
+       data carries poison in every word, and its data is compared.
+   * - ``test_ecc_two_words_corrected``
+     - One bit in each of words 1 and 5, found by the WriteBack data read.
+       ``RegEccCorrected`` reads one.
+   * - ``test_ecc_two_words_uncorrectable``
+     - Two bits in each of words 1 and 5 and one bit in word 6, found by the
+       WriteBack data read. Words 1 and 5 are poisoned, and both counters
+       read one. ``RegErrorOverflow`` is not checked, because whether one
+       read makes one log event or one per word is not specified.
+   * - ``test_ecc_write_ptl_uncorrectable``
+     - Two bits of word 1 of a partial write after its fourth loss, before
+       its WritePtl. The byte mask sends part of word 1, so the WritePtl data
+       carries its poison.
+   * - ``test_ecc_write_ptl_unsent_word``
+     - As above in word 5, which the byte mask does not send. The error is
+       logged, and the WritePtl data carries the W poison alone.
 
 Random stress
 ~~~~~~~~~~~~~
@@ -900,6 +1015,19 @@ seeds 201 to 240 with ``+STRESS_TXNS=60`` on a testbench built without
 coverage. 38 passed and 2 failed, seeds 210 and 219, which
 :doc:`known_issues` describes.
 
+A later sweep ran Small seeds 1 to 100 and Large seeds 301 to 340 with
+``+STRESS_TXNS=60``, on the RTL of the main branch and the testbench before
+the fixes below that name these seeds, two simulations at a time. Small
+passed 95 seeds in 537,615 cycles and failed 5. Seeds 6, 13, 77 and 83 were
+testbench faults and pass with the fixes. Seed 65 stopped on an assertion of
+rim_order at the link reset after a drain in which the mesh gave no credits
+of one channel, and it passes once the testbench ends its credit starvation
+on time, so the fault no longer shows on this testbench. Large passed 38
+seeds in 182,449 cycles and failed 2, both testbench faults. In seed 322 an
+NDERR failed a write whose burst a hardware reset then abandoned before its
+B, and the reference still expected the write at its home. In seed 334 the
+flit with the injected parity error was a snoop, as in Small seed 6.
+
 These testbench faults were found by the stress runs and fixed. The seeds that
 showed them pass with the fix.
 
@@ -950,6 +1078,25 @@ showed them pass with the fix.
   chain error and dropped the request, whose read then timed out with SLVERR
   (Small seed 92). The home model now finishes such a piece when another tag
   requests its line.
+* A snoop whose SNP flit the mesh sent with bad parity counted as open at the
+  link reset, although the bridge drops it (Small seed 6, Large seed 334).
+  The mesh model now marks such a snoop as dropped.
+* A drain that its timeout ends does not wait for a snoop that has just
+  arrived, and the homes reported it as unanswered (Small seed 83). They now
+  excuse a snoop that arrived less than 16 cycles before such a drain ended.
+* A credit starvation that began before a link error was never ended while
+  the link recovered, so after the restart the bridge could not answer its
+  grants and the run stopped on the stall watchdog (Small seed 13). The
+  starvation now ends on time during the recovery too.
+* A late CreditGrant set up for a retry timeout stayed on its home across a
+  hardware reset, and timed out the first refused request after the reset,
+  whose SLVERR the test did not allow (Small seed 77). The reset now clears
+  it.
+* A write that an NDERR failed ends at its home without data, but the
+  reference learns that it failed only from its SLVERR. When a hardware reset
+  abandoned the burst before its B, the reference still expected the write
+  at its home (Large seeds 322 and 32). The reference now stops comparing a
+  line at a hardware reset if any of its writes has not reached its home.
 
 The runs also found these design faults. The ones still open are listed in
 :doc:`known_issues` with their seeds.

@@ -94,6 +94,11 @@ class rim_tb_hline;
   int unsigned evict_retries;
   int unsigned write_ptls_seen;
   rim_pkg::line_poison_t write_ptl_poison;
+  int unsigned write_back_retries;
+  int unsigned dbid_parity_errors;
+
+  // Grants a test sends after their requester timed out
+  int unsigned late_grants;
 endclass
 
 // An outstanding snoop to the bridge
@@ -189,6 +194,11 @@ class rim_tb_home;
   int unsigned bad_dbids;
   int unsigned retry_timeouts;
   int unsigned early_releases;
+  int unsigned write_back_refusals;
+  int unsigned dropped_dbids;
+  int unsigned late_grants_answered;
+  int unsigned snoops_cut_by_drain_timeout;
+  cycle_t drain_started_at;
 
   function new(rim_tb_cfg cfg, rim_tb_rng rng, rim_tb_ref refm, rim_tb_link link);
     this.cfg  = cfg;
@@ -768,10 +778,44 @@ class rim_tb_home;
           return;
         end
         tags[tag].wbf_seen = 1'b1;
+
+        // Refuse the WriteBackFull, which a home never does
+        // The bridge keeps the committed line, so the tag stays open and a
+        // snoop may still take the line until the link reset.
+        if (ln.write_back_retries != 0) begin
+          ln.write_back_retries--;
+          write_back_refusals++;
+          rim_tb_log::info($sformatf(
+                           "home: RetryAck to the WriteBackFull of tag 0x%0h for %s",
+                           tag,
+                           rim_tb_line_name(
+                               m.line_addr
+                           )
+                           ));
+          send_rsp_at(rim_tb_log::now + cfg.retry_latency, make_rsp(
+                      rim_pkg::RSP_RETRY_ACK, m.home, tag, OUT_PLAIN));
+          return;
+        end
         write_backs++;
         begin
           rim_tb_rsp_out o;
           o = make_rsp(rim_pkg::RSP_COMP_DBID, m.home, tag, OUT_DBID);
+
+          // Break the parity of the CompDBIDResp, so the bridge drops it
+          // It never counts as delivered, and no WriteBack data may follow.
+          if (ln.dbid_parity_errors != 0) begin
+            ln.dbid_parity_errors--;
+            dropped_dbids++;
+            o.kind = OUT_PLAIN;
+            o.corrupt = 1'b1;
+            rim_tb_log::info($sformatf(
+                             "home: CompDBIDResp of tag 0x%0h for %s queued with bad parity",
+                             tag,
+                             rim_tb_line_name(
+                                 m.line_addr
+                             )
+                             ));
+          end
 
           // A response error here is a protocol violation the bridge must drop
           if (ln.dbid_errors != 0) begin
@@ -1121,6 +1165,29 @@ class rim_tb_home;
         rim_tb_log::check(m.home == rim_pkg::home_of(t.line_addr), "link", $sformatf(
                           "CompAck tag 0x%0h to home %0d", tag, m.home));
         t.acked = 1'b1;
+
+        // Take the line back from a grant sent after its requester timed out
+        // The bridge answers such a grant with CompAck and does not keep the
+        // line, so no WriteBackFull, Evict or snoop answer follows.
+        if (ln.late_grants != 0 && ln.bridge_owned && ln.owner_tag == tag) begin
+          ln.late_grants--;
+          late_grants_answered++;
+          ln.bridge_owned = 1'b0;
+          rim_tb_log::info($sformatf(
+                           "home: CompAck of tag 0x%0h ends the late grant of %s",
+                           tag,
+                           rim_tb_line_name(
+                               t.line_addr
+                           )
+                           ));
+          if (ln.ops.size() != 0 && ln.ops[0].stage == STAGE_WAIT_ACK && ln.ops[0].tag == tag) begin
+            void'(ln.ops.pop_front());
+          end
+          refm.release_without_data(t.piece, "late grant");
+          finish_tag(tag);
+          process_line(ln);
+          return;
+        end
         if (ln.bridge_owned && ln.owner_tag == tag) begin
           ln.owner_acked = 1'b1;
         end
@@ -1466,6 +1533,16 @@ class rim_tb_home;
     int key;
     int unsigned queued;
     key = int'(o.msg.home) * 1024 + int'(o.msg.txn_id);
+
+    // Leave a snoop whose flit had bad parity open without an answer due
+    // The bridge drops the flit, and the link reset that follows ends the snoop.
+    if (o.corrupt) begin
+      rim_tb_log::info(
+          $sformatf(
+          "mesh: snoop of %s sent with bad parity, no answer due", rim_tb_line_name(o.msg.line_addr)
+          ));
+      return;
+    end
     if (snoops.exists(key)) begin
       snoops[key].delivered = 1'b1;
       snoops[key].arrival   = rim_tb_log::now;
@@ -1533,6 +1610,7 @@ class rim_tb_home;
     cycle_t k;
     rim_tb_event q[$];
     rim_tb_event keep[cycle_t][$];
+    bit drain_timed_out;
     if (link.activations != 0) begin
       link_resets++;
       rim_tb_log::info("mesh: link down, homes abandon every transaction with the bridge");
@@ -1540,9 +1618,24 @@ class rim_tb_home;
 
     // Every snoop whose flit reached the bridge must be answered before the link goes down
     // A flit in the cycle in which the request is already low is ignored by the bridge.
+    // A drain that its timeout ends may cut a snoop inside its answer bound,
+    // because the timeout does not wait for the snoops.
+    drain_timed_out = cfg.drain_timeout_cycles != 0 && drain_started_at != 0 &&
+        link.req_fall_cycle >= drain_started_at + cfg.drain_timeout_cycles;
     if (!hardware) begin
       foreach (snoops[key]) begin
-        if (snoops[key].delivered && snoops[key].arrival < link.req_fall_cycle) begin
+        if (drain_timed_out && snoops[key].delivered &&
+            snoops[key].arrival + rim_pkg::SnoopAnswerBound > link.req_fall_cycle) begin
+          snoops_cut_by_drain_timeout++;
+          rim_tb_log::info($sformatf(
+                           "mesh: snoop of %s arrived at %0d, %0d cycles before the drain timeout ended the link",
+                           rim_tb_line_name(
+                               snoops[key].line_addr
+                           ),
+                           snoops[key].arrival,
+                           link.req_fall_cycle - snoops[key].arrival
+                           ));
+        end else if (snoops[key].delivered && snoops[key].arrival < link.req_fall_cycle) begin
           unanswered_at_link_reset++;
           if (cfg.check_snoops_at_link_reset) begin
             rim_tb_log::error("snoop", $sformatf(
@@ -1586,8 +1679,16 @@ class rim_tb_home;
       ports[h].held_grants = 0;
     end
     refm.abandon_all();
+    drain_started_at = 0;
     foreach (lines[a]) begin
       process_line(lines[a]);
+    end
+  endfunction
+
+  // A test saw a link drain start
+  function void drain_starting();
+    if (drain_started_at == 0) begin
+      drain_started_at = rim_tb_log::now;
     end
   endfunction
 

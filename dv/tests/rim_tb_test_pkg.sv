@@ -11,6 +11,8 @@ package rim_tb_test_pkg;
   typedef class rim_tb_errors_factory;
   typedef class rim_tb_protocol_factory;
   typedef class rim_tb_ecc_factory;
+  typedef class rim_tb_ecc_rows_factory;
+  typedef class rim_tb_writeback_factory;
   typedef class rim_tb_stress_factory;
   typedef class rim_tb_gaps_factory;
   typedef class rim_tb_holes_factory;
@@ -20,9 +22,11 @@ package rim_tb_test_pkg;
   `include "rim_tb_tests_errors.svh"
   `include "rim_tb_tests_protocol.svh"
   `include "rim_tb_tests_ecc.svh"
+  `include "rim_tb_tests_ecc_rows.svh"
   `include "rim_tb_tests_stress.svh"
   `include "rim_tb_tests_gaps.svh"
   `include "rim_tb_tests_holes.svh"
+  `include "rim_tb_tests_writeback.svh"
   `include "rim_tb_tests_reads.svh"
 
   /* verilator lint_on WIDTHTRUNC */
