@@ -1466,7 +1466,9 @@ class rim_tb_home;
     int key;
     int unsigned queued;
     key = int'(o.msg.home) * 1024 + int'(o.msg.txn_id);
-    if (snoops.exists(key)) begin
+
+    // Owe no answer for a snoop that the bridge drops for its bad parity
+    if (snoops.exists(key) && !o.corrupt) begin
       snoops[key].delivered = 1'b1;
       snoops[key].arrival   = rim_tb_log::now;
     end

@@ -549,7 +549,10 @@ class rim_tb_link;
     flit = '0;
     flit.payload.msg = snp_sent.msg;
     flit.parity = rim_tb_snp_parity(flit.payload);
-    if (corrupt_next() || snp_sent.corrupt) begin
+    if (corrupt_next()) begin
+      snp_sent.corrupt = 1'b1;
+    end
+    if (snp_sent.corrupt) begin
       flit.parity[0] = ~flit.parity[0];
     end
     held_snp--;
