@@ -659,13 +659,18 @@ class test_random_stress extends rim_tb_test;
     count_wb_timeout++;
   endfunction
 
+  // End a credit starvation that is due
+  function void end_starvation();
+    if (starve_channel >= 0 && env.now >= starve_until) begin
+      env.link.credit_hold[starve_channel] = 1'b0;
+      starve_channel = -1;
+    end
+  endfunction
+
   // Give the bridge no credit of one channel for a while
   function void starve_credits();
     if (starve_channel >= 0) begin
-      if (env.now >= starve_until) begin
-        env.link.credit_hold[starve_channel] = 1'b0;
-        starve_channel = -1;
-      end
+      end_starvation();
       return;
     end
     if (env.rng.below(10000) >= starve_rate) begin
@@ -676,6 +681,10 @@ class test_random_stress extends rim_tb_test;
     env.link.credit_hold[starve_channel] = 1'b1;
     env.link.credit_allow[starve_channel] = 0;
     count_starve++;
+    rim_tb_log::info(
+        $sformatf(
+        "stress: no credits on outgoing channel %0d until cycle %0d", starve_channel, starve_until
+        ));
   endfunction
 
   // One flipped bit in a word of a tracker row that no flip touched before
@@ -971,6 +980,9 @@ class test_random_stress extends rim_tb_test;
       env.link.parity_injected = 1'b0;
     end
     if (link_error) begin
+      // End a starvation on time, since the requests that answer the held
+      // transactions need the credits
+      end_starvation();
       leave_link_error();
       return;
     end
