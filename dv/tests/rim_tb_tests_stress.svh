@@ -610,6 +610,7 @@ class test_random_stress extends rim_tb_test;
     causes[ERR_WRITE_TIMEOUT] = 1'b1;
     causes[ERR_READ_TIMEOUT] = 1'b1;
     count_retry_timeout++;
+    rim_tb_log::info($sformatf("stress: home %0d refuses its next request and grants it late", h));
   endfunction
 
   // Find the request the home refused and hold its stream
@@ -884,6 +885,13 @@ class test_random_stress extends rim_tb_test;
       cfg.allow_failures = 1'b0;
       blocked.delete();
       fence_clears.delete();
+
+      // Withdraw a refusal not yet made, since its late grant would time out
+      // a request of the traffic after the reset, which no longer expects it
+      if (retry_watch) begin
+        env.home.ports[retry_watch_home].force_retries = 0;
+        env.home.ports[retry_watch_home].grant_delay_override = 0;
+      end
       retry_watch = 1'b0;
       if (retry_window_end != 0) begin
         env.home.ports[retry_watch_home].no_random_retries = 1'b0;
