@@ -115,6 +115,7 @@ class test_random_stress extends rim_tb_test;
   cycle_t finish_started;
   int unsigned last_answers;
   cycle_t last_answer_cycle;
+  cycle_t link_up_cycle;
 
   function new(rim_tb_env env);
     super.new(env);
@@ -958,10 +959,20 @@ class test_random_stress extends rim_tb_test;
     end
   endfunction
 
+  // Stop a run whose link stays down, which the answer watch misses once AXI is idle
+  function void watch_link();
+    if (env.in_reset || env.link_up()) begin
+      link_up_cycle = env.now;
+    end else if (env.now > link_up_cycle + FinishLimit) begin
+      env.stop($sformatf("the link stayed down for %0d cycles", FinishLimit));
+    end
+  endfunction
+
   virtual function void advance();
     bit traffic;
     report_progress();
     watch_answers();
+    watch_link();
     restore_flips();
     if (env.in_reset) begin
       return;
