@@ -38,25 +38,10 @@ them, are listed there. These seeds still fail or were not run again.
 * Large seed 25 (``+STRESS_TXNS=60``): a read returns OKAY data for a line
   whose home never sent it, at cycle 906, after a write timeout and with no
   reset before it. This is the fault of Large seed 92 above.
-* Large seed 32 (``+STRESS_TXNS=60``): after an NDERR fence and a hardware
-  reset, the lines of the failed write's burst (0x40002a00 to 0x40002ac0)
-  differ at their homes from the reference, which counts one write on each
-  and poison 0x8 on the first. Whether the reference or the design is wrong
-  is not sorted.
-* Large seed 26 (``+STRESS_TXNS=60``): a snoop is not answered before the
-  link goes down. Not yet sorted.
-* Large seed 51 hangs with a tag still open at its home, and Large seed 56
-  waits for a link that never comes up again. Neither is sorted, and nothing
-  in test_random_stress stops a run that waits for the link.
-* Small seed 97 and Large seed 22 (``+STRESS_TXNS=60``) failed on the
-  kept-grant check before the home model fix and were not run again.
 * On the landed RTL, Large seeds 106 to 200 (``+STRESS_TXNS=60``) gave 7
-  failures, none of them sorted. Seeds 116 and 168 return R data for a line
-  that its home had not sent, as Large seed 92 does. Seeds 121 and 183 stop
-  on the 20,000-cycle watchdog with three and four transactions outstanding.
-  Seeds 167 and 192 report a snoop not answered before the link went down,
-  which may come from a hardware reset that the check does not allow for.
-  Seed 106 returns an SLVERR R beat that the reference did not expect.
+  failures. Seeds 116 and 168 return R data for a line that its home had not
+  sent, as Large seed 92 does. The other five were testbench faults, which
+  :doc:`verification` lists, and they pass now.
 
 Top-level ECC coverage
 ----------------------
@@ -188,14 +173,15 @@ Testbench weaknesses
   rim_lbuf's report of the row write, and the tracker testbench's
   test_fill_race drives that race directly.
 * Every test checks that each snoop is answered before the link goes down,
-  but of the tests that reset the link only test_drain_snoop_at_end sends
-  snoops, so the check is exercised there alone.
+  but of the directed tests that reset the link only test_drain_snoop_at_end
+  sends snoops. Otherwise the check is exercised only by the link errors of
+  test_random_stress.
 * test_grant_errors in the tracker testbench runs without the snoop decision
   check, because its late grants leave lines recalled at the home.
 * The stall watchdog of the top-level testbench counts CPU loads and stores
   as progress, so a hang in a test with CPU traffic runs to the cycle limit.
-  test_random_stress stops itself after 20,000 cycles without an AXI answer
-  or without an end, but the other random tests do not.
+  test_random_stress stops itself after 20,000 cycles without an AXI answer,
+  without an end or with the link down, but the other random tests do not.
 * test_random_stress accepts OKAY or SLVERR for every transaction that an
   injected error can fail: the queued and outstanding transactions of a
   stream from the injection until its fence is cleared, and every

@@ -734,6 +734,11 @@ if a grant was held back for ever, and reads ``RegIrqStatus`` and the ECC
 counters. Every status bit must have a cause that the run injected, and an
 uncorrectable error that left the bridge must have been counted.
 
+The CPU traffic of the test counts as progress for the cycle watchdog, so the
+test watches for a hang itself. It fails a run that goes 20,000 cycles without
+an AXI answer while transactions are outstanding, without an end once every
+transaction is generated, or with the link down.
+
 A flip of two bits is placed only in the row of a full-line write that waits
 for its grant, so its word must leave the bridge poisoned. The reference model
 then stops comparing that word's data and recomputes the line's poison. Once
@@ -875,9 +880,14 @@ coverage. 88 passed, in 391,743 cycles, and 7 failed: seeds 116 and 168 on R
 data for a line that its home had not sent, seeds 121 and 183 on the
 20,000-cycle watchdog with transactions outstanding, seeds 167 and 192 on a
 snoop not answered before the link went down, and seed 106 on an SLVERR R
-beat that the reference did not expect. None of the seven is sorted, and
-:doc:`known_issues` lists them. With the first runs, every Large seed from 1
-to 200 has run at least once.
+beat that the reference did not expect. With the first runs, every Large seed
+from 1 to 200 has run at least once.
+
+Seeds 106, 121, 167, 183 and 192, and Large seed 32 of the first runs, failed
+on testbench faults, which are fixed as listed below, and each of them passes
+now. Large seeds 22, 51 and 56 and Small seed 97 failed in the first runs and
+pass on the landed RTL, and Large seed 26 passes with the fixes. Seeds 116 and
+168 are still open, and :doc:`known_issues` lists them.
 
 These testbench faults were found by the stress runs and fixed. The seeds that
 showed them pass with the fix.
@@ -919,6 +929,29 @@ showed them pass with the fix.
   chain error and dropped the request, whose read then timed out with SLVERR
   (Small seed 92). The home model now finishes such a piece when another tag
   requests its line.
+* A credit starvation that was running when a link error began never ended,
+  because the test stops its own steps until the link is back and AXI is idle.
+  With no REQ credit after the link came up again, the requests of the
+  transactions still open were never sent, and the run stopped on the
+  20,000-cycle watchdog (Large seeds 121 and 183, now test_random_stress_short
+  seed 183 in the Large list). A starvation now ends on time during a link
+  error as well.
+* The mesh model counted a snoop whose SNP flit carried the injected parity
+  error as arrived, and expected its answer before the link went down (Large
+  seeds 167 and 192, now test_random_stress_short seed 167 in the list). The
+  bridge drops such a flit, as the coherent-port chapter states under parity,
+  so the model now owes it no answer.
+* A refusal that the retry timeout injection had set up stayed armed through a
+  hardware reset. A read of the traffic after the reset was then refused,
+  timed out waiting for its late CreditGrant and returned SLVERR beats that
+  nothing allowed (Large seed 106, now test_random_stress_short seed 106 in
+  the list). The test now withdraws the refusal at a hardware reset.
+* A write that had failed on an NDERR and was abandoned by a hardware reset
+  before its B kept its data in the reference model, which then expected that
+  data at the homes (Large seed 32, now test_random_stress_short seed 32 in
+  the list). The resets chapter has a hardware reset abandon every transaction
+  without B or R, so the reference now treats the lines of every unanswered
+  write as uncertain.
 
 The runs also found these design faults. The ones still open are listed in
 :doc:`known_issues` with their seeds.
