@@ -187,6 +187,10 @@ Testbench weaknesses
   It also skips the oldest-first grant checks for refused pieces of those
   streams, because a fenced piece can leave its retry wait long before its
   B tells the testbench.
+* After a hardware reset the reference model stops comparing every line that
+  a write without B touched, because the reset leaves it open whether each
+  piece was performed. A piece that had failed, and was still written to its
+  home before the reset, is therefore not caught.
 * test_random_stress flips two bits only in full-line writes that wait for
   their grant, and does not model the poison of a two-bit flip that a fill,
   a snoop of an uncommitted line or the atomic ALU would find.
