@@ -952,6 +952,13 @@ showed them pass with the fix.
   the list). The resets chapter has a hardware reset abandon every transaction
   without B or R, so the reference now treats the lines of every unanswered
   write as uncertain.
+* A snoop that took the owned line of a failed piece before its Evict was sent
+  left the piece open in the home model, which still waited for that Evict.
+  The trackers chapter has the bridge send no Evict then, so the next request
+  for the line was reported as a chain error. This was seen only with the
+  random draws of Small seed 92 shifted by one after its first credit
+  starvation, which no kept test repeats. The home model now finishes a failed
+  piece at that SnpResp.
 
 The runs also found these design faults. The ones still open are listed in
 :doc:`known_issues` with their seeds.

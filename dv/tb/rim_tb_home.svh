@@ -1158,6 +1158,12 @@ class rim_tb_home;
                               ));
           end
           release_line(ln, t);
+
+          // Finish a failed piece here, since it neither requests its line
+          // again nor sends an Evict for a line the snoop took
+          if (t.piece.failed) begin
+            finish_tag(ln.owner_tag);
+          end
         end
         snoop_done(ln);
       end
