@@ -51,6 +51,9 @@ You run every check from the repository root.
    * - ``make test-netlist-reset``
      - a reset from unknown flop values on the same netlists in Icarus,
        outside CI
+   * - ``make test-netlist-top``, ``make test-netlist-top-reset``
+     - the same two tests on the synthesized Small ``rim_top``, with the
+       top-level testbench, outside CI (see `Top-level netlist tests`_)
 
 Unit testbenches
 ----------------
@@ -461,6 +464,18 @@ answered with CompAck and did not keep.
      - The home answers the Evict of a failed owned line after 100 cycles,
        and a snoop of the line reaches the bridge in that time. It must be
        answered with SnpResp before the Comp arrives.
+
+Read order test
+~~~~~~~~~~~~~~~
+
+``test_read_passes_held_read`` in ``dv/tests/rim_tb_tests_reads.svh`` shows
+the free order of two reads of one line when the earlier read is held aside.
+A 4 KB write of stream 3 waits 300 cycles for its W beats. An AR of stream 3
+and ID 4 is then held behind it, an AR of stream 7 and ID 4 is held behind
+that AR, and an AR of stream 7 and ID 1 to the same line as the second is
+split at once. The third read must send its ReadOnce first and be answered
+before the held read sends its own, and both must return the line as it was.
+The test runs in both builds.
 
 Coverage
 --------
@@ -880,14 +895,19 @@ coverage. 88 passed, in 391,743 cycles, and 7 failed: seeds 116 and 168 on R
 data for a line that its home had not sent, seeds 121 and 183 on the
 20,000-cycle watchdog with transactions outstanding, seeds 167 and 192 on a
 snoop not answered before the link went down, and seed 106 on an SLVERR R
-beat that the reference did not expect. With the first runs, every Large seed
-from 1 to 200 has run at least once.
+beat that the reference did not expect. Seeds 116 and 168 showed a
+testbench fault listed below. With the first runs, every Large seed from 1 to
+200 has run at least once.
 
 Seeds 106, 121, 167, 183 and 192, and Large seed 32 of the first runs, failed
 on testbench faults, which are fixed as listed below, and each of them passes
 now. Large seeds 22, 51 and 56 and Small seed 97 failed in the first runs and
-pass on the landed RTL, and Large seed 26 passes with the fixes. Seeds 116 and
-168 are still open, and :doc:`known_issues` lists them.
+pass on the landed RTL, and Large seed 26 passes with the fixes.
+
+With the fix for a read that passes a held read, ``make regress`` ran Large
+seeds 201 to 240 with ``+STRESS_TXNS=60`` on a testbench built without
+coverage. 38 passed and 2 failed, seeds 210 and 219, which
+:doc:`known_issues` describes.
 
 These testbench faults were found by the stress runs and fixed. The seeds that
 showed them pass with the fix.
@@ -922,6 +942,16 @@ showed them pass with the fix.
   waits, and its credited resend on the next grant was then reported as a
   new request that took a kept grant (Large seed 91). The entry now stays
   until the piece fails or finishes, and only the waiting checks pass over it.
+* A read held aside in rim_axi_in can be passed by a later read of another
+  ARID, which the bridge then performs first on every line that both reads
+  touch, as the ordering chapter allows under splitting and held reads. The
+  home model serves the pieces of a line in arrival order, so it took the
+  later read's ReadOnce as the held read's and reported the later read's R
+  beats as data that its home had not sent (Large seeds 25, 92, 116 and 168).
+  The reference model now gives the later read the line served for the held
+  read when the later read's R beat shows the swap, provided the two reads
+  have different ARIDs and see the same version of the line.
+  test_read_passes_held_read covers the case.
 * A read refused by the injected retry timeout fails in TRK_RETRY_WAIT, and
   its tracker is freed once its R beats are sent. The next piece on its line
   then requests the line, but the home model still held the failed piece as
@@ -985,8 +1015,9 @@ The runs also found these design faults. The ones still open are listed in
      - Not seen again after the link reset fixes (Small seed 96 and 20 more
        seeds pass). The cause was not isolated.
    * - R data for a line whose home never sent it
-     - Small seed 106 passes after the link reset fixes. Large seeds 25 and
-       92 still fail this way and are open.
+     - Small seed 106 passes after the link reset fixes. Large seeds 25, 92,
+       116 and 168 showed the testbench fault of a read that passes a held
+       read, listed above, and pass with its fix.
 
 Mutants
 -------
@@ -1353,6 +1384,7 @@ a solver, so the checkers follow every item instead.
        granted only when no earlier entry of its stream is still waiting, no
        entry is committed, released or failed twice, and the two grant slots
        never name one tracker
+
 Netlist tests
 -------------
 
@@ -1382,4 +1414,102 @@ request, the interrupt, the link state and the valid bit of every message
 output. In rim_ras every output is checked. The testbenches are
 ``dv/netlist/tb_rim_<unit>_reset.sv``.
 
-The whole bridge has no netlist test yet, as :doc:`known_issues` explains.
+Top-level netlist tests
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The whole bridge is far past the size that ``make pnr`` lays out, so its
+netlist tests run on the synthesized netlist of the Small ``rim_top`` only.
+You make it with ``make synth SYNTH_BUILDS=small SYNTH_UNITS=top
+SYNTH_HIERARCHICAL=1``, which leaves
+``build/synth/results/asap7/rim_small_top/base/1_2_yosys.v``. ``NETLIST_TOP``
+names another netlist file. Both targets fail when the netlist is missing,
+and neither runs in CI.
+
+``make test-netlist-top`` builds the top-level testbench in Verilator around
+the netlist, with the cell and macro models of ``make test-netlist``, and runs
+each test from random initial flop values at its seed of the default list.
+``NETLIST_TOP_TESTS`` replaces the list, for example
+``NETLIST_TOP_TESTS="test_escalation:18"``. A test passes with a clean exit
+and its ``RESULT PASS`` line, so the reference model, the scoreboard and the
+testbench monitors judge the netlist as they judge the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Seed
+   * - ``test_smoke_write``
+     - 1
+   * - ``test_read_latency``
+     - 16
+   * - ``test_write_after_reset``
+     - 2
+   * - ``test_atomics``
+     - 20
+
+The netlist build defines ``RIM_NETLIST`` and leaves out everything that
+reaches inside the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Left out
+     - Reason
+     - Effect
+   * - bound checker modules (``rtl/rim_checkers.f``)
+     - they bind to RTL modules and signals that synthesis removes
+     - no design assertion runs
+   * - cover modules (``dv/cover/rim_cover.f``)
+     - they bind to the units in the same way
+     - no coverage data
+   * - line buffer bit flips and the row watch of ``rim_tb_top``
+     - they write and read the RAM wrapper's array, which the netlist
+       replaces with register-file macros
+     - the ECC tests, ``test_fill_uncorrectable_poison`` and
+       ``test_random_stress`` cannot run. A test that queues a flip stops
+       with a fatal error, so it fails rather than passing untested.
+
+``make test-netlist-top-reset`` starts the netlist in Icarus from unknown
+flops, as ``make test-netlist-reset`` does for the units, with
+``dv/netlist/tb_rim_top_reset.sv``. It confirms that the control outputs are
+unknown before the reset, asserts ``rst_n`` before the first clock edge and
+holds it for eight cycles with every input idle. The control outputs are the
+ones of the hardware reset table in :doc:`spec_reset`. Each must be low on
+every cycle of the reset and of the two synchronizer cycles after the release,
+and known on each of the 32 cycles after that. The flit and beat payloads are
+registered without a reset, so they are not checked.
+
+The stock flip-flop models read their pins through the delayed nets of their
+timing checks, which Icarus drives only with the specify blocks compiled in.
+On the whole bridge those blocks take the compiler past the machine's memory,
+so the runner copies the stock flop models with each pin wired straight to
+its UDP and compiles every cell without timing. The UDPs, and so the handling
+of unknown values, are those of the stock models.
+
+The netlist of the last run read the RTL of 6cec47a. The figures were taken
+on the eight-core machine while other builds shared it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Target
+     - Result
+     - Build and run
+   * - ``make test-netlist-top``
+     - not run. Verilator had not finished reading and optimizing the
+       469,182 cells of the netlist after 60 minutes, so the build was
+       stopped.
+     - Verilator held 4.5 GB for those 60 minutes
+   * - ``make test-netlist-top-reset``
+     - passes. Every control output is low through the reset and the
+       synchronizer cycles and known for the 32 cycles after them.
+     - built in 221 to 1,022 s, depending on the machine's load, and run in
+       107 s, at most 5.0 GB
+
+To show that the reset test can fail, it was also run on a copy of the netlist
+in which the reset input of rim_link was tied high. It fails, because
+``rim_mesh_dat_valid``, the three ``rim_mesh_*_credit`` outputs and
+``rim_mesh_link_req`` stay unknown through the reset and after it.
