@@ -37,25 +37,19 @@ and 121 Large seeds before the last fixes, with the figures given in
 :doc:`verification`. The design faults it found then, and what became of
 them, are listed there. These seeds still fail or were not run again.
 
-* Small seed 97 and Large seed 22 (``+STRESS_TXNS=60``) failed on the
-  kept-grant check before the home model fix and were not run again.
 * On the landed RTL, Large seeds 106 to 200 (``+STRESS_TXNS=60``) gave 7
   failures. Seeds 116 and 168 showed a testbench fault, a read passing a held
-  read of its line, which :doc:`verification` lists as fixed. The other five
-  are not sorted. Seeds 121 and 183 stop on the 20,000-cycle watchdog with
-  three and four transactions outstanding. Seeds 167 and 192 report a snoop
-  not answered before the link went down. Seed 106 returns an SLVERR R beat
-  that the reference did not expect.
-* Large seeds 201 to 240 (``+STRESS_TXNS=60``) gave 2 failures, both
-  apparently testbench faults that are not yet fixed. In seed 219, as in
-  seeds 167 and 192, the snoop that the link check reports as unanswered
-  arrived in the cycle after the test injected its parity error, so its SNP
-  flit was most likely the one with bad parity, which the bridge drops. The
-  home model still expects that snoop to be answered. In seed 210 a
-  refused ID-ordered partial write of a fenced stream fails in its retry
+  read of its line, and seeds 106, 121, 167, 183 and 192 showed four other
+  testbench faults. :doc:`verification` lists all five as fixed, and seeds
+  106, 121, 167, 183 and 192 pass with their fixes.
+* Large seeds 201 to 240 (``+STRESS_TXNS=60``) gave 2 failures. Seed 219
+  reported a snoop unanswered whose SNP flit carried the injected parity
+  error, the testbench fault of seeds 167 and 192, and passes now. In seed 210
+  a refused ID-ordered partial write of a fenced stream fails in its retry
   wait, and an atomic of another stream on the same line is then granted.
   The home model finishes the refused piece but still checks the atomic's
-  grant against the version of the line that includes the failed write.
+  grant against the version of the line that includes the failed write. This
+  is most likely a testbench fault and is not yet fixed.
 * Run again as test_random_stress_short with this testbench, before the fix
   of the held-read fault, Large seeds 32, 51, 56, 106, 116, 121, 167, 183
   and 192 pass. Seed 32 was a testbench fault, the reference that kept
@@ -68,12 +62,13 @@ them, are listed there. These seeds still fail or were not run again.
   write of that stream is still requesting its line, which breaks the
   stream's commit order. It is not isolated.
 * A later sweep of Small seeds 1 to 100 and Large seeds 301 to 340
-  (``+STRESS_TXNS=60``, see :doc:`verification`) found one design fault.
-  With the testbench before its credit starvation fix, Small seed 65 stops on
-  the rim_order assertion "record counts more pieces than it waits for" at
-  the link reset that ends a drain in which the mesh gave no credits of one
-  channel. The current testbench ends the starvation on time and the seed
-  passes, so no test in the lists shows this fault.
+  (``+STRESS_TXNS=60``, see :doc:`verification`) found one design fault,
+  now fixed. With the testbench before its credit starvation fix, Small seed
+  65 stopped on the rim_order assertion "record counts more pieces than it
+  waits for" in the cycle after the link reset, because rim_trk picked a
+  done report in the reset cycle for a piece that the reset answered. The
+  current testbench ends the starvation on time and the seed passes, so no
+  test in the lists reaches that cycle.
 
 Top-level ECC coverage
 ----------------------
@@ -230,7 +225,8 @@ Testbench weaknesses
   test_throughput_ordered, test_throughput_snooped and
   test_fill_snoop_bank_conflict) also stop after 10,000 cycles without an
   AXI handshake while a transaction is outstanding, and test_random_stress
-  after 20,000 cycles without an AXI answer or without an end. A directed
+  after 20,000 cycles without an AXI answer, without an end or with the link
+  down. A directed
   test with CPU traffic that hangs still runs to its cycle limit.
 * test_random_stress accepts OKAY or SLVERR for every transaction that an
   injected error can fail: the queued and outstanding transactions of a
@@ -239,6 +235,10 @@ Testbench weaknesses
   It also skips the oldest-first grant checks for refused pieces of those
   streams, because a fenced piece can leave its retry wait long before its
   B tells the testbench.
+* After a hardware reset the reference model stops comparing every line that
+  a write without B touched, because the reset leaves it open whether each
+  piece was performed. A piece that had failed, and was still written to its
+  home before the reset, is therefore not caught.
 * The home model serves the pieces of a line in arrival order and cannot
   tell which read's ReadOnce arrives when a read passes a held read of the
   same line. It takes the request as the held read's, and the reference

@@ -864,6 +864,11 @@ if a grant was held back for ever, and reads ``RegIrqStatus`` and the ECC
 counters. Every status bit must have a cause that the run injected, and an
 uncorrectable error that left the bridge must have been counted.
 
+The CPU traffic of the test counts as progress for the cycle watchdog, so the
+test watches for a hang itself. It fails a run that goes 20,000 cycles without
+an AXI answer while transactions are outstanding, without an end once every
+transaction is generated, or with the link down.
+
 A flip of two bits is placed only in the row of a full-line write that waits
 for its grant, so its word must leave the bridge poisoned. The reference model
 then stops comparing that word's data and recomputes the line's poison. Once
@@ -1006,9 +1011,13 @@ data for a line that its home had not sent, seeds 121 and 183 on the
 20,000-cycle watchdog with transactions outstanding, seeds 167 and 192 on a
 snoop not answered before the link went down, and seed 106 on an SLVERR R
 beat that the reference did not expect. Seeds 116 and 168 showed a
-testbench fault listed below. The other five are not sorted, and
-:doc:`known_issues` lists them. With the first runs, every Large seed from 1
-to 200 has run at least once.
+testbench fault listed below. With the first runs, every Large seed from 1 to
+200 has run at least once.
+
+Seeds 106, 121, 167, 183 and 192, and Large seed 32 of the first runs, failed
+on testbench faults, which are fixed as listed below, and each of them passes
+now. Large seeds 22, 51 and 56 and Small seed 97 failed in the first runs and
+pass on the landed RTL, and Large seed 26 passes with the fixes.
 
 With the fix for a read that passes a held read, ``make regress`` ran Large
 seeds 201 to 240 with ``+STRESS_TXNS=60`` on a testbench built without
@@ -1078,25 +1087,37 @@ showed them pass with the fix.
   chain error and dropped the request, whose read then timed out with SLVERR
   (Small seed 92). The home model now finishes such a piece when another tag
   requests its line.
-* A snoop whose SNP flit the mesh sent with bad parity counted as open at the
-  link reset, although the bridge drops it (Small seed 6, Large seed 334).
-  The mesh model now marks such a snoop as dropped.
+* A credit starvation that was running when a link error began never ended,
+  because the test stops its own steps until the link is back and AXI is idle.
+  With no credit of that channel after the link came up again, the requests
+  of the transactions still open were never sent, and the run stopped on the
+  watchdog (Large seeds 121 and 183, Small seed 13). A starvation now ends on
+  time during a link error as well.
+* The mesh model counted a snoop whose SNP flit carried the injected parity
+  error as arrived, and expected its answer before the link went down (Large
+  seeds 167, 192 and 334, Small seed 6). The bridge drops such a flit, as the
+  coherent-port chapter states under parity, so the model now owes it no
+  answer.
 * A drain that its timeout ends does not wait for a snoop that has just
   arrived, and the homes reported it as unanswered (Small seed 83). They now
   excuse a snoop that arrived less than 16 cycles before such a drain ended.
-* A credit starvation that began before a link error was never ended while
-  the link recovered, so after the restart the bridge could not answer its
-  grants and the run stopped on the stall watchdog (Small seed 13). The
-  starvation now ends on time during the recovery too.
-* A late CreditGrant set up for a retry timeout stayed on its home across a
-  hardware reset, and timed out the first refused request after the reset,
-  whose SLVERR the test did not allow (Small seed 77). The reset now clears
-  it.
-* A write that an NDERR failed ends at its home without data, but the
-  reference learns that it failed only from its SLVERR. When a hardware reset
-  abandoned the burst before its B, the reference still expected the write
-  at its home (Large seeds 322 and 32). The reference now stops comparing a
-  line at a hardware reset if any of its writes has not reached its home.
+* A refusal or late CreditGrant that the retry timeout injection had set up
+  stayed armed through a hardware reset. A request of the traffic after the
+  reset was then refused and timed out with SLVERR that nothing allowed
+  (Large seed 106, Small seed 77). The test now withdraws both at a hardware
+  reset.
+* A write that had failed on an NDERR and was abandoned by a hardware reset
+  before its B kept its data in the reference model, which then expected that
+  data at the homes (Large seeds 32 and 322). The resets chapter has a
+  hardware reset abandon every transaction without B or R, so the reference
+  now treats the lines of every unanswered write as uncertain.
+* A snoop that took the owned line of a failed piece before its Evict was sent
+  left the piece open in the home model, which still waited for that Evict.
+  The trackers chapter has the bridge send no Evict then, so the next request
+  for the line was reported as a chain error. This was seen only with the
+  random draws of Small seed 92 shifted by one after its first credit
+  starvation, which no kept test repeats. The home model now finishes a failed
+  piece at that SnpResp.
 
 The runs also found these design faults. The ones still open are listed in
 :doc:`known_issues` with their seeds.
