@@ -236,9 +236,9 @@ Testbench weaknesses
   streams, because a fenced piece can leave its retry wait long before its
   B tells the testbench.
 * After a hardware reset the reference model stops comparing every line that
-  a write without B touched, because the reset leaves it open whether each
-  piece was performed. A piece that had failed, and was still written to its
-  home before the reset, is therefore not caught.
+  holds a version whose data its home has not seen, because the reset leaves
+  it open whether that piece was performed. A failed piece whose data did
+  reach its home before the reset is still caught.
 * The home model serves the pieces of a line in arrival order and cannot
   tell which read's ReadOnce arrives when a read passes a held read of the
   same line. It takes the request as the held read's, and the reference

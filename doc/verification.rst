@@ -1109,8 +1109,9 @@ showed them pass with the fix.
 * A write that had failed on an NDERR and was abandoned by a hardware reset
   before its B kept its data in the reference model, which then expected that
   data at the homes (Large seeds 32 and 322). The resets chapter has a
-  hardware reset abandon every transaction without B or R, so the reference
-  now treats the lines of every unanswered write as uncertain.
+  hardware reset abandon every transaction without B or R, so at a hardware
+  reset the reference now stops comparing each line that holds a version
+  whose data its home has not seen.
 * A snoop that took the owned line of a failed piece before its Evict was sent
   left the piece open in the home model, which still waited for that Evict.
   The trackers chapter has the bridge send no Evict then, so the next request

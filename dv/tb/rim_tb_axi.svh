@@ -287,17 +287,6 @@ class rim_tb_axi;
 
   // Drop everything after a hardware reset
   function void reset();
-    // Leave the lines of every unanswered write uncertain
-    // A piece that failed or was never performed has already left the home
-    // model's list of its line, and no B will tell the reference now.
-    foreach (b_wait[id]) begin
-      foreach (b_wait[id][k]) begin
-        if (!b_wait[id][k].expect_error) begin
-          refm.fail_txn(b_wait[id][k]);
-        end
-      end
-    end
-
     aw_q.delete();
     ar_q.delete();
     aw_cur = null;
