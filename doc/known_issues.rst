@@ -237,8 +237,9 @@ Testbench weaknesses
   B tells the testbench.
 * After a hardware reset the reference model stops comparing every line that
   holds a version whose data its home has not seen, because the reset leaves
-  it open whether that piece was performed. A failed piece whose data did
-  reach its home before the reset is still caught.
+  it open whether that piece was performed. A failed piece whose data
+  reached its home before the reset looks performed to the reference, so
+  that fault is not caught.
 * The home model serves the pieces of a line in arrival order and cannot
   tell which read's ReadOnce arrives when a read passes a held read of the
   same line. It takes the request as the held read's, and the reference
