@@ -81,8 +81,9 @@ First review
        allocation.
      - serious
      - A RetryAck ends the outstanding state. A tracker with every generation
-       marked is parked outside the free list and the reservations, and every
-       parking is logged.
+       marked is parked outside the free list and the reservations.
+       ``RegParkedCount`` shows the parked trackers, and ``ERR_PARKED`` is
+       logged when their number rises above ``RegParkedThreshold``.
      - test_timeout_generations
    * - 8
      - A word of a partial write is filled poisoned, the line is lost, and the

@@ -405,6 +405,20 @@ not listed read as zero and ignore writes.
      - 0x0400
      - cycles per timeout tick. A wait times out at its third tick, and
        zero turns the timeouts off.
+   * - ``RegParkedThreshold``
+     - 0x024
+     - threshold (15:0)
+     - RW
+     - 0
+     - ``ERR_PARKED`` is logged when ``RegParkedCount`` rises above this
+       value
+   * - ``RegParkedCount``
+     - 0x028
+     - count (15:0)
+     - RO
+     - 0
+     - trackers parked with every tag generation marked (see parked trackers
+       in :doc:`spec_errors`)
    * - ``RegFirstError``
      - 0x030
      - code (3:0)
@@ -503,9 +517,10 @@ event is logged. It fills the first-error log (``RegFirstError`` and its
 address registers) if the log is not valid, and otherwise sets
 ``RegErrorOverflow``. Events of code ``ERR_ECC_UNCORRECTED`` are also counted.
 Fields that do not apply to an event, such as the tracker of an AXI protocol
-violation, are logged as zero. When several events arrive in one cycle, the
-log takes the first of them in the order rim_link parity, rim_link protocol,
-rim_trk, rim_lbuf, rim_axi_in, and ``RegErrorOverflow`` is set. An event of
+violation or every field of ``ERR_PARKED``, are logged as zero. When several
+events arrive in one cycle, the log takes the first of them in the order
+rim_link parity, rim_link protocol, rim_trk, rim_lbuf, rim_axi_in, the parked
+count, and ``RegErrorOverflow`` is set. An event of
 code ``ERR_NONE`` or of a code that ``err_code_e`` does not define (14 or 15)
 sets no status bit. No unit sends one, but rim_ras still logs an event of
 code 14 or 15 so that it is not lost. A clear of a status bit or of the

@@ -84,10 +84,6 @@ wrongly.
 Open questions
 --------------
 
-* No register shows how many trackers are parked. test_timeout_generations
-  forces parking by marking more than three generations per tracker and
-  checks ``ERR_PARKED``, but cannot check a parked count. ``ERR_PARKED`` is
-  logged for every parked tracker, since no threshold register exists.
 * The order in which rim_req places new reads and new writes in its REQ
   slots is not specified, so test_read_flood_write_progress allows four
   cycles of slack in its bound.

@@ -75,7 +75,7 @@ Error cases
      - The message is dropped and the link drain starts.
      - SLVERR for what cannot finish
      - ``ERR_LINK_PROTOCOL``
-   * - A tracker is parked
+   * - The parked count rises above its threshold (see `Parked trackers`_)
      - none
      - none
      - ``ERR_PARKED``
@@ -191,6 +191,23 @@ Every late response is counted in ``RegLateResponses``. The mark of the
 generation clears with the last response of its request (the Comp or CompData
 of a grant, the Comp of a WritePtl, the CompData of a ReadOnce) or with a
 RetryAck, and all marks clear when the link is reset.
+
+Parked trackers
+---------------
+
+A tracker whose four tag generations are all marked outstanding is parked
+when it is freed, as given under tags and generations in
+:doc:`spec_trackers`. It stays out of the free list and the reservations
+until a late response clears one of its marks, or the link reset clears them
+all. ``RegParkedCount`` shows how many trackers are parked. The count
+follows the trackers two cycles later.
+
+An error of code ``ERR_PARKED`` is logged when ``RegParkedCount`` rises above
+``RegParkedThreshold``, whether a tracker was parked or software wrote a
+threshold below the count. It is not logged again until the count has come
+down to the threshold or below. The threshold resets to zero, so by default
+the first parked tracker is logged. The event carries no stream, tracker or
+address, and those fields of the first-error log read as zero.
 
 Incoming-message checks
 -----------------------

@@ -436,8 +436,9 @@ state, so a timeout while waiting for a CreditGrant marks nothing.
 
 A tracker whose four generations are all marked is parked. It stays out of the
 free list and does not count against either reservation until one of its marks
-clears. An error of code ``ERR_PARKED`` is logged each time a tracker is
-parked.
+clears. ``RegParkedCount`` shows the number of parked trackers, and an error of
+code ``ERR_PARKED`` is logged when that number rises above
+``RegParkedThreshold`` (see parked trackers in :doc:`spec_errors`).
 
 Completion timers
 -----------------

@@ -109,8 +109,9 @@ Unit testbenches
    * - ``test-ras``
      - the reset value, access type, byte strobes and side effects of every
        register, the first-error log, overflow, counters, fence clears, the
-       interrupt and the codes without a status bit, against a register
-       model, from random initial flop values
+       interrupt, the codes without a status bit, and ``ERR_PARKED`` as the
+       parked count passes its threshold (test_ras_parked), against a
+       register model, from random initial flop values
 
 Every unit target is built and run by one rule in ``dv/unit/units.mk`` and
 the script ``dv/unit/run_unit.sh``. The unit's ``Makefile.inc`` gives its
@@ -193,10 +194,13 @@ them, and every other transaction must be answered with OKAY.
    * - ``test_timeout_generations``
      - A refused read times out while it waits for its CreditGrant. Then more
        reads time out with their ReadOnce outstanding than three per
-       tracker, so at least one tracker must be parked (``ERR_PARKED``). No
-       tag is reused while its ReadOnce is unanswered, every late CompData is
-       counted in ``RegLateResponses``, and reads after the marks clear
-       return their data.
+       tracker, so trackers must be parked. ``RegParkedThreshold`` is one,
+       so ``ERR_PARKED`` is logged, and ``RegParkedCount`` must equal the
+       number of trackers whose four tags all wait for a ReadOnce at the
+       homes, and zero once the late CompData has arrived. No tag is reused
+       while its ReadOnce is unanswered, every late CompData is counted in
+       ``RegLateResponses``, and reads after the marks clear return their
+       data.
    * - ``test_poison_merge_refill``
      - A partial write with W poison is filled with ``RESP_DERR`` and a
        poisoned line, lost to a CPU load and filled again with other poison.

@@ -13,6 +13,8 @@
 #define RIM_REG_IRQ_STATUS             0x018u
 #define RIM_REG_IRQ_ENABLE             0x01Cu
 #define RIM_REG_TIMEOUT_BASE           0x020u
+#define RIM_REG_PARKED_THRESHOLD       0x024u
+#define RIM_REG_PARKED_COUNT           0x028u
 #define RIM_REG_FIRST_ERROR            0x030u
 #define RIM_REG_FIRST_ERROR_ADDR_LOW   0x034u
 #define RIM_REG_FIRST_ERROR_ADDR_HIGH  0x038u
@@ -89,6 +91,10 @@
 #define RIM_TIMEOUT_BASE_SHIFT         0u
 #define RIM_TIMEOUT_BASE_MASK          0x0000FFFFu
 
+/* RegParkedThreshold and RegParkedCount */
+#define RIM_PARKED_THRESHOLD_MASK      0x0000FFFFu
+#define RIM_PARKED_COUNT_MASK          0x0000FFFFu
+
 /* RegFirstError */
 #define RIM_FIRST_ERROR_CODE_SHIFT     0u
 #define RIM_FIRST_ERROR_CODE_MASK      0x0000000Fu
@@ -109,5 +115,6 @@
 #define RIM_CONTROL_RESET              0x00000000u
 #define RIM_LINK_CONTROL_RESET         0x00000040u
 #define RIM_TIMEOUT_BASE_RESET         0x00000400u
+#define RIM_PARKED_THRESHOLD_RESET     0x00000000u
 
 #endif

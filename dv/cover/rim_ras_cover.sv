@@ -51,6 +51,10 @@ module rim_ras_cover
   cover property (@(posedge clk) disable iff (!rst_n) apb_read && (apb_paddr == RegIrqEnable));
   read_timeout_base :
   cover property (@(posedge clk) disable iff (!rst_n) apb_read && (apb_paddr == RegTimeoutBase));
+  read_parked_threshold :
+  cover property (@(posedge clk) disable iff (!rst_n) apb_read && (apb_paddr == RegParkedThreshold));
+  read_parked_count :
+  cover property (@(posedge clk) disable iff (!rst_n) apb_read && (apb_paddr == RegParkedCount));
   read_first_error :
   cover property (@(posedge clk) disable iff (!rst_n) apb_read && (apb_paddr == RegFirstError));
   read_first_error_addr_low :
@@ -85,6 +89,8 @@ module rim_ras_cover
   cover property (@(posedge clk) disable iff (!rst_n) (apb_paddr == RegIrqEnable) && (|apb_written[13:1]));
   write_timeout_base_base :
   cover property (@(posedge clk) disable iff (!rst_n) (apb_paddr == RegTimeoutBase) && (|apb_written[15:0]));
+  write_parked_threshold_threshold :
+  cover property (@(posedge clk) disable iff (!rst_n) (apb_paddr == RegParkedThreshold) && (|apb_written[15:0]));
   write_first_error_valid :
   cover property (@(posedge clk) disable iff (!rst_n) (apb_paddr == RegFirstError) && (|apb_written[31]));
   write_error_overflow_overflow :

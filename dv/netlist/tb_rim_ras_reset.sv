@@ -27,6 +27,7 @@ module tb_rim_ras_reset;
   err_event_t           link_ras_protocol_error;
   link_state_e          link_ras_state;
   stream_vec_t          order_ras_fenced;
+  trk_count_t           trk_ras_parked_count;
 
   // Control outputs
   wire                  apb_pready;
@@ -60,6 +61,7 @@ module tb_rim_ras_reset;
       .ras_link_control       (ras_link_control),
       .link_ras_state         (link_ras_state),
       .ras_trk_timeout_base   (ras_trk_timeout_base),
+      .trk_ras_parked_count   (trk_ras_parked_count),
       .order_ras_fenced       (order_ras_fenced),
       .ras_order_fence_clear  (ras_order_fence_clear),
       .ras_order_fence_set    (ras_order_fence_set)
@@ -98,6 +100,7 @@ module tb_rim_ras_reset;
     link_ras_protocol_error = '0;
     link_ras_state = LINK_DOWN;
     order_ras_fenced = '0;
+    trk_ras_parked_count = '0;
 
     // Check that the flops start unknown, or the test proves nothing
     #0.1;

@@ -522,15 +522,20 @@ class test_fence_target extends rim_tb_error_test;
 endclass
 
 // Retried and timed-out reads, marked generations, parking and late responses
+// The parked threshold is one, so ERR_PARKED is logged once the second
+// tracker is parked, and the parked count must match the trackers whose four
+// generations all wait for a ReadOnce at the homes.
 class test_timeout_generations extends rim_tb_error_test;
   localparam int unsigned Home = 3;
   localparam int unsigned SlowRead = 6000;
+  localparam int unsigned ParkedThreshold = 1;
   rim_tb_axi_txn refused;
   rim_tb_axi_txn flood[$];
   rim_tb_axi_txn after[$];
   int unsigned bursts;
   int unsigned flood_pieces;
   int unsigned marked_at_end;
+  int unsigned parked_at_end;
   int unsigned read_onces_before;
 
   function new(rim_tb_env env);
@@ -551,6 +556,7 @@ class test_timeout_generations extends rim_tb_error_test;
   virtual function void start();
     // Time out a wait after 200 to 300 cycles
     void'(env.apb.write(RegTimeoutBase, 32'd100, "RegTimeoutBase"));
+    void'(env.apb.write(RegParkedThreshold, 32'(ParkedThreshold), "RegParkedThreshold"));
     env.home.ports[Home].force_retries = 1;
     env.home.ports[Home].grant_delay_override = 1200;
     refused = failing(line_read(1, 7, line_on_home(1, 0, Home, 0)));
@@ -592,22 +598,47 @@ class test_timeout_generations extends rim_tb_error_test;
       2:
       if (env.axi.reads_out == 0 && env.axi.ar_q.size() == 0 && env.axi.ar_cur == null &&
           env.apb.idle()) begin
+        int unsigned unanswered[NumTrackers];
         marked_at_end = 0;
+        foreach (unanswered[idx]) begin
+          unanswered[idx] = 0;
+        end
         foreach (env.home.tags[t]) begin
           if (env.home.tags[t].kind == OP_READ_ONCE) begin
             marked_at_end++;
           end
+          if (env.home.tags[t].kind == OP_READ_ONCE && env.home.tags[t].active &&
+              !env.home.tags[t].refused) begin
+            unanswered[t%NumTrackers]++;
+          end
         end
-        rim_tb_log::info(
-            $sformatf(
-            "%0d ReadOnce unanswered at the homes for %0d trackers", marked_at_end, NumTrackers));
+
+        // Count the trackers whose every generation waits for its ReadOnce
+        parked_at_end = 0;
+        foreach (unanswered[idx]) begin
+          if (unanswered[idx] == NumGens) begin
+            parked_at_end++;
+          end
+        end
+        rim_tb_log::info($sformatf(
+                         "%0d ReadOnce unanswered at the homes for %0d trackers, %0d trackers parked",
+                         marked_at_end,
+                         NumTrackers,
+                         parked_at_end
+                         ));
         expect_true(marked_at_end > 3 * NumTrackers, $sformatf(
                     "set-up: only %0d marked tags outstanding, %0d needed to force parking",
                     marked_at_end,
                     3 * NumTrackers + 1
                     ));
+        expect_true(parked_at_end > ParkedThreshold, $sformatf(
+                    "set-up: %0d trackers parked, more than %0d needed to pass the threshold",
+                    parked_at_end,
+                    ParkedThreshold
+                    ));
         ras.event_seen(ERR_PARKED, -1, -1, '0, 1'b0);
         ras.check(env.apb, "after the timeouts");
+        void'(env.apb.read_check(RegParkedCount, 32'(parked_at_end), '1, "RegParkedCount"));
         void'(env.apb.read_check(
             RegLateResponses, 32'd0, '1, "RegLateResponses before the late data"
         ));
@@ -618,6 +649,7 @@ class test_timeout_generations extends rim_tb_error_test;
         ras.event_seen(ERR_LATE_RESPONSE, -1, -1, '0, 1'b0);
         ras.check(env.apb, "after the late responses");
         void'(env.apb.read_check(RegLateResponses, 32'(flood_pieces), '1, "RegLateResponses"));
+        void'(env.apb.read_check(RegParkedCount, 32'd0, '1, "RegParkedCount after the late data"));
         cfg.read_latency = 90;
         for (int unsigned i = 0; i < 8; i++) begin
           after.push_back(line_read(2 + i % 4, 40 + i, line_on_home(2 + i % 4, 0, i, 1)));

@@ -32,14 +32,15 @@ module rim_ras
     output link_control_t ras_link_control,
     input  link_state_e   link_ras_state,
 
-    // Timeouts and fences
+    // Timeouts, parked trackers and fences
     output logic        [15:0] ras_trk_timeout_base,
+    input  trk_count_t         trk_ras_parked_count,
     input  stream_vec_t        order_ras_fenced,
     output stream_vec_t        ras_order_fence_clear,
     output stream_vec_t        ras_order_fence_set
 );
 
-  localparam int unsigned NumSources = 5;
+  localparam int unsigned NumSources = 6;
   localparam int unsigned NumCodes = 16;
   localparam int unsigned CounterWidth = 32;
   localparam logic [15:0] TimeoutBaseReset = 16'h0400;
@@ -53,12 +54,14 @@ module rim_ras
 
   // Error sources, most severe first
   err_event_t [NumSources-1:0] source_error;
+  err_event_t                  parked_error;
 
   assign source_error[0] = link_ras_parity_error;
   assign source_error[1] = link_ras_protocol_error;
   assign source_error[2] = trk_ras_error;
   assign source_error[3] = lbuf_ras_error;
   assign source_error[4] = axi_ras_error;
+  assign source_error[5] = parked_error;
 
   // Classify this cycle's events
   logic [NumSources-1:0] source_logged;
@@ -132,9 +135,9 @@ module rim_ras
   always_comb begin
     unique case (apb_paddr)
       RegId, RegBuild, RegControl, RegStatus, RegLinkControl, RegLinkStatus, RegIrqStatus,
-      RegIrqEnable, RegTimeoutBase, RegFirstError, RegFirstErrorAddrLow,
-      RegFirstErrorAddrHigh, RegErrorOverflow, RegEccCorrected, RegEccUncorrected,
-      RegLateResponses, RegFenceLow, RegFenceHigh, RegFenceClearLow,
+      RegIrqEnable, RegTimeoutBase, RegParkedThreshold, RegParkedCount, RegFirstError,
+      RegFirstErrorAddrLow, RegFirstErrorAddrHigh, RegErrorOverflow, RegEccCorrected,
+      RegEccUncorrected, RegLateResponses, RegFenceLow, RegFenceHigh, RegFenceClearLow,
       RegFenceClearHigh:
       apb_known = 1'b1;
       default: apb_known = 1'b0;
@@ -165,6 +168,7 @@ module rim_ras
   logic                drain_request_q;
   logic [        15:0] drain_timeout_q;
   logic [        15:0] timeout_base_q;
+  logic [        15:0] parked_threshold_q;
   logic [NumCodes-1:0] irq_enable_q;
 
   // Merge a write into the writable low half of a control register
@@ -175,6 +179,8 @@ module rim_ras
       RegLinkControl: write_merged = strobe_merge({16'd0, drain_timeout_q}, apb_pwdata, apb_pstrb);
       RegIrqEnable: write_merged = strobe_merge({16'd0, irq_enable_q}, apb_pwdata, apb_pstrb);
       RegTimeoutBase: write_merged = strobe_merge({16'd0, timeout_base_q}, apb_pwdata, apb_pstrb);
+      RegParkedThreshold:
+      write_merged = strobe_merge({16'd0, parked_threshold_q}, apb_pwdata, apb_pstrb);
       default: write_merged = apb_pwdata;
     endcase
   end
@@ -183,10 +189,11 @@ module rim_ras
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hold_down_q     <= 1'b0;
-      drain_timeout_q <= DrainTimeoutReset;
-      timeout_base_q  <= TimeoutBaseReset;
-      irq_enable_q    <= '0;
+      hold_down_q        <= 1'b0;
+      drain_timeout_q    <= DrainTimeoutReset;
+      timeout_base_q     <= TimeoutBaseReset;
+      parked_threshold_q <= '0;
+      irq_enable_q       <= '0;
     end else if (apb_write) begin
       if (apb_paddr == RegControl) begin
         hold_down_q <= write_data[0];
@@ -196,6 +203,9 @@ module rim_ras
       end
       if (apb_paddr == RegTimeoutBase) begin
         timeout_base_q <= write_data[15:0];
+      end
+      if (apb_paddr == RegParkedThreshold) begin
+        parked_threshold_q <= write_data[15:0];
       end
       if (apb_paddr == RegIrqEnable) begin
         irq_enable_q <= write_data[NumCodes-1:0] & DefinedCodes;
@@ -218,6 +228,29 @@ module rim_ras
   assign ras_link_control.drain_request = drain_request_q;
   assign ras_link_control.drain_timeout = drain_timeout_q;
   assign ras_trk_timeout_base           = timeout_base_q;
+
+  // Parked trackers above the threshold
+  // The event is raised when the count rises above the threshold, or the
+  // threshold is lowered below the count, and not again until the count has
+  // come back to the threshold.
+  logic parked_above;
+  logic parked_above_q;
+
+  assign parked_above = (16'(trk_ras_parked_count) > parked_threshold_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parked_above_q <= 1'b0;
+    end else begin
+      parked_above_q <= parked_above;
+    end
+  end
+
+  always_comb begin
+    parked_error = '0;
+    parked_error.valid = parked_above && !parked_above_q;
+    parked_error.code = ERR_PARKED;
+  end
 
   // Fence the stream of a line that a link reset lost
   // Its B was sent before the reset, so the fence is the only way to keep
@@ -386,6 +419,8 @@ module rim_ras
         RegIrqStatus: apb_prdata = {16'd0, irq_status_q};
         RegIrqEnable: apb_prdata = {16'd0, irq_enable_q};
         RegTimeoutBase: apb_prdata = {16'd0, timeout_base_q};
+        RegParkedThreshold: apb_prdata = {16'd0, parked_threshold_q};
+        RegParkedCount: apb_prdata = 32'(trk_ras_parked_count);
         RegFirstError:
         apb_prdata = {first_valid_q, 9'd0, 6'(first_stream_q), 8'(first_idx_q), 4'd0, first_code_q};
         RegFirstErrorAddrLow: apb_prdata = first_error_addr[31:0];

@@ -230,6 +230,7 @@ module rim_top
   // Registers
   link_control_t                     ras_link_control;
   logic            [           15:0] ras_trk_timeout_base;
+  trk_count_t                        trk_ras_parked_count;
   stream_vec_t                       order_ras_fenced;
   stream_vec_t                       ras_order_fence_clear;
   stream_vec_t                       ras_order_fence_set;
@@ -356,6 +357,7 @@ module rim_top
       .trk_link_idle           (trk_link_idle),
       .trk_link_lost_pending   (trk_link_lost_pending),
       .ras_trk_timeout_base    (ras_trk_timeout_base),
+      .trk_ras_parked_count    (trk_ras_parked_count),
       .trk_ras_error           (trk_ras_error)
   );
 
@@ -623,6 +625,7 @@ module rim_top
       .ras_link_control       (ras_link_control),
       .link_ras_state         (link_ras_state),
       .ras_trk_timeout_base   (ras_trk_timeout_base),
+      .trk_ras_parked_count   (trk_ras_parked_count),
       .order_ras_fenced       (order_ras_fenced),
       .ras_order_fence_clear  (ras_order_fence_clear),
       .ras_order_fence_set    (ras_order_fence_set)

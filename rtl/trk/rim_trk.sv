@@ -104,6 +104,7 @@ module rim_trk
 
     // Registers and errors
     input  logic       [15:0] ras_trk_timeout_base,
+    output trk_count_t        trk_ras_parked_count,
     output err_event_t        trk_ras_error
 );
 
@@ -508,5 +509,48 @@ module rim_trk
   assign trk_link_lost_pending = (lost_hold_q != '0);
 
   assign trk_link_idle = idle_q;
+
+  // Parked tracker count
+  // The count only feeds a status register and a threshold, so it is summed
+  // over two register stages, sixteen trackers per group in the first.
+  localparam int unsigned ParkGroupTrackers = 16;
+  localparam int unsigned NumParkGroups = NumTrackers / ParkGroupTrackers;
+  localparam int unsigned ParkGroupCountWidth = $clog2(ParkGroupTrackers + 1);
+
+  if ((NumTrackers % ParkGroupTrackers) != 0) begin : g_park_group_check
+    $error("NumTrackers must be a multiple of ParkGroupTrackers");
+  end
+
+  typedef logic [ParkGroupCountWidth-1:0] park_group_count_t;
+
+  park_group_count_t [NumParkGroups-1:0] park_group_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      park_group_count_q <= '0;
+    end else begin
+      for (int unsigned group = 0; group < NumParkGroups; group++) begin
+        park_group_count_t count;
+        count = '0;
+        for (int unsigned member = 0; member < ParkGroupTrackers; member++) begin
+          count = count + park_group_count_t'(entry[group*ParkGroupTrackers+member].parked);
+        end
+        park_group_count_q[group] <= count;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_ras_parked_count <= '0;
+    end else begin
+      trk_count_t total;
+      total = '0;
+      for (int unsigned group = 0; group < NumParkGroups; group++) begin
+        total = total + trk_count_t'(park_group_count_q[group]);
+      end
+      trk_ras_parked_count <= total;
+    end
+  end
 
 endmodule

@@ -73,7 +73,10 @@ module rim_trk_checker
     input trk_vec_t free_request,
     input trk_vec_t free_grant,
     input trk_vec_t free_park,
-    input trk_vec_t free_unpark
+    input trk_vec_t free_unpark,
+
+    // Parked count for the registers
+    input trk_count_t trk_ras_parked_count
 );
 
   /* verilator lint_on UNUSEDSIGNAL */
@@ -537,6 +540,30 @@ module rim_trk_checker
 
   cover property (@(posedge clk) disable iff (!rst_n) (parked_vec != '0));
 
+  // Parked count two cycles behind the parked trackers
+  logic [1:0] count_settled_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_settled_q <= '0;
+    end else begin
+      count_settled_q <= {count_settled_q[0], 1'b1};
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      count_settled_q[1] |-> (int'(trk_ras_parked_count) == $past(
+      $countones(parked_vec), 2
+  )))
+  else
+    $error(
+        "rim_trk: parked count %0d, %0d trackers parked two cycles earlier",
+        trk_ras_parked_count,
+        $past(
+            $countones(parked_vec), 2
+        )
+    );
+
   cover property (@(posedge clk) disable iff (!rst_n) trk_atom_cancel.valid);
 
   cover property (@(posedge clk) disable iff (!rst_n) refused_seen);
@@ -684,5 +711,6 @@ bind rim_trk rim_trk_checker u_rim_trk_checker (
     .free_request           (u_alloc.free_request_in),
     .free_grant             (u_alloc.free_grant_out),
     .free_park              (u_alloc.park_in),
-    .free_unpark            (u_alloc.unpark_in)
+    .free_unpark            (u_alloc.unpark_in),
+    .trk_ras_parked_count   (trk_ras_parked_count)
 );

@@ -565,7 +565,6 @@ package rim_trk_fsm_pkg;
           d.state = TRK_FREE;
           if (v.all_marked) begin
             d.parked = 1'b1;
-            new_err  = ERR_PARKED;
           end else begin
             d.gen = v.next_gen;
           end

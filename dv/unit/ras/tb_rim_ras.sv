@@ -17,6 +17,8 @@ module tb_rim_ras;
   localparam logic [11:0] OffsetIrqStatus = 12'h018;
   localparam logic [11:0] OffsetIrqEnable = 12'h01C;
   localparam logic [11:0] OffsetTimeoutBase = 12'h020;
+  localparam logic [11:0] OffsetParkedThreshold = 12'h024;
+  localparam logic [11:0] OffsetParkedCount = 12'h028;
   localparam logic [11:0] OffsetFirstError = 12'h030;
   localparam logic [11:0] OffsetFirstAddrLow = 12'h034;
   localparam logic [11:0] OffsetFirstAddrHigh = 12'h038;
@@ -28,7 +30,7 @@ module tb_rim_ras;
   localparam logic [11:0] OffsetFenceHigh = 12'h054;
   localparam logic [11:0] OffsetFenceClearLow = 12'h058;
   localparam logic [11:0] OffsetFenceClearHigh = 12'h05C;
-  localparam int NumOffsets = 20;
+  localparam int NumOffsets = 22;
   localparam logic [11:0] Offsets[NumOffsets] = '{
       OffsetId,
       OffsetBuild,
@@ -39,6 +41,8 @@ module tb_rim_ras;
       OffsetIrqStatus,
       OffsetIrqEnable,
       OffsetTimeoutBase,
+      OffsetParkedThreshold,
+      OffsetParkedCount,
       OffsetFirstError,
       OffsetFirstAddrLow,
       OffsetFirstAddrHigh,
@@ -60,6 +64,7 @@ module tb_rim_ras;
   localparam int CodeCorrected = 7;
   localparam int CodeUncorrected = 8;
   localparam int CodeLate = 11;
+  localparam int CodeParked = 12;
   localparam int NumSources = 5;
   localparam int SourceParity = 0;
   localparam int SourceProtocol = 1;
@@ -86,6 +91,7 @@ module tb_rim_ras;
   link_control_t        ras_link_control;
   link_state_e          link_state;
   logic          [15:0] ras_trk_timeout_base;
+  trk_count_t           parked_count;
   stream_vec_t          order_ras_fenced;
   stream_vec_t          ras_order_fence_clear;
 
@@ -111,6 +117,7 @@ module tb_rim_ras;
       .ras_link_control       (ras_link_control),
       .link_ras_state         (link_state),
       .ras_trk_timeout_base   (ras_trk_timeout_base),
+      .trk_ras_parked_count   (parked_count),
       .order_ras_fenced       (order_ras_fenced),
       .ras_order_fence_clear  (ras_order_fence_clear)
   );
@@ -129,6 +136,8 @@ module tb_rim_ras;
   logic               m_drain_request;
   logic        [15:0] m_drain_timeout;
   logic        [15:0] m_timeout_base;
+  logic        [15:0] m_parked_threshold;
+  logic               m_parked_above;
   logic        [15:0] m_irq_enable;
   logic        [15:0] m_irq_status;
   logic               m_irq;
@@ -154,6 +163,7 @@ module tb_rim_ras;
   int                 slverr_seen;
   int                 irq_rises;
   int                 clears_seen;
+  int                 parked_events;
 
   function automatic bit is_known(logic [11:0] offset);
     foreach (Offsets[i]) if (Offsets[i] == offset) return 1'b1;
@@ -187,6 +197,8 @@ module tb_rim_ras;
       OffsetIrqStatus: return {16'd0, m_irq_status};
       OffsetIrqEnable: return {16'd0, m_irq_enable};
       OffsetTimeoutBase: return {16'd0, m_timeout_base};
+      OffsetParkedThreshold: return {16'd0, m_parked_threshold};
+      OffsetParkedCount: return 32'(parked_count);
       OffsetFirstError:
       return {m_first_valid, 9'd0, m_first_stream, m_first_idx, 4'd0, m_first_code};
       OffsetFirstAddrLow: return m_first_addr[31:0];
@@ -207,6 +219,8 @@ module tb_rim_ras;
     m_drain_request = 1'b0;
     m_drain_timeout = ResetDrainTimeout;
     m_timeout_base = ResetTimeoutBase;
+    m_parked_threshold = '0;
+    m_parked_above = 1'b0;
     m_irq_enable = '0;
     m_irq_status = '0;
     m_irq = 1'b0;
@@ -229,14 +243,16 @@ module tb_rim_ras;
     if (!rst_n) begin
       model_reset();
     end else begin
-      logic        access;
-      logic        write;
-      logic [31:0] ones;
-      logic [31:0] expected;
-      logic [15:0] seen;
-      int          logged;
-      int          first_source;
-      bit          count_event  [3];
+      logic              access;
+      logic              write;
+      logic       [31:0] ones;
+      logic       [31:0] expected;
+      logic       [15:0] seen;
+      int                logged;
+      int                first_source;
+      bit                count_event  [3];
+      logic              parked_above;
+      err_event_t        first_event;
 
       cycle++;
       access = apb_psel && apb_penable && apb_pready;
@@ -307,6 +323,21 @@ module tb_rim_ras;
           end
         end
       end
+      first_event  = (first_source >= 0) ? source_event[first_source] : '0;
+
+      // Parked count rising above the threshold, logged after every source
+      parked_above = (16'(parked_count) > m_parked_threshold);
+      if (parked_above && !m_parked_above) begin
+        seen[CodeParked] = 1'b1;
+        logged++;
+        if (first_source < 0) begin
+          first_source = NumSources;
+          first_event = '0;
+          first_event.code = err_code_e'(CodeParked);
+        end
+        parked_events++;
+      end
+      m_parked_above = parked_above;
 
       write = access && apb_pwrite && is_known(apb_paddr);
       ones = strobe_ones(apb_pwdata, apb_pstrb);
@@ -340,10 +371,10 @@ module tb_rim_ras;
         if (first_clear) m_first_valid = 1'b0;
         if (logged > 0 && !m_first_valid) begin
           m_first_valid  = 1'b1;
-          m_first_code   = source_event[first_source].code;
-          m_first_idx    = 8'(source_event[first_source].idx);
-          m_first_stream = 6'(source_event[first_source].stream);
-          m_first_addr   = {source_event[first_source].line_addr, 6'd0};
+          m_first_code   = first_event.code;
+          m_first_idx    = 8'(first_event.idx);
+          m_first_stream = 6'(first_event.stream);
+          m_first_addr   = {first_event.line_addr, 6'd0};
         end
       end
 
@@ -378,6 +409,10 @@ module tb_rim_ras;
       end
       if (write && apb_paddr == OffsetTimeoutBase) begin
         m_timeout_base = strobe_merge({16'd0, m_timeout_base}, apb_pwdata, apb_pstrb) [15:0];
+      end
+      if (write && apb_paddr == OffsetParkedThreshold) begin
+        m_parked_threshold =
+            strobe_merge({16'd0, m_parked_threshold}, apb_pwdata, apb_pstrb) [15:0];
       end
       if (write && apb_paddr == OffsetIrqEnable) begin
         m_irq_enable = strobe_merge({16'd0, m_irq_enable}, apb_pwdata, apb_pstrb) [15:0] &
@@ -493,6 +528,7 @@ module tb_rim_ras;
         end
       end
       if (random.chance(5)) order_ras_fenced = stream_vec_t'(random.next64());
+      if (random.chance(5)) parked_count = trk_count_t'(random.below(NumTrackers + 1));
       if (random.chance(3)) link_state = link_state_e'(random.below(6));
     end
   end
@@ -514,6 +550,8 @@ module tb_rim_ras;
     apb_expect(OffsetIrqStatus, 32'd0, "RegIrqStatus reset");
     apb_expect(OffsetIrqEnable, 32'd0, "RegIrqEnable reset");
     apb_expect(OffsetTimeoutBase, 32'h400, "RegTimeoutBase reset");
+    apb_expect(OffsetParkedThreshold, 32'd0, "RegParkedThreshold reset");
+    apb_expect(OffsetParkedCount, 32'd0, "RegParkedCount with no tracker parked");
     apb_expect(OffsetFirstError, 32'd0, "RegFirstError reset");
     apb_expect(OffsetFirstAddrLow, 32'd0, "RegFirstErrorAddrLow reset");
     apb_expect(OffsetFirstAddrHigh, 32'd0, "RegFirstErrorAddrHigh reset");
@@ -546,9 +584,9 @@ module tb_rim_ras;
   // Access types, strobes and unknown offsets
   task automatic test_access();
     logic [11:0] unknown[8] = '{
-        12'h024,
-        12'h028,
         12'h02C,
+        12'h070,
+        12'h100,
         12'h04C,
         12'h060,
         12'hFFC,
@@ -558,9 +596,13 @@ module tb_rim_ras;
     $display("[%0d] access: read-write registers with random data and strobes", cycle);
     for (int round = 0; round < 40; round++) begin
       logic [11:0] offset;
-      offset = (round % 4 == 0) ? OffsetLinkControl : ((round % 4 == 1) ? OffsetTimeoutBase :
-                                                        ((round % 4 == 2) ? OffsetIrqEnable :
-                                                                            OffsetControl));
+      unique case (round % 5)
+        0: offset = OffsetLinkControl;
+        1: offset = OffsetTimeoutBase;
+        2: offset = OffsetIrqEnable;
+        3: offset = OffsetParkedThreshold;
+        default: offset = OffsetControl;
+      endcase
       // Reserved enable bits are covered by the errors test
       apb_write(
           offset,
@@ -573,7 +615,7 @@ module tb_rim_ras;
     foreach (Offsets[i]) begin
       if (Offsets[i] inside {OffsetId, OffsetBuild, OffsetStatus, OffsetLinkStatus,
                              OffsetFenceLow, OffsetFenceHigh, OffsetFirstAddrLow,
-                             OffsetFirstAddrHigh}) begin
+                             OffsetFirstAddrHigh, OffsetParkedCount}) begin
         apb_write(Offsets[i], 32'hFFFF_FFFF);
         apb_check(Offsets[i]);
       end
@@ -798,6 +840,90 @@ module tb_rim_ras;
                      "undefined_codes: status %h has an undefined bit", data));
   endtask
 
+  // Parked count and its threshold
+  task automatic test_parked();
+    logic [31:0] data;
+    int          events_before;
+
+    $display("[%0d] parked: the count follows rim_trk and a zero threshold", cycle);
+    apb_write(OffsetIrqEnable, 32'(1) << CodeParked);
+    parked_count = 1;
+    @(negedge clk);
+    apb_expect(OffsetParkedCount, 32'd1, "RegParkedCount with one tracker parked");
+    apb_expect(OffsetIrqStatus, 32'(1) << CodeParked, "ERR_PARKED above a zero threshold");
+    apb_expect(OffsetFirstError, 32'h8000_0000 | CodeParked, "ERR_PARKED in the first-error log");
+    apb_expect(OffsetFirstAddrLow, 32'd0, "ERR_PARKED logs no address");
+    rim_check::check(rim_irq == 1'b1, "parked: an enabled ERR_PARKED raises rim_irq");
+
+    $display("[%0d] parked: no second event while the count stays above", cycle);
+    apb_write(OffsetIrqStatus, 32'hFFFF);
+    apb_write(OffsetFirstError, 32'h8000_0000);
+    events_before = parked_events;
+    for (int count = 2; count <= NumTrackers; count = count * 2) begin
+      parked_count = trk_count_t'(count);
+      repeat (3) @(negedge clk);
+    end
+    apb_expect(OffsetParkedCount, 32'(NumTrackers), "RegParkedCount with every tracker parked");
+    apb_expect(OffsetIrqStatus, 32'd0, "no ERR_PARKED while the count stays above");
+    rim_check::check(parked_events == events_before, "parked: the model logged a second event");
+
+    $display("[%0d] parked: the count passes a raised threshold", cycle);
+    parked_count = 0;
+    apb_write(OffsetParkedThreshold, 32'd5);
+    apb_expect(OffsetParkedThreshold, 32'd5, "RegParkedThreshold written");
+    for (int count = 1; count <= 5; count++) begin
+      parked_count = trk_count_t'(count);
+      @(negedge clk);
+    end
+    apb_expect(OffsetIrqStatus, 32'd0, "no ERR_PARKED at the threshold");
+    parked_count = 6;
+    @(negedge clk);
+    apb_expect(OffsetIrqStatus, 32'(1) << CodeParked, "ERR_PARKED one above the threshold");
+    apb_write(OffsetIrqStatus, 32'hFFFF);
+
+    $display("[%0d] parked: back to the threshold and above again", cycle);
+    parked_count = 5;
+    @(negedge clk);
+    parked_count = 7;
+    @(negedge clk);
+    apb_expect(OffsetIrqStatus, 32'(1) << CodeParked, "ERR_PARKED after the count fell back");
+    apb_expect(OffsetOverflow, 32'd1, "the second ERR_PARKED overflows the log");
+    apb_write(OffsetIrqStatus, 32'hFFFF);
+    apb_write(OffsetOverflow, 32'h1);
+
+    $display("[%0d] parked: a threshold written below the count", cycle);
+    apb_write(OffsetParkedThreshold, 32'd7);
+    apb_expect(OffsetIrqStatus, 32'd0, "no ERR_PARKED with the count at the threshold");
+    apb_write(OffsetParkedThreshold, 32'h0006, 4'h1);
+    apb_read(OffsetIrqStatus, data);
+    rim_check::check(data == (32'(1) << CodeParked), $sformatf(
+                     "parked: lowering the threshold below the count gave status %h", data));
+
+    $display("[%0d] parked: ERR_PARKED beside a rim_trk event in one cycle", cycle);
+    apb_write(OffsetIrqStatus, 32'hFFFF);
+    apb_write(OffsetFirstError, 32'h8000_0000);
+    apb_write(OffsetOverflow, 32'h1);
+    parked_count = 0;
+    @(negedge clk);
+    fork
+      begin
+        parked_count = 8;
+        @(negedge clk);
+      end
+      begin
+        source_event[SourceTracker] = make_event(int'(ERR_NDERR));
+        @(negedge clk);
+        source_event[SourceTracker] = '0;
+      end
+    join
+    apb_read(OffsetFirstError, data);
+    rim_check::check(data[31] && data[3:0] == 4'(ERR_NDERR), $sformatf(
+                     "parked: the rim_trk event should fill the log, log %h", data));
+    apb_expect(OffsetOverflow, 32'd1, "ERR_PARKED beside it sets the overflow");
+    apb_check(OffsetIrqStatus);
+    rim_check::check(parked_events > 0, "parked: no ERR_PARKED event was modelled");
+  endtask
+
   // Random accesses against random events, fences and link states
   task automatic test_random(int count);
     $display("[%0d] random: %0d accesses", cycle, count);
@@ -839,6 +965,8 @@ module tb_rim_ras;
     background_on = 1'b0;
     check_first_fields = 1'b0;
     order_ras_fenced = '0;
+    parked_count = '0;
+    parked_events = 0;
     link_state = LINK_DOWN;
     apb_pwrite = 1'b0;
     apb_paddr = '0;
@@ -855,6 +983,7 @@ module tb_rim_ras;
       "test_ras_enable_bits": test_enable_bits();
       "test_ras_errors": test_errors();
       "test_ras_undefined_codes": test_undefined_codes();
+      "test_ras_parked": test_parked();
       "test_ras_random": test_random(4000);
       default: rim_check::check(1'b0, $sformatf("unknown test %s", test_name));
     endcase

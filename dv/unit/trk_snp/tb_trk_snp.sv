@@ -115,6 +115,7 @@ module tb_trk_snp;
   logic                              trk_link_idle;
   logic                              trk_link_lost_pending;
   logic            [           15:0] ras_trk_timeout_base;
+  trk_count_t                        trk_ras_parked_count;
   err_event_t                        trk_ras_error;
   snp_msg_t                          link_snp_snoop;
   logic                              snp_link_snoop_credit;
@@ -189,6 +190,7 @@ module tb_trk_snp;
       .trk_link_idle           (trk_link_idle),
       .trk_link_lost_pending   (trk_link_lost_pending),
       .ras_trk_timeout_base    (ras_trk_timeout_base),
+      .trk_ras_parked_count    (trk_ras_parked_count),
       .trk_ras_error           (trk_ras_error)
   );
 
@@ -284,7 +286,8 @@ module tb_trk_snp;
   int fails_seen = 0;
   int frees_seen = 0;
   int protocol_errors = 0;
-  int parked_seen = 0;
+  int parked_max = 0;
+  int parked_compared = 0;
   int snoop_wb_before_load = 0;
   int snoop_wb_at_load = 0;
   int snoop_wb_loaded = 0;
@@ -1907,9 +1910,10 @@ module tb_trk_snp;
         end
       end
       if (trk_ras_error.code == ERR_PARKED) begin
-        parked_seen++;
+        fail("rim_trk reported ERR_PARKED, which rim_ras raises from the parked count");
       end
     end
+    check_parked_count();
     for (int idx = 0; idx < NumTrackers; idx++) begin
       if (snp_trk_escalate[idx] && trk_order_start_ready[idx] && !shadow_doubt[idx] &&
           !escalated_seen[idx]) begin
@@ -2412,8 +2416,12 @@ module tb_trk_snp;
       end
       default: ;
     endcase
-    if (expect_parking && (parked_seen == 0)) begin
-      fail("no tracker was parked");
+    if (expect_parking && ((parked_max == 0) || (parked_compared == 0))) begin
+      fail($sformatf(
+           "no parked count checked (most parked %0d, checks with a parked tracker %0d)",
+           parked_max,
+           parked_compared
+           ));
     end
     if (snoop_latency_max > SnoopAnswerBound) begin
       fail($sformatf("snoop answered after %0d cycles", snoop_latency_max));
@@ -2427,8 +2435,9 @@ module tb_trk_snp;
     $display("[%0d] snoop credits %0d, queued %0d, snoop unit queue %0d responses %0d pending %0d",
              cycle, snoop_credits, snoop_out.size(), u_snp.queue_count_q, u_snp.resp_count_q,
              u_snp.credit_pending_q);
-    $display("[%0d] grants %0d CompAcks %0d late %0d fails %0d parked %0d, longest snoop %0d",
-             cycle, grants_sent, comp_acks, late_seen, fails_seen, parked_seen, snoop_latency_max);
+    $display("[%0d] grants %0d CompAcks %0d late %0d fails %0d most parked %0d, longest snoop %0d",
+             cycle, grants_sent, comp_acks, late_seen, fails_seen, parked_max, snoop_latency_max);
+    $display("[%0d] parked count checked %0d times with a tracker parked", cycle, parked_compared);
     $display(
         "[%0d] snoops on a write-back: before the data load %0d, at it %0d, loaded %0d, after %0d",
         cycle, snoop_wb_before_load, snoop_wb_at_load, snoop_wb_loaded, snoop_wb_after);
@@ -2452,6 +2461,72 @@ module tb_trk_snp;
       end
     end
     return quiet;
+  endfunction
+
+  // Parked trackers as the home sees them
+  // A free tracker whose four generations all wait for a late response, or
+  // for the CompAck of a late grant, is parked. The design's count follows
+  // a few cycles later, so it is compared once the model has held still.
+  localparam int unsigned ParkedSettleCycles = 8;
+
+  int parked_model = 0;
+  int parked_model_age = 0;
+
+  function automatic int model_parked_count();
+    bit [NumGens-1:0] pending[NumTrackers];
+    int               count;
+    foreach (pending[idx]) begin
+      pending[idx] = '0;
+    end
+    foreach (home_requests[position]) begin
+      pending[home_requests[position].idx][home_requests[position].gen] = 1'b1;
+    end
+    foreach (rsp_out[position]) begin
+      int tag;
+      if (rsp_out[position].msg.opcode != RSP_CREDIT_GRANT) begin
+        tag = int'(rsp_out[position].msg.txn_id);
+        pending[tag%NumTrackers][tag/NumTrackers] = 1'b1;
+      end
+    end
+    foreach (dat_out[position]) begin
+      int tag;
+      tag = int'(dat_out[position].line.header.txn_id);
+      pending[tag%NumTrackers][tag/NumTrackers] = 1'b1;
+    end
+    foreach (open_acks[tag]) begin
+      pending[tag%NumTrackers][tag/NumTrackers] = 1'b1;
+    end
+    count = 0;
+    for (int idx = 0; idx < NumTrackers; idx++) begin
+      if ((trk_seq[idx] < 0) && (&pending[idx])) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic void check_parked_count();
+    int model;
+    model = model_parked_count();
+    if (model == parked_model) begin
+      parked_model_age++;
+    end else begin
+      parked_model = model;
+      parked_model_age = 0;
+    end
+    if ((parked_model_age >= ParkedSettleCycles) && !link_reset && !link_drain) begin
+      if (int'(trk_ras_parked_count) != parked_model) begin
+        fail($sformatf(
+             "parked count %0d, %0d trackers parked at the home", trk_ras_parked_count, parked_model
+             ));
+      end
+      if (parked_model > 0) begin
+        parked_compared++;
+      end
+    end
+    if (int'(trk_ras_parked_count) > parked_max) begin
+      parked_max = int'(trk_ras_parked_count);
+    end
   endfunction
 
   // Lost lines at a link reset that does not wait for idle
