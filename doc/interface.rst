@@ -566,6 +566,9 @@ cycle.
      - Free. The write may become visible before the read is performed.
    * - A read and a write of different lines, different streams
      - Free.
+   * - New requests of a read and a write waiting for REQ in one cycle
+     - Placed by tracker index in round-robin order, whatever their kinds, as
+       given under request issue in :doc:`spec_coherent_port`.
    * - Two reads of one line
      - Performed in arrival order. Their R order follows the ID rules below.
    * - Bursts of one AWID, any streams

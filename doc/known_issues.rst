@@ -81,13 +81,6 @@ The ECC tests wait a fixed 40 cycles after the row is complete before they
 flip the bits. A later row write would make the tests fail rather than pass
 wrongly.
 
-Open questions
---------------
-
-* The order in which rim_req places new reads and new writes in its REQ
-  slots is not specified, so test_read_flood_write_progress allows four
-  cycles of slack in its bound.
-
 Missed or unmeasured targets
 ----------------------------
 

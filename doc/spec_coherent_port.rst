@@ -567,6 +567,21 @@ requests are credited and offers the flit. A request therefore reaches REQ one
 cycle after its tracker asks for it, and with a REQ credit in every cycle the
 bridge sends two requests per cycle.
 
+New requests form one class whatever their opcode. A ReadOnce, ReadUnique,
+MakeUnique, WriteBackFull, WritePtl or Evict is placed only by its tracker
+index, so a new read never waits for a new write because it is a read, and
+the reverse. The class is served in round-robin order of tracker index,
+starting with the tracker after the one whose new request was sent last, and
+the cycle in which a tracker asked does not count. A new request is
+therefore picked in the cycle it asks, and sent in the next, whenever at most
+one other new request is picked ahead of it in that order and no credited
+resend or re-acquisition takes a slot. Reads of streams that have no write
+in their lists are released at allocation, and allocation takes one piece
+per cycle (see :doc:`spec_trackers`), so a flood of such reads makes at most
+one ReadOnce ask in any cycle. A write's new request among them is then sent
+in the cycle after it asks, as it would be with no reads, while a REQ credit
+is free in every cycle.
+
 The pick stage works from registered copies of two per-home facts, whether a
 kept grant is available and whether a refused tracker waits there. These rules
 keep the grant count exact across the two stages.

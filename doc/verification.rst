@@ -84,7 +84,8 @@ Unit testbenches
        (test_fail_snoop)
    * - ``test-snp``, ``test-req``
      - the line CAM and snoop flow with the snoops still to answer, and the
-       oldest-first and kept-grant rules
+       oldest-first and kept-grant rules and the placement of new reads and
+       writes by tracker index
    * - ``test-order``
      - stream and pair lists, relaxed writes, reads, fences, burst records and
        per-ID B order, B held for the burst's last W beat, also after a link
@@ -312,8 +313,9 @@ after the first WriteBack data flit must get SnpResp.
    * - ``test_read_flood_write_progress``
      - Large
      - Writes issued during continuous 4 KB reads from eight other streams
-       reach MakeUnique within the unloaded time plus the starvation limit
-       and four cycles, and get their B while the reads go on. The test
+       reach MakeUnique within the unloaded time plus the starvation limit,
+       since REQ places them among the ReadOnce by tracker index, and get
+       their B while the reads go on. The test
        fails if the reads did not take at least 0.9 allocations per cycle.
 
 Design-gap tests

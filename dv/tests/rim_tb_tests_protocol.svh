@@ -1589,9 +1589,9 @@ class test_read_flood_write_progress extends rim_tb_proto_test;
     e = watch.last(WIRE_REQ, REQ_READ_ONCE);
     flood_end = (e == null) ? 0 : e.cycle;
 
-    // Four lost cycles, one allocation, and REQ arbitration, whose order
-    // between new reads and writes the specification leaves free
-    bound = baseline_worst + WriteStarveLimit + 4;
+    // Only the allocation cycles lost to reads add to the unloaded time,
+    // because REQ places a new write among the ReadOnce by tracker index
+    bound = baseline_worst + WriteStarveLimit;
     rim_tb_log::info($sformatf(
                      "flooded write: AW accepted to MakeUnique in at most %0d cycles (unloaded %0d, bound %0d), %0.3f ReadOnce per cycle meanwhile, last B at %0d, flood ended at %0d",
                      worst,

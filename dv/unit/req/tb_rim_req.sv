@@ -604,6 +604,9 @@ module tb_rim_req;
     end
   endtask
 
+  localparam int MixedFirst = NumTrackers / 2;
+  localparam int MixedRequests = 8;
+
   task automatic run_directed();
     home_t home;
     int    first;
@@ -729,6 +732,38 @@ module tb_rim_req;
     step();
     rim_check::check(state[first] == TRACKER_OUT && !sent_credited[first],
                      "grant kept across a link reset");
+    finish_outstanding();
+
+    // New reads and writes share one round-robin order
+    $display("[%0d] directed: new reads and writes placed by tracker index", cycle);
+    plan_ready = 1'b0;
+    for (int k = 0; k < MixedRequests; k++) begin
+      req_opcode_e mixed;
+      unique case (k % 4)
+        0: mixed = REQ_READ_ONCE;
+        1: mixed = REQ_MAKE_UNIQUE;
+        2: mixed = REQ_WRITE_BACK_FULL;
+        default: mixed = REQ_READ_UNIQUE;
+      endcase
+      set_want(MixedFirst + k, home_line(home_t'(k), 20 + k), mixed, 1'b0);
+    end
+    repeat (3) step();
+    plan_ready = 1'b1;
+    repeat (MixedRequests) step();
+
+    // Check that each flit took the next two trackers, whatever their kinds
+    for (int k = 0; k < MixedRequests; k++) begin
+      rim_check::check(
+          state[MixedFirst+k] == TRACKER_OUT &&
+              last_sent[MixedFirst+k] == last_sent[MixedFirst] + k / 2,
+          $sformatf(
+          "tracker %0d (%s) sent at %0d, expected %0d",
+          MixedFirst + k,
+          opcode[MixedFirst+k].name(),
+          last_sent[MixedFirst+k],
+          last_sent[MixedFirst] + k / 2
+          ));
+    end
     finish_outstanding();
   endtask
 
