@@ -51,7 +51,8 @@ Error cases
      - SLVERR
      - ``ERR_READ_TIMEOUT``
    * - Write-back or Evict timeout
-     - Reported only. The tracker keeps its data and waits.
+     - Reported only. The tracker keeps its data and waits. During a link
+       drain its line is stranded (see `Stranded lines`_).
      - none
      - ``ERR_WB_TIMEOUT``
    * - Late response
@@ -232,10 +233,8 @@ these is a link protocol violation.
 * A response other than Comp to an Evict, a RetryAck included, because the
   home never refuses an Evict.
 * A RetryAck to a WriteBackFull, because the home never refuses a
-  WriteBackFull. The WriteBackFull is not sent again. Its committed line
-  stays with the tracker, which answers a snoop with it, and the line is
-  logged as ``ERR_LOST_LINE`` at the link reset if no snoop has taken it
-  (see `Link drain and reset`_).
+  WriteBackFull. The WriteBackFull is not sent again, and its committed line
+  is stranded (see `Stranded lines`_).
 
 The mesh's obligations on credits and on the link acknowledge, given in
 :doc:`spec_coherent_port`, are not checked.
@@ -265,7 +264,8 @@ While the link is in ``LINK_DRAIN`` the bridge behaves as follows.
 The drain ends when all of these hold, or when the drain timeout has passed
 since it began.
 
-* No tracker waits for the mesh or holds a line.
+* No tracker waits for the mesh or holds a line, except for stranded lines
+  (see `Stranded lines`_).
 * Every snoop or write-back line that the line buffer has accepted has been
   sent, the last flit of a Small-build line included.
 * Every snoop whose SNP flit arrived while the link was in ``LINK_UP`` or
@@ -277,14 +277,10 @@ since it began.
   link.
 
 A mesh that keeps sending snoops keeps the drain going until the drain
-timeout ends it. A parity error can drop the only response a tracker waits
-for, such as the CompDBIDResp of a WriteBackFull. Such a tracker never becomes
-idle, and only the drain timeout ends the drain, so set ``drain_timeout`` no
-longer than your system can wait for the link. The timeout is
-``drain_timeout`` in ``RegLinkControl`` times 256 cycles, and zero waits
-without a timeout. The bridge then drops ``rim_mesh_link_req`` and waits in
-``LINK_DEACTIVATE`` for the acknowledge to fall, and the link reset in
-``LINK_RESET`` follows.
+timeout ends it. The timeout is ``drain_timeout`` in ``RegLinkControl`` times
+256 cycles, and zero waits without a timeout. The bridge then drops
+``rim_mesh_link_req`` and waits in ``LINK_DEACTIVATE`` for the acknowledge to
+fall, and the link reset in ``LINK_RESET`` follows.
 
 * Credits, receive buffers, the snoop queue, kept CreditGrants, retry lists
   and tag generation marks are cleared, and parked trackers return to the free
@@ -315,3 +311,37 @@ software clears each fence.
 
 While ``hold_down`` keeps the link in ``LINK_DOWN``, each new AW and AR is
 accepted and answered with SLVERR at once, without reaching the mesh.
+
+Stranded lines
+~~~~~~~~~~~~~~
+
+A link error can take away the only response that a tracker waits for. A
+flit with bad parity is dropped whole, a CompDBIDResp with a response error
+is dropped as a protocol violation, and a RetryAck to a WriteBackFull ends
+the wait without the CompDBIDResp. A tracker in ``TRK_WRITE_BACK`` or
+``TRK_EVICT`` then strands its line instead of holding the drain.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - When the line is stranded
+   * - RetryAck to a WriteBackFull
+     - at once, whether or not the drain has begun
+   * - Write-back or Evict wait timed out (``ERR_WB_TIMEOUT``)
+     - when the drain begins, or at the timeout if the drain is already on
+
+A stranded tracker stays in its state. It sends nothing, and a snoop still
+takes a committed line with SnpRespData. It no longer counts as waiting for
+the mesh, so the drain ends without it. A response that still arrives for its
+tag is taken as usual and ends the stranding. At the link reset a committed
+line that no snoop has taken is logged as ``ERR_LOST_LINE`` and its stream
+is fenced, as for any committed line that was not written back. A stranded
+Evict holds no line and ends at the link reset.
+
+A lost CompDBIDResp or Evict Comp therefore holds the drain until the wait
+times out (see completion timers in :doc:`spec_trackers`), or until the drain
+timeout if that comes first. With both ``RegTimeoutBase`` and
+``drain_timeout`` at zero, such a drain does not end, so keep at least one of
+them set.

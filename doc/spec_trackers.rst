@@ -68,7 +68,8 @@ Tracker states
    * - ``TRK_COMMITTED``
      - The piece is committed and its WriteBackFull is not yet sent.
    * - ``TRK_WRITE_BACK``
-     - WriteBackFull is sent and it waits for CompDBIDResp.
+     - WriteBackFull is sent and it waits for CompDBIDResp, or holds its
+       stranded line (see stranded lines in :doc:`spec_errors`).
    * - ``TRK_WB_DATA``
      - CompDBIDResp has arrived and the WriteBack data, valid or cancelled,
        is being sent.
@@ -414,12 +415,13 @@ same path as every other unexpected message, which starts the link drain (see
 :doc:`spec_errors`). The Evict is not sent again, and the tracker goes to
 ``TRK_DONE``, so the drain does not wait for a Comp that will not come.
 
-The home never refuses a WriteBackFull either. A RetryAck to it is left
-unused by the tracker in ``TRK_WRITE_BACK`` and reported as an unexpected
-message, and the WriteBackFull is not sent again. The tracker stays in
-``TRK_WRITE_BACK`` with its committed line, so a snoop can still take the
-line with SnpRespData. The drain then ends only by its timeout, and at the
-link reset the line is logged as lost unless a snoop has taken it.
+The home never refuses a WriteBackFull either. A RetryAck to it is reported
+as a link protocol violation in the same way, and the WriteBackFull is not
+sent again. The tracker stays in ``TRK_WRITE_BACK`` with its committed line,
+which is now stranded. A snoop can still take the line with SnpRespData, the
+drain does not wait for the tracker, and at the link reset the line is logged
+as lost unless a snoop has taken it (see stranded lines in
+:doc:`spec_errors`).
 
 Tags and generations
 --------------------
@@ -471,7 +473,9 @@ cycle as the timeout is taken and the timeout is dropped.
      - As above for its kind, but nothing is marked.
    * - ``TRK_WRITE_BACK`` or ``TRK_EVICT``
      - Logged once as ``ERR_WB_TIMEOUT`` and nothing else. The tracker keeps
-       its data and goes on waiting without a timer.
+       its data and goes on waiting without a timer. During a link drain the
+       timed-out wait no longer holds the drain (see stranded lines in
+       :doc:`spec_errors`).
 
 An escalated write that times out after its WritePtl data was sent may still be
 performed by the home, even though the write is answered with SLVERR.

@@ -76,12 +76,15 @@ Unit testbenches
        that writes each row only at its reported fill, with snoops and
        commits next to the fill write (test_fill_race), a refused Evict
        that starts the drain (test_evict_retry), a refused WriteBackFull
-       whose line is then logged lost (test_write_back_retry), and a drain
-       that times out while the link holds a supplied line's SnpRespData
-       (test_drain_supply_lost)
-       that starts the drain (test_evict_retry), and order failures held back
-       until a snoop of the same tracker comes in their cycle
-       (test_fail_snoop)
+       whose line is logged lost at a drain cut short
+       (test_write_back_retry) or at a drain that ends on its own with every
+       timeout off (test_write_back_retry_idle), a dropped CompDBIDResp
+       whose wait times out during the drain (test_write_back_drop), a
+       drain that times out while the link holds a supplied line's
+       SnpRespData (test_drain_supply_lost), order failures held back until
+       a snoop of the same tracker comes in their cycle (test_fail_snoop),
+       and in every test the parked count against the trackers whose four
+       generations all wait at the home model (most of all in test_park)
    * - ``test-snp``, ``test-req``
      - the line CAM and snoop flow with the snoops still to answer, and the
        oldest-first and kept-grant rules and the placement of new reads and
@@ -391,6 +394,38 @@ current design is named in ``dv/cases/known_failures.txt``.
        offset. Each time both events must be in ``RegIrqStatus``, the
        first-error log must hold one of them with ``RegErrorOverflow`` set,
        and the link is drained and reset once.
+
+Stranded-line tests
+~~~~~~~~~~~~~~~~~~~
+
+These directed tests in ``dv/tests/rim_tb_tests_stranded.svh`` show that a
+link drain ends when a committed line can no longer be written back. Each
+turns the drain timeout off, and a write of another stream waits 120 cycles
+for its grant when the drain starts. The line must be logged as
+``ERR_LOST_LINE`` with its stream fenced, the waiting write fails and fences
+its stream, and writes after the restart and after the fence clears complete
+as the fences require.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 12 56
+
+   * - Test
+     - Builds
+     - What it shows
+   * - ``test_write_back_retry_drain``
+     - Large, Small
+     - The home answers the WriteBackFull with RetryAck, and
+       ``RegTimeoutBase`` is zero, so only the stranding of the refused line
+       can end the drain. The link must go down within 1,000 cycles of the
+       WriteBackFull, which is never sent again.
+   * - ``test_compdbidresp_drop_drain``
+     - Large, Small
+     - The home answers the WriteBackFull with a response error on its
+       CompDBIDResp, which the bridge drops. ``RegTimeoutBase`` is 100, and
+       the link must go down after the write-back wait times out, from 200
+       to 400 cycles after the WriteBackFull, and ``ERR_WB_TIMEOUT`` must be
+       logged as well.
 
 In every test the homes also check that each snoop whose flit arrived while
 ``rim_mesh_link_req`` was high is answered before the request falls, and

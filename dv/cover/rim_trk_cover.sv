@@ -214,6 +214,19 @@ module rim_trk_cover
   escalate_of_atomic :
   cover property (@(posedge clk) disable iff (!rst_n) escalate_atomic);
 
+  // A committed line stranded in its write-back
+  logic stranded_write_back;
+
+  always_comb begin
+    stranded_write_back = 1'b0;
+    for (int i = 0; i < NumTrackers; i++) begin
+      stranded_write_back |= (entry_out[i].state == TRK_WRITE_BACK) && entry_out[i].stranded;
+    end
+  end
+
+  stranded_line :
+  cover property (@(posedge clk) disable iff (!rst_n) stranded_write_back);
+
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
 

@@ -92,6 +92,7 @@ class rim_tb_hline;
 
   // Protocol faults of this line's home and what it received
   int unsigned evict_retries;
+  int unsigned write_back_retries;
   int unsigned write_ptls_seen;
   rim_pkg::line_poison_t write_ptl_poison;
 endclass
@@ -769,6 +770,21 @@ class rim_tb_home;
         end
         tags[tag].wbf_seen = 1'b1;
         write_backs++;
+
+        // Refuse the WriteBackFull, which a home never does
+        if (ln.write_back_retries > 0) begin
+          ln.write_back_retries--;
+          rim_tb_log::info($sformatf(
+                           "home: RetryAck to the WriteBackFull of tag 0x%0h for %s",
+                           tag,
+                           rim_tb_line_name(
+                               m.line_addr
+                           )
+                           ));
+          send_rsp_at(rim_tb_log::now + cfg.retry_latency, make_rsp(
+                      rim_pkg::RSP_RETRY_ACK, m.home, tag, OUT_PLAIN));
+          return;
+        end
         begin
           rim_tb_rsp_out o;
           o = make_rsp(rim_pkg::RSP_COMP_DBID, m.home, tag, OUT_DBID);

@@ -14,6 +14,7 @@ package rim_tb_test_pkg;
   typedef class rim_tb_stress_factory;
   typedef class rim_tb_gaps_factory;
   typedef class rim_tb_holes_factory;
+  typedef class rim_tb_stranded_factory;
 
   `include "rim_tb_tests.svh"
   `include "rim_tb_tests_errors.svh"
@@ -22,6 +23,7 @@ package rim_tb_test_pkg;
   `include "rim_tb_tests_stress.svh"
   `include "rim_tb_tests_gaps.svh"
   `include "rim_tb_tests_holes.svh"
+  `include "rim_tb_tests_stranded.svh"
 
   /* verilator lint_on WIDTHTRUNC */
   /* verilator lint_on WIDTHEXPAND */

@@ -387,6 +387,7 @@ module rim_trk_array
 
       unique case (q.state)
         TRK_FREE, TRK_CHAINED, TRK_WAIT_ORDER, TRK_READ_DATA, TRK_DONE: busy_out[index] = 1'b0;
+        TRK_WRITE_BACK, TRK_EVICT: busy_out[index] = !q.stranded;
         default: busy_out[index] = 1'b1;
       endcase
       if ((q.ack != ACK_NONE) || q.wb_inflight || late_ack_of(

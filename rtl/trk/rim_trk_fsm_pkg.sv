@@ -76,7 +76,8 @@ package rim_trk_fsm_pkg;
 
     // Completion timer
     unique case (q.state)
-      TRK_WAIT_GRANT, TRK_RETRY_WAIT, TRK_WRITE_BACK, TRK_EVICT: v.timed = !q.timeout_logged;
+      TRK_WAIT_GRANT, TRK_RETRY_WAIT, TRK_WRITE_BACK, TRK_EVICT:
+      v.timed = !q.timeout_logged && !q.stranded;
       TRK_WRITE_PTL: v.timed = (q.phase != PTL_DATA);
       default: v.timed = 1'b0;
     endcase
@@ -172,6 +173,7 @@ package rim_trk_fsm_pkg;
           d.wb_cancel = 1'b0;
           d.wb_inflight = 1'b0;
           d.timeout_logged = 1'b0;
+          d.stranded = 1'b0;
           d.reacquire = 1'b0;
           d.started = 1'b0;
           d.flushed = 1'b0;
@@ -448,19 +450,34 @@ package rim_trk_fsm_pkg;
       end
 
       // WriteBackFull outstanding
-      // The home never refuses a WriteBackFull. A RetryAck is left unused, so
-      // it is reported as unexpected, and the line stays here for a snoop.
+      // The home never refuses a WriteBackFull, so a RetryAck is reported as
+      // a protocol violation and strands the committed line here, where a
+      // snoop can still take it. A stranded tracker no longer holds the drain,
+      // and the link reset logs its line as lost.
       TRK_WRITE_BACK: begin
         if (v.rsp_valid) begin
           if (v.rsp_opcode == RSP_COMP_DBID) begin
-            rsp_used  = 1'b1;
-            rsp_error = (v.rsp_err != RESP_OK);
-            d.state   = TRK_WB_DATA;
+            rsp_used   = 1'b1;
+            rsp_error  = (v.rsp_err != RESP_OK);
+            d.state    = TRK_WB_DATA;
+            d.stranded = 1'b0;
+          end else if (v.rsp_opcode == RSP_RETRY_ACK) begin
+            rsp_used   = 1'b1;
+            rsp_error  = 1'b1;
+            d.stranded = 1'b1;
           end
         end else if (v.timeout) begin
           d.timeout_logged = 1'b1;
           new_err = ERR_WB_TIMEOUT;
         end
+
+        // Give up a timed-out wait in a drain
+        // A link error can drop the CompDBIDResp, and nothing else would end
+        // the drain when its timeout is off.
+        if (sh.drain && d.timeout_logged && (d.state == TRK_WRITE_BACK)) begin
+          d.stranded = 1'b1;
+        end
+
         if (ev.snoop && !q.wb_cancel) begin
           snoop_answer.result = SNOOP_SUPPLY_WB_SENT;
           d.wb_cancel = 1'b1;
@@ -556,6 +573,11 @@ package rim_trk_fsm_pkg;
         end else if (v.timeout) begin
           d.timeout_logged = 1'b1;
           new_err = ERR_WB_TIMEOUT;
+        end
+
+        // Give up a timed-out wait in a drain
+        if (sh.drain && d.timeout_logged && (d.state == TRK_EVICT)) begin
+          d.stranded = 1'b1;
         end
       end
 

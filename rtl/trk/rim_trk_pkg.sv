@@ -125,6 +125,7 @@ package rim_trk_pkg;
     logic                    wb_inflight;
     logic                    fill_pending;
     logic                    timeout_logged;
+    logic                    stranded;
     logic                    reacquire;
     logic                    started;
     logic                    flushed;

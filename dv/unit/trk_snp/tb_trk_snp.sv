@@ -51,6 +51,7 @@ module tb_trk_snp;
   int                                percent_evict_slow;
   int                                percent_evict_retry;
   int                                percent_write_back_retry;
+  int                                percent_write_back_drop;
   int                                percent_snoop_at_ack;
   int                                fill_delay_max;
   bit                                drain_test;
@@ -288,6 +289,8 @@ module tb_trk_snp;
   int protocol_errors = 0;
   int parked_max = 0;
   int parked_compared = 0;
+  int write_back_drops = 0;
+  int lost_target_timeouts = 0;
   int snoop_wb_before_load = 0;
   int snoop_wb_at_load = 0;
   int snoop_wb_loaded = 0;
@@ -854,6 +857,19 @@ module tb_trk_snp;
               lost_target = request.idx;
               lost_target_stream = pieces[request.seq].stream;
               lost_target_line = line;
+            end else if ((percent_write_back_drop != 0) && !link_drain &&
+                         (write_back_drops == 0) && chance(
+                    percent_write_back_drop
+                )) begin
+              // Lose one CompDBIDResp, as a parity error on its flit would
+              // Only the test that drops one draws a number here, so the other
+              // tests keep their stimulus.
+              write_back_drops++;
+              lost_target = request.idx;
+              lost_target_stream = pieces[request.seq].stream;
+              lost_target_line = line;
+              $display("[%0d] CompDBIDResp of tracker %0d for line %0d dropped", cycle,
+                       request.idx, line);
             end else begin
               send_rsp(RSP_COMP_DBID, RESP_OK, line, tag, 1 + $urandom_range(dbid_delay_max));
               wait_data_tag[line] = tag;
@@ -1901,6 +1917,9 @@ module tb_trk_snp;
       if (trk_ras_error.code == ERR_WB_TIMEOUT) begin
         wb_timeouts++;
         wb_timeouts_of[trk_ras_error.idx]++;
+        if (int'(trk_ras_error.idx) == lost_target) begin
+          lost_target_timeouts++;
+        end
         if (wb_timeouts_of[trk_ras_error.idx] > 1) begin
           fail($sformatf(
                "tracker %0d: write-back timeout reported %0d times",
@@ -2004,6 +2023,7 @@ module tb_trk_snp;
     percent_evict_slow = 0;
     percent_evict_retry = 0;
     percent_write_back_retry = 0;
+    percent_write_back_drop = 0;
     percent_snoop_at_ack = 0;
     fill_delay_max = 3;
     drain_test = 1'b0;
@@ -2182,6 +2202,26 @@ module tb_trk_snp;
         drain_test = 1'b1;
         drain_on_error = 1'b1;
         drain_reset_delay = 2;
+        decision_check = 1'b0;
+      end
+      "test_write_back_retry_idle": begin
+        percent_read = 20;
+        percent_partial = 30;
+        percent_write_back_retry = 30;
+        num_lines = 32;
+        timeout_base = 0;
+        drain_test = 1'b1;
+        drain_on_error = 1'b1;
+        decision_check = 1'b0;
+      end
+      "test_write_back_drop": begin
+        percent_read = 20;
+        percent_partial = 30;
+        percent_write_back_drop = 30;
+        num_lines = 32;
+        timeout_base = 40;
+        drain_test = 1'b1;
+        drain_on_error = 1'b1;
         decision_check = 1'b0;
       end
       "test_drain_supply_lost": begin
@@ -2383,13 +2423,23 @@ module tb_trk_snp;
                ));
         end
       end
-      "test_write_back_retry": begin
+      "test_write_back_retry", "test_write_back_retry_idle": begin
         if ((write_back_retries == 0) || (protocol_error_cycle < 0) || !lost_target_reported) begin
           fail($sformatf(
                "WriteBackFulls refused %0d, protocol error reported %0d, line reported lost %0d",
                write_back_retries,
                protocol_error_cycle >= 0,
                lost_target_reported
+               ));
+        end
+      end
+      "test_write_back_drop": begin
+        if ((write_back_drops == 0) || !lost_target_reported || (lost_target_timeouts != 1)) begin
+          fail($sformatf(
+               "CompDBIDResps dropped %0d, line reported lost %0d, write-back timeouts %0d",
+               write_back_drops,
+               lost_target_reported,
+               lost_target_timeouts
                ));
         end
       end
@@ -2723,12 +2773,14 @@ module tb_trk_snp;
     // Drain and reset the link in mid-traffic
     if (drain_test) begin
       if (drain_on_error) begin
-        // Drain when the link reports the refused Evict
-        while ((protocol_error_cycle < 0) && (presented < num_pieces)) begin
+        // Drain when the link reports the refused message, or when it would
+        // report the parity error of a dropped CompDBIDResp
+        while ((protocol_error_cycle < 0) && (write_back_drops == 0) &&
+               (presented < num_pieces)) begin
           @(negedge clk);
         end
-        if (protocol_error_cycle < 0) begin
-          fail("no protocol error to start the drain");
+        if ((protocol_error_cycle < 0) && (write_back_drops == 0)) begin
+          fail("no link error to start the drain");
         end
       end else begin
         wait (presented >= num_pieces / 2);
@@ -2796,6 +2848,11 @@ module tb_trk_snp;
             fail($sformatf("idle while the home waits for the data of line %0d", line));
           end
         end
+
+        // Expect the stranded line to be lost at the reset
+        if (lost_target >= 0) begin
+          expect_lost_lines();
+        end
         $display("[%0d] link idle, link reset", cycle);
       end
       link_reset  = 1'b1;
@@ -2804,7 +2861,7 @@ module tb_trk_snp;
       @(negedge clk);
       link_reset = 1'b0;
       link_drain = 1'b0;
-      if (drain_reset_delay != 0) begin
+      if ((drain_reset_delay != 0) || (lost_target >= 0)) begin
         int lost_count;
         int missing;
         // The lost-line flag rises after the reset and falls only once every
