@@ -213,22 +213,17 @@ Testbench weaknesses
   no test delays a write's grant past its timeout and then sends it. Write
   timeouts in test_random_stress use grants that never come, which only a
   link reset ends.
-* ``dv/mutants/run_mutants.py`` applies a row's fault at the drawn line
-  number when the drawn text is there, and otherwise at the nearest line
-  that holds it. A row whose statement has moved can therefore fault another
-  statement with the same text, as row M31 now does. The other rows were not
-  checked for this.
 * The rim_ras testbench leaves ``ras_order_fence_set`` unconnected, so
   neither the unit test nor the netlist test of rim_ras checks that output.
 
 Surviving mutants
 -----------------
 
-These deliberate test bugs from the mutant table survive the unit test named
-in their row. No test kills them, and neither has been proved equivalent to
-the design.
-They are named in ``dv/mutants/known_survivors.txt``, so ``make mutants``
-reports them without failing, while any other survivor fails the run.
+This deliberate test bug from the mutant table survives the unit test named
+in its row. No test kills it, and it has not been proved equivalent to the
+design. It is named in ``dv/mutants/known_survivors.txt``, so
+``make mutants`` reports it without failing, while any other survivor fails
+the run.
 
 .. list-table::
    :header-rows: 1
@@ -241,23 +236,3 @@ reports them without failing, while any other survivor fails the run.
        after reset. This changes only the order of R beats of different IDs,
        which the interface leaves free, so no test written from the
        specification can see it. It is not equivalent cycle by cycle.
-   * - M31
-     - rim_trk leaves a read unmarked as failed in the step that fails it
-       (``act_read_fail``). That step also sends the read to
-       ``TRK_READ_DATA`` or ``TRK_DONE`` and queues its SLVERR answer from
-       ``rd_reported``, and in those two states nothing reads ``failed``.
-       A late response finds its generation marked, a RetryAck or grant
-       finds no request outstanding, and allocation clears the flag before
-       the tracker is used again, so the fault changes no output and no
-       test written from the specification can see it.
-       ``prove_equivalent.py`` on ``rim_trk_array`` in the Small build was
-       stopped undecided after 25 minutes, still cutting the design into
-       partitions. A proof that matches registers one cycle deep would not
-       decide it anyway, because the flag's register differs between the two
-       designs. The table's two waivers are spent.
-       Later edits of rim_trk_array.sv put the same text, ``d.failed =
-       1'b1;``, of the Evict step at the row's line 168, and the runner
-       applies the fault where the drawn text is found, so ``make mutants``
-       now faults the Evict step, which test_grant_errors kills. The drawn
-       statement of the read-fail step is unchanged and still survives, so
-       the row stays named here.

@@ -1002,7 +1002,12 @@ wall-clock time-out counts as no kill, while the cycle watchdog of a
 testbench does. Row M25 left the table when its line was removed as dead
 code, because no response can reach an Evict's cancel flag once a RetryAck
 to an Evict is a link protocol violation, and row M31 was drawn in its place
-from the data lines of rim_trk. The product RTL is never changed. The mutant builds leave out
+from the data lines of rim_trk. Row M31 left in turn when its statement, which
+marked a read as failed in the step that sends it to ``TRK_READ_DATA`` or
+``TRK_DONE``, was removed as redundant, because nothing reads that flag in
+those states. Row M32 was drawn in its place, again from the data lines of
+rim_trk. A new row takes the id after the highest one the table has ever
+held, so no id is used twice. The product RTL is never changed. The mutant builds leave out
 coverage (``RIM_COVERAGE=0``), which only slows them. The rows of rim_link were drawn
 before rim_link had a testbench of its own and name the top-level test, so
 ``make mutants`` runs them against ``test-link-small``. rim_ras has no row.
@@ -1052,8 +1057,23 @@ all, so two cores need about 23 minutes.
      - 1
      - 15 s
 
-Edits above a drawn line move it. The script then applies the fault to the
-nearest line that still holds the drawn text and names the line it used.
+Edits above a drawn line move it. The runner applies a fault only at the
+line that the table gives, and a row whose line no longer holds the drawn
+text fails without a verdict, since another line with the same text may be
+another statement. After an edit you bring the line numbers up to date with
+the generator, which follows each row's line through ``git diff`` from the
+commit that gave the row its number, and takes out a row whose line is gone.
+
+.. code-block:: sh
+
+   python3 dv/mutants/draw_mutants.py --renumber
+
+A row that leaves is replaced by a new draw of the same unit and class, for
+example as follows for a data row of rim_trk.
+
+.. code-block:: sh
+
+   python3 dv/mutants/draw_mutants.py --units trk=test-trk_snp-small --count 1 --kind data
 
 A surviving mutant is either killed by a new test, proved equivalent to the
 design, or named in ``dv/mutants/known_survivors.txt`` and in

@@ -3,6 +3,7 @@
 
 import argparse
 import csv
+import io
 import pathlib
 import random
 import re
@@ -67,24 +68,119 @@ def mutate(text, rng):
     return None
 
 
+def git(*args):
+    """Return the output of a git command."""
+    return subprocess.run(["git", *args], capture_output=True, text=True, check=True).stdout
+
+
+def table_history(table):
+    """Return (commit, rows by id) for every commit that changed the table, oldest first."""
+    history = []
+    for commit in git("log", "--format=%H", "--reverse", "--", str(table)).split():
+        text = git("show", f"{commit}:{table}")
+        rows = {row["id"]: row for row in csv.DictReader(io.StringIO(text), delimiter="\t")}
+        history.append((commit, rows))
+    return history
+
+
+def numbered_since(history, row):
+    """Return the oldest commit since which the table has given the row its present line."""
+    since = None
+    for commit, rows in reversed(history):
+        past = rows.get(row["id"])
+        if past is None or any(past[key] != row[key] for key in ("file", "line", "old")):
+            break
+        since = commit
+    return since
+
+
+def follow_line(commit, path, number):
+    """Return where a line of a file at a commit is now, or None if it changed."""
+    shift = 0
+    for hunk in re.finditer(r"^@@ -(\d+)(?:,(\d+))? \+\d+(?:,(\d+))? @@",
+                            git("diff", "-U0", commit, "--", path), re.M):
+        old_start = int(hunk.group(1))
+        old_count = int(hunk.group(2) or 1)
+        new_count = int(hunk.group(3) or 1)
+        if old_count == 0:
+            if old_start < number:
+                shift += new_count
+        elif old_start + old_count - 1 < number:
+            shift += new_count - old_count
+        elif old_start <= number:
+            return None
+    return number + shift
+
+
+def renumber(table, rows):
+    """Move every row to the line that its drawn statement holds now."""
+    history = table_history(table)
+    gone = []
+    for row in rows:
+        since = numbered_since(history, row)
+        if since is None:
+            print(f"renumber: {row['id']} is not in the committed table, commit it first")
+            return None
+        drawn = git("show", f"{since}:{row['file']}").splitlines()
+        number = int(row["line"])
+        if number > len(drawn) or row["old"] not in drawn[number - 1]:
+            print(f"renumber: {row['id']} {row['file']}:{number} did not hold its text "
+                  f"at {since[:7]}, where the table gave it that line")
+            return None
+        now = follow_line(since, row["file"], number)
+        lines = pathlib.Path(row["file"]).read_text().splitlines()
+        if now is None or now > len(lines) or row["old"] not in lines[now - 1]:
+            print(f"renumber: {row['id']} {row['file']}:{number}: the drawn line is gone")
+            gone.append(row["id"])
+            continue
+        if now != number:
+            print(f"renumber: {row['id']} {row['file']}: line {number} is now line {now}")
+            row["line"] = str(now)
+    return gone
+
+
+def write_table(table, rows):
+    """Write the table with its header."""
+    with table.open("w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
-    parser.add_argument("--units", required=True, help="unit=test,... e.g. order=test-order")
+    parser.add_argument("--units", help="unit=test,... e.g. order=test-order")
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--kind", choices=["control", "data"],
                         help="draw every row of this class instead of half of each")
+    parser.add_argument("--renumber", action="store_true",
+                        help="follow each row's drawn line through the edits since the table "
+                        "gave it that line, and draw nothing")
     args = parser.parse_args()
-
-    units = dict(item.split("=") for item in args.units.split(","))
-    rng = random.Random(args.seed)
 
     table = pathlib.Path(args.table)
     rows = []
     if table.exists():
         with table.open() as handle:
             rows = list(csv.DictReader(handle, delimiter="\t"))
+
+    # A row whose line is gone leaves the table, and a new draw replaces it
+    if args.renumber:
+        gone = renumber(table, rows)
+        if gone is None:
+            return 1
+        rows = [row for row in rows if row["id"] not in gone]
+        write_table(table, rows)
+        left = f", {' '.join(gone)} left the table" if gone else ""
+        print(f"renumber: {len(rows)} rows in {table}{left}")
+        return 0
+
+    if not args.units:
+        parser.error("--units is needed for a draw")
+    units = dict(item.split("=") for item in args.units.split(","))
+    rng = random.Random(args.seed)
     taken = {(row["file"], row["line"]) for row in rows}
 
     pools = {"control": [], "data": []}
@@ -118,8 +214,12 @@ def main():
             drawn.append((unit, path, number, kind, text, new))
             need -= 1
 
-    # Number after the highest id, since a row whose line is gone leaves the table
-    next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
+    # Number after the highest id the table has ever held, so that a row
+    # whose line is gone leaves its id unused
+    used = {row["id"] for row in rows}
+    for _, past_rows in table_history(table):
+        used.update(past_rows)
+    next_id = max((int(row_id[1:]) for row_id in used), default=0) + 1
     for unit, path, number, kind, text, new in drawn:
         rows.append({
             "id": f"M{next_id:02d}", "unit": unit, "file": str(path), "line": str(number),
@@ -127,10 +227,7 @@ def main():
             "waiver": ""})
         next_id += 1
 
-    with table.open("w", newline="") as handle:
-        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t")
-        writer.writeheader()
-        writer.writerows(rows)
+    write_table(table, rows)
     print(f"draw: {len(drawn)} rows added, {len(rows)} in {table}")
     return 0
 

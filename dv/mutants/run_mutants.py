@@ -13,12 +13,9 @@ import time
 COPY_ITEMS = ["rtl", "dv", "syn", "Makefile"]
 
 
-def locate(lines, drawn, text):
-    """Return the index of the line holding the drawn text, nearest the drawn line."""
-    holders = [index for index, line in enumerate(lines) if text in line]
-    if not holders:
-        return None
-    return min(holders, key=lambda index: (abs(index - drawn), index))
+def holders_of(lines, text):
+    """Return the line numbers that hold the drawn text."""
+    return [index + 1 for index, line in enumerate(lines) if text in line]
 
 
 def main():
@@ -74,6 +71,21 @@ def main():
 
     def apply_and_run(row):
         """Return (row, verdict, note) for one mutant."""
+        # Refuse a row whose drawn line no longer holds its text
+        # Another line with the same text may be another statement, so the
+        # fault is never moved there.
+        source_file = pathlib.Path(row["file"])
+        if not source_file.exists():
+            return row, "error", "the file is gone"
+        lines = source_file.read_text().splitlines(keepends=True)
+        number = int(row["line"])
+        if number > len(lines) or row["old"] not in lines[number - 1]:
+            holders = holders_of(lines, row["old"])
+            where = (f"the text is at line {', '.join(str(n) for n in holders)}" if holders else
+                     "the file no longer holds it")
+            return row, "error", (f"line {number} does not hold the drawn text, and {where}. "
+                                  "Renumber the table with draw_mutants.py --renumber")
+
         copy = work / row["id"]
         if copy.exists():
             shutil.rmtree(copy)
@@ -85,15 +97,9 @@ def main():
             else:
                 shutil.copy2(source, copy / item)
 
-        # Apply the fault to its line in the copy
-        target = copy / row["file"]
-        lines = target.read_text().splitlines(keepends=True)
-        number = locate(lines, int(row["line"]) - 1, row["old"])
-        if number is None:
-            return row, "error", "the file no longer holds the drawn text"
-        moved = "" if number == int(row["line"]) - 1 else f"line moved to {number + 1}"
-        lines[number] = lines[number].replace(row["old"], row["new"], 1)
-        target.write_text("".join(lines))
+        # Apply the fault to its drawn line in the copy
+        lines[number - 1] = lines[number - 1].replace(row["old"], row["new"], 1)
+        (copy / row["file"]).write_text("".join(lines))
 
         try:
             result = subprocess.run(["make", "--no-print-directory", row["test"]], cwd=copy,
@@ -104,9 +110,9 @@ def main():
         (copy / "mutant.log").write_text(log)
         shutil.rmtree(copy / "rtl")
         if result.returncode == 0:
-            return row, "survived", moved
+            return row, "survived", ""
         if "FAIL" in log and "build failed" not in log:
-            return row, "killed", moved
+            return row, "killed", ""
         return row, "error", "the test did not run to a verdict"
 
     survivors = []
@@ -118,9 +124,6 @@ def main():
         for row, verdict, note, seconds in pool.map(run_one, selected):
             label = (f"mutants: {row['id']} {row['file']}:{row['line']} {row['test']} "
                      f"({seconds:.0f} s)")
-            # Name the line a fault now sits on when edits above it moved it
-            if verdict != "error" and note:
-                label += f" ({note})"
             if verdict == "killed":
                 known_note = ", named as a survivor in the known-issues list" if row["id"] in known else ""
                 print(f"{label}: killed{known_note}")

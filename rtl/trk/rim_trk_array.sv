@@ -171,9 +171,10 @@ module rim_trk_array
     end
 
     // Fail the piece
+    // A failed read needs no flag, because it moves to TRK_READ_DATA or
+    // TRK_DONE, where nothing reads the flag before the next allocation.
     if (act_read_fail) begin
-      d.failed = 1'b1;
-      d.state  = d.rd_done ? TRK_DONE : TRK_READ_DATA;
+      d.state = d.rd_done ? TRK_DONE : TRK_READ_DATA;
       if (!q.rd_reported) begin
         act_rdrep = 1'b1;
         d.rd_reported = 1'b1;

@@ -50,8 +50,10 @@ simulation models of the ASAP7 register-file macros.
   design from the same test runs, and `make formal` runs eleven SymbiYosys
   proofs on rim_order, rim_snp, the tracker allocator, the FIFOs, the line
   buffer queue and the list helper. Ten are proved and one is bounded.
-- 28 of the 30 mutants in the table are killed or proved equivalent
-  (`make mutants`). Two survive and are listed.
+- 29 of the 30 mutants in the table are killed or proved equivalent
+  (`make mutants`). One survives and is listed. The rows of rim_trk,
+  M32 among them, were run again on the landed rim_trk, and the rows of the
+  other units come from the last full run.
 - The two rumur protocol models pass (`make model`, outside CI).
 
 The bridge is not yet at release. What does not work yet, every failing test
