@@ -400,8 +400,8 @@ Stranded-line tests
 
 These directed tests in ``dv/tests/rim_tb_tests_stranded.svh`` show that a
 link drain ends when a committed line can no longer be written back. Each
-turns the drain timeout off, and a write of another stream waits 120 cycles
-for its grant when the drain starts. The line must be logged as
+turns the drain timeout off, and a write of another stream waits 170 cycles
+for its grant, so that the grant comes after the drain has started. The line must be logged as
 ``ERR_LOST_LINE`` with its stream fenced, the waiting write fails and fences
 its stream, and writes after the restart and after the fence clears complete
 as the fences require.

@@ -10,7 +10,9 @@ class rim_tb_stranded_test extends rim_tb_gap_test;
   localparam int unsigned LostStream = 6;
   localparam int unsigned WaitStream = 7;
   localparam int unsigned OtherStream = 9;
-  localparam int unsigned WaitLatency = 120;
+  // Grant the waiting write only after the drain has begun, but before a
+  // timeout base of 100 cycles can time its wait out
+  localparam int unsigned WaitLatency = 170;
 
   line_addr_t lost_line;
   rim_tb_axi_txn committed;
@@ -144,7 +146,7 @@ endclass
 // The home refuses the WriteBackFull, which it never does. Neither the drain
 // timeout nor the completion timeout can end the drain, so the link goes down
 // only because the refused tracker strands its line and stops holding the
-// drain. The write that waits on another stream is answered 120 cycles
+// drain. The write that waits on another stream is answered 170 cycles
 // after its request, so the drain must end soon after its Evict.
 class test_write_back_retry_drain extends rim_tb_stranded_test;
   localparam int unsigned DrainEndLimit = 1000;
