@@ -79,15 +79,19 @@ Unit testbenches
        that writes each row only at its reported fill, with snoops and
        commits next to the fill write (test_fill_race), a refused Evict
        that starts the drain (test_evict_retry), a refused WriteBackFull
-       whose line is then logged lost (test_write_back_retry), and a drain
-       that times out while the link holds a supplied line's SnpRespData
-       (test_drain_supply_lost)
-       that starts the drain (test_evict_retry), and order failures held back
-       until a snoop of the same tracker comes in their cycle
-       (test_fail_snoop)
+       whose line is logged lost at a drain cut short
+       (test_write_back_retry) or at a drain that ends on its own with every
+       timeout off (test_write_back_retry_idle), a dropped CompDBIDResp
+       whose wait times out during the drain (test_write_back_drop), a
+       drain that times out while the link holds a supplied line's
+       SnpRespData (test_drain_supply_lost), order failures held back until
+       a snoop of the same tracker comes in their cycle (test_fail_snoop),
+       and in every test the parked count against the trackers whose four
+       generations all wait at the home model (most of all in test_park)
    * - ``test-snp``, ``test-req``
      - the line CAM and snoop flow with the snoops still to answer, and the
-       oldest-first and kept-grant rules
+       oldest-first and kept-grant rules and the placement of new reads and
+       writes by tracker index
    * - ``test-order``
      - stream and pair lists, relaxed writes, reads, fences, burst records and
        per-ID B order, B held for the burst's last W beat, also after a link
@@ -112,8 +116,9 @@ Unit testbenches
    * - ``test-ras``
      - the reset value, access type, byte strobes and side effects of every
        register, the first-error log, overflow, counters, fence clears, the
-       interrupt and the codes without a status bit, against a register
-       model, from random initial flop values
+       interrupt, the codes without a status bit, and ``ERR_PARKED`` as the
+       parked count passes its threshold (test_ras_parked), against a
+       register model, from random initial flop values
 
 Every unit target is built and run by one rule in ``dv/unit/units.mk`` and
 the script ``dv/unit/run_unit.sh``. The unit's ``Makefile.inc`` gives its
@@ -200,10 +205,13 @@ them, and every other transaction must be answered with OKAY.
    * - ``test_timeout_generations``
      - A refused read times out while it waits for its CreditGrant. Then more
        reads time out with their ReadOnce outstanding than three per
-       tracker, so at least one tracker must be parked (``ERR_PARKED``). No
-       tag is reused while its ReadOnce is unanswered, every late CompData is
-       counted in ``RegLateResponses``, and reads after the marks clear
-       return their data.
+       tracker, so trackers must be parked. ``RegParkedThreshold`` is one,
+       so ``ERR_PARKED`` is logged, and ``RegParkedCount`` must equal the
+       number of trackers whose four tags all wait for a ReadOnce at the
+       homes, and zero once the late CompData has arrived. No tag is reused
+       while its ReadOnce is unanswered, every late CompData is counted in
+       ``RegLateResponses``, and reads after the marks clear return their
+       data.
    * - ``test_poison_merge_refill``
      - A partial write with W poison is filled with ``RESP_DERR`` and a
        poisoned line, lost to a CPU load and filled again with other poison.
@@ -315,8 +323,9 @@ after the first WriteBack data flit must get SnpResp.
    * - ``test_read_flood_write_progress``
      - Large
      - Writes issued during continuous 4 KB reads from eight other streams
-       reach MakeUnique within the unloaded time plus the starvation limit
-       and four cycles, and get their B while the reads go on. The test
+       reach MakeUnique within the unloaded time plus the starvation limit,
+       since REQ places them among the ReadOnce by tracker index, and get
+       their B while the reads go on. The test
        fails if the reads did not take at least 0.9 allocations per cycle.
 
 Design-gap tests
@@ -392,6 +401,38 @@ current design is named in ``dv/cases/known_failures.txt``.
        offset. Each time both events must be in ``RegIrqStatus``, the
        first-error log must hold one of them with ``RegErrorOverflow`` set,
        and the link is drained and reset once.
+
+Stranded-line tests
+~~~~~~~~~~~~~~~~~~~
+
+These directed tests in ``dv/tests/rim_tb_tests_stranded.svh`` show that a
+link drain ends when a committed line can no longer be written back. Each
+turns the drain timeout off, and a write of another stream waits 170 cycles
+for its grant, so that the grant comes after the drain has started. The line must be logged as
+``ERR_LOST_LINE`` with its stream fenced, the waiting write fails and fences
+its stream, and writes after the restart and after the fence clears complete
+as the fences require.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 12 56
+
+   * - Test
+     - Builds
+     - What it shows
+   * - ``test_write_back_retry_drain``
+     - Large, Small
+     - The home answers the WriteBackFull with RetryAck, and
+       ``RegTimeoutBase`` is zero, so only the stranding of the refused line
+       can end the drain. The link must go down within 1,000 cycles of the
+       WriteBackFull, which is never sent again.
+   * - ``test_compdbidresp_drop_drain``
+     - Large, Small
+     - The home answers the WriteBackFull with a response error on its
+       CompDBIDResp, which the bridge drops. ``RegTimeoutBase`` is 100, and
+       the link must go down after the write-back wait times out, from 200
+       to 400 cycles after the WriteBackFull, and ``ERR_WB_TIMEOUT`` must be
+       logged as well.
 
 In every test the homes also check that each snoop whose flit arrived while
 ``rim_mesh_link_req`` was high is answered before the request falls, and
@@ -1162,7 +1203,12 @@ wall-clock time-out counts as no kill, while the cycle watchdog of a
 testbench does. Row M25 left the table when its line was removed as dead
 code, because no response can reach an Evict's cancel flag once a RetryAck
 to an Evict is a link protocol violation, and row M31 was drawn in its place
-from the data lines of rim_trk. The product RTL is never changed. The mutant builds leave out
+from the data lines of rim_trk. Row M31 left in turn when its statement, which
+marked a read as failed in the step that sends it to ``TRK_READ_DATA`` or
+``TRK_DONE``, was removed as redundant, because nothing reads that flag in
+those states. Row M32 was drawn in its place, again from the data lines of
+rim_trk. A new row takes the id after the highest one the table has ever
+held, so no id is used twice. The product RTL is never changed. The mutant builds leave out
 coverage (``RIM_COVERAGE=0``), which only slows them. The rows of rim_link were drawn
 before rim_link had a testbench of its own and name the top-level test, so
 ``make mutants`` runs them against ``test-link-small``. rim_ras has no row.
@@ -1212,8 +1258,23 @@ all, so two cores need about 23 minutes.
      - 1
      - 15 s
 
-Edits above a drawn line move it. The script then applies the fault to the
-nearest line that still holds the drawn text and names the line it used.
+Edits above a drawn line move it. The runner applies a fault only at the
+line that the table gives, and a row whose line no longer holds the drawn
+text fails without a verdict, since another line with the same text may be
+another statement. After an edit you bring the line numbers up to date with
+the generator, which follows each row's line through ``git diff`` from the
+commit that gave the row its number, and takes out a row whose line is gone.
+
+.. code-block:: sh
+
+   python3 dv/mutants/draw_mutants.py --renumber
+
+A row that leaves is replaced by a new draw of the same unit and class, for
+example as follows for a data row of rim_trk.
+
+.. code-block:: sh
+
+   python3 dv/mutants/draw_mutants.py --units trk=test-trk_snp-small --count 1 --kind data
 
 A surviving mutant is either killed by a new test, proved equivalent to the
 design, or named in ``dv/mutants/known_survivors.txt`` and in

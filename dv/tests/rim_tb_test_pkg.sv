@@ -17,6 +17,7 @@ package rim_tb_test_pkg;
   typedef class rim_tb_gaps_factory;
   typedef class rim_tb_holes_factory;
   typedef class rim_tb_reads_factory;
+  typedef class rim_tb_stranded_factory;
 
   `include "rim_tb_tests.svh"
   `include "rim_tb_tests_errors.svh"
@@ -28,6 +29,7 @@ package rim_tb_test_pkg;
   `include "rim_tb_tests_holes.svh"
   `include "rim_tb_tests_writeback.svh"
   `include "rim_tb_tests_reads.svh"
+  `include "rim_tb_tests_stranded.svh"
 
   /* verilator lint_on WIDTHTRUNC */
   /* verilator lint_on WIDTHEXPAND */

@@ -51,6 +51,7 @@ module tb_trk_snp;
   int                                percent_evict_slow;
   int                                percent_evict_retry;
   int                                percent_write_back_retry;
+  int                                percent_write_back_drop;
   int                                percent_snoop_at_ack;
   int                                fill_delay_max;
   bit                                drain_test;
@@ -115,6 +116,7 @@ module tb_trk_snp;
   logic                              trk_link_idle;
   logic                              trk_link_lost_pending;
   logic            [           15:0] ras_trk_timeout_base;
+  trk_count_t                        trk_ras_parked_count;
   err_event_t                        trk_ras_error;
   snp_msg_t                          link_snp_snoop;
   logic                              snp_link_snoop_credit;
@@ -189,6 +191,7 @@ module tb_trk_snp;
       .trk_link_idle           (trk_link_idle),
       .trk_link_lost_pending   (trk_link_lost_pending),
       .ras_trk_timeout_base    (ras_trk_timeout_base),
+      .trk_ras_parked_count    (trk_ras_parked_count),
       .trk_ras_error           (trk_ras_error)
   );
 
@@ -284,7 +287,10 @@ module tb_trk_snp;
   int fails_seen = 0;
   int frees_seen = 0;
   int protocol_errors = 0;
-  int parked_seen = 0;
+  int parked_max = 0;
+  int parked_compared = 0;
+  int write_back_drops = 0;
+  int lost_target_timeouts = 0;
   int snoop_wb_before_load = 0;
   int snoop_wb_at_load = 0;
   int snoop_wb_loaded = 0;
@@ -851,6 +857,19 @@ module tb_trk_snp;
               lost_target = request.idx;
               lost_target_stream = pieces[request.seq].stream;
               lost_target_line = line;
+            end else if ((percent_write_back_drop != 0) && !link_drain &&
+                         (write_back_drops == 0) && chance(
+                    percent_write_back_drop
+                )) begin
+              // Lose one CompDBIDResp, as a parity error on its flit would
+              // Only the test that drops one draws a number here, so the other
+              // tests keep their stimulus.
+              write_back_drops++;
+              lost_target = request.idx;
+              lost_target_stream = pieces[request.seq].stream;
+              lost_target_line = line;
+              $display("[%0d] CompDBIDResp of tracker %0d for line %0d dropped", cycle,
+                       request.idx, line);
             end else begin
               send_rsp(RSP_COMP_DBID, RESP_OK, line, tag, 1 + $urandom_range(dbid_delay_max));
               wait_data_tag[line] = tag;
@@ -1898,6 +1917,9 @@ module tb_trk_snp;
       if (trk_ras_error.code == ERR_WB_TIMEOUT) begin
         wb_timeouts++;
         wb_timeouts_of[trk_ras_error.idx]++;
+        if (int'(trk_ras_error.idx) == lost_target) begin
+          lost_target_timeouts++;
+        end
         if (wb_timeouts_of[trk_ras_error.idx] > 1) begin
           fail($sformatf(
                "tracker %0d: write-back timeout reported %0d times",
@@ -1907,9 +1929,10 @@ module tb_trk_snp;
         end
       end
       if (trk_ras_error.code == ERR_PARKED) begin
-        parked_seen++;
+        fail("rim_trk reported ERR_PARKED, which rim_ras raises from the parked count");
       end
     end
+    check_parked_count();
     for (int idx = 0; idx < NumTrackers; idx++) begin
       if (snp_trk_escalate[idx] && trk_order_start_ready[idx] && !shadow_doubt[idx] &&
           !escalated_seen[idx]) begin
@@ -2000,6 +2023,7 @@ module tb_trk_snp;
     percent_evict_slow = 0;
     percent_evict_retry = 0;
     percent_write_back_retry = 0;
+    percent_write_back_drop = 0;
     percent_snoop_at_ack = 0;
     fill_delay_max = 3;
     drain_test = 1'b0;
@@ -2178,6 +2202,26 @@ module tb_trk_snp;
         drain_test = 1'b1;
         drain_on_error = 1'b1;
         drain_reset_delay = 2;
+        decision_check = 1'b0;
+      end
+      "test_write_back_retry_idle": begin
+        percent_read = 20;
+        percent_partial = 30;
+        percent_write_back_retry = 30;
+        num_lines = 32;
+        timeout_base = 0;
+        drain_test = 1'b1;
+        drain_on_error = 1'b1;
+        decision_check = 1'b0;
+      end
+      "test_write_back_drop": begin
+        percent_read = 20;
+        percent_partial = 30;
+        percent_write_back_drop = 30;
+        num_lines = 32;
+        timeout_base = 40;
+        drain_test = 1'b1;
+        drain_on_error = 1'b1;
         decision_check = 1'b0;
       end
       "test_drain_supply_lost": begin
@@ -2379,13 +2423,23 @@ module tb_trk_snp;
                ));
         end
       end
-      "test_write_back_retry": begin
+      "test_write_back_retry", "test_write_back_retry_idle": begin
         if ((write_back_retries == 0) || (protocol_error_cycle < 0) || !lost_target_reported) begin
           fail($sformatf(
                "WriteBackFulls refused %0d, protocol error reported %0d, line reported lost %0d",
                write_back_retries,
                protocol_error_cycle >= 0,
                lost_target_reported
+               ));
+        end
+      end
+      "test_write_back_drop": begin
+        if ((write_back_drops == 0) || !lost_target_reported || (lost_target_timeouts != 1)) begin
+          fail($sformatf(
+               "CompDBIDResps dropped %0d, line reported lost %0d, write-back timeouts %0d",
+               write_back_drops,
+               lost_target_reported,
+               lost_target_timeouts
                ));
         end
       end
@@ -2412,8 +2466,12 @@ module tb_trk_snp;
       end
       default: ;
     endcase
-    if (expect_parking && (parked_seen == 0)) begin
-      fail("no tracker was parked");
+    if (expect_parking && ((parked_max == 0) || (parked_compared == 0))) begin
+      fail($sformatf(
+           "no parked count checked (most parked %0d, checks with a parked tracker %0d)",
+           parked_max,
+           parked_compared
+           ));
     end
     if (snoop_latency_max > SnoopAnswerBound) begin
       fail($sformatf("snoop answered after %0d cycles", snoop_latency_max));
@@ -2427,8 +2485,9 @@ module tb_trk_snp;
     $display("[%0d] snoop credits %0d, queued %0d, snoop unit queue %0d responses %0d pending %0d",
              cycle, snoop_credits, snoop_out.size(), u_snp.queue_count_q, u_snp.resp_count_q,
              u_snp.credit_pending_q);
-    $display("[%0d] grants %0d CompAcks %0d late %0d fails %0d parked %0d, longest snoop %0d",
-             cycle, grants_sent, comp_acks, late_seen, fails_seen, parked_seen, snoop_latency_max);
+    $display("[%0d] grants %0d CompAcks %0d late %0d fails %0d most parked %0d, longest snoop %0d",
+             cycle, grants_sent, comp_acks, late_seen, fails_seen, parked_max, snoop_latency_max);
+    $display("[%0d] parked count checked %0d times with a tracker parked", cycle, parked_compared);
     $display(
         "[%0d] snoops on a write-back: before the data load %0d, at it %0d, loaded %0d, after %0d",
         cycle, snoop_wb_before_load, snoop_wb_at_load, snoop_wb_loaded, snoop_wb_after);
@@ -2452,6 +2511,72 @@ module tb_trk_snp;
       end
     end
     return quiet;
+  endfunction
+
+  // Parked trackers as the home sees them
+  // A free tracker whose four generations all wait for a late response, or
+  // for the CompAck of a late grant, is parked. The design's count follows
+  // a few cycles later, so it is compared once the model has held still.
+  localparam int unsigned ParkedSettleCycles = 8;
+
+  int parked_model = 0;
+  int parked_model_age = 0;
+
+  function automatic int model_parked_count();
+    bit [NumGens-1:0] pending[NumTrackers];
+    int               count;
+    foreach (pending[idx]) begin
+      pending[idx] = '0;
+    end
+    foreach (home_requests[position]) begin
+      pending[home_requests[position].idx][home_requests[position].gen] = 1'b1;
+    end
+    foreach (rsp_out[position]) begin
+      int tag;
+      if (rsp_out[position].msg.opcode != RSP_CREDIT_GRANT) begin
+        tag = int'(rsp_out[position].msg.txn_id);
+        pending[tag%NumTrackers][tag/NumTrackers] = 1'b1;
+      end
+    end
+    foreach (dat_out[position]) begin
+      int tag;
+      tag = int'(dat_out[position].line.header.txn_id);
+      pending[tag%NumTrackers][tag/NumTrackers] = 1'b1;
+    end
+    foreach (open_acks[tag]) begin
+      pending[tag%NumTrackers][tag/NumTrackers] = 1'b1;
+    end
+    count = 0;
+    for (int idx = 0; idx < NumTrackers; idx++) begin
+      if ((trk_seq[idx] < 0) && (&pending[idx])) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic void check_parked_count();
+    int model;
+    model = model_parked_count();
+    if (model == parked_model) begin
+      parked_model_age++;
+    end else begin
+      parked_model = model;
+      parked_model_age = 0;
+    end
+    if ((parked_model_age >= ParkedSettleCycles) && !link_reset && !link_drain) begin
+      if (int'(trk_ras_parked_count) != parked_model) begin
+        fail($sformatf(
+             "parked count %0d, %0d trackers parked at the home", trk_ras_parked_count, parked_model
+             ));
+      end
+      if (parked_model > 0) begin
+        parked_compared++;
+      end
+    end
+    if (int'(trk_ras_parked_count) > parked_max) begin
+      parked_max = int'(trk_ras_parked_count);
+    end
   endfunction
 
   // Lost lines at a link reset that does not wait for idle
@@ -2648,12 +2773,14 @@ module tb_trk_snp;
     // Drain and reset the link in mid-traffic
     if (drain_test) begin
       if (drain_on_error) begin
-        // Drain when the link reports the refused Evict
-        while ((protocol_error_cycle < 0) && (presented < num_pieces)) begin
+        // Drain when the link reports the refused message, or when it would
+        // report the parity error of a dropped CompDBIDResp
+        while ((protocol_error_cycle < 0) && (write_back_drops == 0) &&
+               (presented < num_pieces)) begin
           @(negedge clk);
         end
-        if (protocol_error_cycle < 0) begin
-          fail("no protocol error to start the drain");
+        if ((protocol_error_cycle < 0) && (write_back_drops == 0)) begin
+          fail("no link error to start the drain");
         end
       end else begin
         wait (presented >= num_pieces / 2);
@@ -2721,6 +2848,11 @@ module tb_trk_snp;
             fail($sformatf("idle while the home waits for the data of line %0d", line));
           end
         end
+
+        // Expect the stranded line to be lost at the reset
+        if (lost_target >= 0) begin
+          expect_lost_lines();
+        end
         $display("[%0d] link idle, link reset", cycle);
       end
       link_reset  = 1'b1;
@@ -2729,7 +2861,7 @@ module tb_trk_snp;
       @(negedge clk);
       link_reset = 1'b0;
       link_drain = 1'b0;
-      if (drain_reset_delay != 0) begin
+      if ((drain_reset_delay != 0) || (lost_target >= 0)) begin
         int lost_count;
         int missing;
         // The lost-line flag rises after the reset and falls only once every
