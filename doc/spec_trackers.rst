@@ -68,7 +68,8 @@ Tracker states
    * - ``TRK_COMMITTED``
      - The piece is committed and its WriteBackFull is not yet sent.
    * - ``TRK_WRITE_BACK``
-     - WriteBackFull is sent and it waits for CompDBIDResp.
+     - WriteBackFull is sent and it waits for CompDBIDResp, or holds its
+       stranded line (see stranded lines in :doc:`spec_errors`).
    * - ``TRK_WB_DATA``
      - CompDBIDResp has arrived and the WriteBack data, valid or cancelled,
        is being sent.
@@ -329,11 +330,13 @@ At most one tracker per line may request or hold the line. A piece whose
 allocation search finds a tracker in use on the same line is chained behind the
 chain tail in ``TRK_CHAINED``. It sends nothing on the mesh until the tracker
 ahead of it is freed, and therefore not before that tracker's data for the line
-has left the bridge (see `Freeing`_). Chains follow arrival order, so two
-pieces on one line are performed in arrival order, whatever their streams or
-kinds. A write piece's data is still written to its own row while it is
-chained. A read chained behind a read waits as well, which is allowed to be
-slow.
+has left the bridge (see `Freeing`_). Chains follow allocation order, so two
+pieces on one line are performed in the order in which they took their
+trackers, whatever their streams or kinds. This is their arrival order, except
+that a read held aside in rim_axi_in can be passed by later pieces, as given
+under splitting and held reads in :doc:`spec_ordering`. A write piece's data
+is still written to its own row while it is chained. A read chained behind a
+read waits as well, which is allowed to be slow.
 
 Fills
 -----
@@ -414,12 +417,13 @@ same path as every other unexpected message, which starts the link drain (see
 :doc:`spec_errors`). The Evict is not sent again, and the tracker goes to
 ``TRK_DONE``, so the drain does not wait for a Comp that will not come.
 
-The home never refuses a WriteBackFull either. A RetryAck to it is left
-unused by the tracker in ``TRK_WRITE_BACK`` and reported as an unexpected
-message, and the WriteBackFull is not sent again. The tracker stays in
-``TRK_WRITE_BACK`` with its committed line, so a snoop can still take the
-line with SnpRespData. The drain then ends only by its timeout, and at the
-link reset the line is logged as lost unless a snoop has taken it.
+The home never refuses a WriteBackFull either. A RetryAck to it is reported
+as a link protocol violation in the same way, and the WriteBackFull is not
+sent again. The tracker stays in ``TRK_WRITE_BACK`` with its committed line,
+which is now stranded. A snoop can still take the line with SnpRespData, the
+drain does not wait for the tracker, and at the link reset the line is logged
+as lost unless a snoop has taken it (see stranded lines in
+:doc:`spec_errors`).
 
 Tags and generations
 --------------------
@@ -436,8 +440,9 @@ state, so a timeout while waiting for a CreditGrant marks nothing.
 
 A tracker whose four generations are all marked is parked. It stays out of the
 free list and does not count against either reservation until one of its marks
-clears. An error of code ``ERR_PARKED`` is logged each time a tracker is
-parked.
+clears. ``RegParkedCount`` shows the number of parked trackers, and an error of
+code ``ERR_PARKED`` is logged when that number rises above
+``RegParkedThreshold`` (see parked trackers in :doc:`spec_errors`).
 
 Completion timers
 -----------------
@@ -470,7 +475,9 @@ cycle as the timeout is taken and the timeout is dropped.
      - As above for its kind, but nothing is marked.
    * - ``TRK_WRITE_BACK`` or ``TRK_EVICT``
      - Logged once as ``ERR_WB_TIMEOUT`` and nothing else. The tracker keeps
-       its data and goes on waiting without a timer.
+       its data and goes on waiting without a timer. During a link drain the
+       timed-out wait no longer holds the drain (see stranded lines in
+       :doc:`spec_errors`).
 
 An escalated write that times out after its WritePtl data was sent may still be
 performed by the home, even though the write is answered with SLVERR.

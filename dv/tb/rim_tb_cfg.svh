@@ -8,6 +8,7 @@ class rim_tb_cfg;
   // Run control
   cycle_t max_cycles = 100000;
   cycle_t stall_cycles = 8000;
+  cycle_t answer_stall_cycles = 0;
   cycle_t link_up_limit = 2000;
   cycle_t quiet_cycles = 50;
 
@@ -70,6 +71,7 @@ class rim_tb_cfg;
   bit check_tag_reuse = 1'b0;
   bit kept_grant_any_request = 1'b0;
   bit check_snoops_at_link_reset = 1'b1;
+  cycle_t drain_timeout_cycles = 0;
   int unsigned kept_grant_slack = 16;
 
   // Read the seed, the test name and knob overrides from plusargs
