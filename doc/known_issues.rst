@@ -122,16 +122,16 @@ Missed or unmeasured targets
 
 * Synthesis covers the Small rim_top, the Small rim_ras and seven units of
   the Large build (rim_ras, rim_link, rim_atom, rim_axi_in, rim_snp, rim_lbuf
-  and rim_rd). The Large rim_lbuf row predates the fix to the count of
-  corrected words. The other Small unit rows of the README predate the latest
-  fixes and have no hold figure.
+  and rim_rd). The Large rim_lbuf, rim_ras and rim_link rows predate the
+  latest changes to those units. The other Small unit rows of the README
+  predate the latest fixes and have no hold figure.
 * The Large rim_order, rim_trk and rim_req and the Large rim_top have not
   been synthesized to the end, so the Large build is not shown to close at
   360 MHz and no path between its units has been timed. The README gives
   where each run stopped. The hierarchical rim_top run was stopped before
-  cell mapping after 1 h 33 min at 5.8 GB and still growing, and the Large
-  rim_rd alone spent over an hour in ABC, so a Large rim_top run needs a
-  machine with several free cores for some hours.
+  cell mapping with its memory still growing, and ABC alone takes over an
+  hour on the Large rim_rd, so a Large rim_top run needs a machine with
+  several free cores for some hours.
 * The Small rim_top misses hold at the fast corner by 2 ps after synthesis,
   on the path from a rim_axi_in operand register straight into a rim_atom
   operand macro, whose hold time the ideal clock does not cover. It meets

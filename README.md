@@ -175,10 +175,11 @@ The area includes the register-file macros. The rows marked "e91fd88 or older"
 were measured at the slow corner only, on RTL older than the fixes merged
 since to rim_trk, rim_lbuf, rim_rd, rim_atom, rim_axi_in, rim_link, rim_req
 and rim_snp, and have not been measured again. The Large rows of d98b7d8
-hold for the landed rim_ras, rim_link, rim_atom, rim_axi_in and rim_snp,
-whose RTL has not changed since. The landed rim_lbuf differs from that RTL
-in how a corrected word is counted, and its row has not been measured again.
-The Large rim_rd row holds for the landed RTL.
+hold for the landed rim_atom, rim_axi_in and rim_snp, whose RTL has not
+changed since. The landed rim_lbuf (the count of corrected words), rim_ras
+(the parked tracker registers) and rim_link differ from that RTL, and their
+rows have not been measured again. The RTL of the Large rim_rd row differs
+from the landed RTL only by new declarations in the common package.
 
 The Large rim_order, rim_trk and rim_req and the Large `rim_top` have no row,
 because their runs did not finish within the time that was given to them on
