@@ -52,6 +52,7 @@ module tb_trk_snp;
   int                                percent_evict_retry;
   int                                percent_write_back_retry;
   int                                percent_snoop_at_ack;
+  int                                percent_stray_snoop;
   int                                fill_delay_max;
   bit                                drain_test;
   bit                                drain_on_error;
@@ -909,6 +910,194 @@ module tb_trk_snp;
     end
   endfunction
 
+  // ----------------------------------------------------------------------
+  // Snoops from a home that breaks the protocol
+  // ----------------------------------------------------------------------
+
+  // A home that keeps the protocol never snoops a tracker in these states.
+  localparam int unsigned NumStrayStates = 4;
+  localparam trk_state_e StrayStates[NumStrayStates] = '{
+      TRK_FILL,
+      TRK_READ_DATA,
+      TRK_WRITE_PTL,
+      TRK_RETRY_WAIT
+  };
+
+  int            stray_sent            [NumStrayStates];
+  int            stray_met             [NumStrayStates];
+  int            stray_answered        [NumStrayStates];
+  int            stray_latency_max     [NumStrayStates];
+  int            stray_target          [int];
+  int            stray_position        [int];
+  int            stray_seq             [int];
+  longint        stray_cycle           [int];
+  bit            stray_ack_early       [int];
+  int            stray_pieces          [             $];
+  bit            stray_expect_valid;
+  int            stray_expect_idx;
+  int            stray_expect_position;
+  snoop_result_e stray_expect_result;
+
+  function automatic int stray_position_of(trk_state_e state);
+    for (int position = 0; position < NumStrayStates; position++) begin
+      if (StrayStates[position] == state) begin
+        return position;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Send a snoop to a tracker in the least met of the four states
+  function automatic void stray_snoop();
+    int want;
+    int first;
+    if ((percent_stray_snoop == 0) || (snoop_credits == 0) || link_drain || !chance(
+            percent_stray_snoop
+        )) begin
+      return;
+    end
+
+    // Pick the state met least often so far
+    want = 0;
+    for (int position = 1; position < NumStrayStates; position++) begin
+      if (stray_met[position] < stray_met[want]) begin
+        want = position;
+      end
+    end
+
+    first = $urandom_range(NumTrackers - 1);
+    for (int step = 0; step < NumTrackers; step++) begin
+      int idx;
+      int line;
+      bit owner;
+      idx = (first + step) % NumTrackers;
+      if ((trk_seq[idx] < 0) || (u_trk.entry[idx].state != StrayStates[want])) begin
+        continue;
+      end
+      line  = pieces[trk_seq[idx]].line;
+      owner = owner_bridge[line] && (owner_tag[line] == tag_value(trk_req_gen[idx], idx));
+      if (snoop_open[line] || stray_target.exists(line)) begin
+        continue;
+      end
+
+      // Snoop a fill before its CompAck, and the other states without a line
+      if ((StrayStates[want] == TRK_FILL) ? !owner : owner_bridge[line]) begin
+        continue;
+      end
+      stray_target[line] = idx;
+      stray_position[line] = -1;
+      stray_cycle[line] = cycle;
+      stray_sent[want]++;
+      send_snoop(line);
+      snoop_credits--;
+      return;
+    end
+  endfunction
+
+  // Check the decision of a stray snoop and note the next one
+  function automatic void stray_observe();
+    if (stray_expect_valid) begin
+      if (!trk_snp_decision.valid || (trk_snp_decision.idx != trk_idx_t'(stray_expect_idx))) begin
+        fail($sformatf(
+             "tracker %0d: no decision for the snoop in %s",
+             stray_expect_idx,
+             StrayStates[stray_expect_position].name()
+             ));
+      end else if (trk_snp_decision.result != stray_expect_result) begin
+        fail($sformatf(
+             "tracker %0d: snoop in %s decided %s, expected %s",
+             stray_expect_idx,
+             StrayStates[stray_expect_position].name(),
+             trk_snp_decision.result.name(),
+             stray_expect_result.name()
+             ));
+      end
+      stray_expect_valid = 1'b0;
+    end
+
+    if (snp_trk_snoop.valid) begin
+      int idx;
+      int line;
+      int position;
+      idx = snp_trk_snoop.idx;
+      line = pieces[trk_seq[idx]].line;
+      position = stray_position_of(u_trk.entry[idx].state);
+      if (stray_target.exists(line) && (position >= 0)) begin
+        stray_met[position]++;
+        stray_position[line] = position;
+        stray_seq[line] = trk_seq[idx];
+        stray_expect_valid = 1'b1;
+        stray_expect_idx = idx;
+        stray_expect_position = position;
+
+        // Release a line met in its fill, and hold none in the other states
+        if (StrayStates[position] == TRK_FILL) begin
+          stray_expect_result = SNOOP_RELEASE;
+          stray_ack_early[tag_value(trk_req_gen[idx], idx)] = 1'b1;
+        end else begin
+          stray_expect_result = SNOOP_NOT_HELD;
+        end
+      end
+    end
+  endfunction
+
+  // Check the answer of a stray snoop at the home
+  function automatic void stray_answer(int line, bit with_data);
+    int position;
+    int latency;
+    if (!stray_target.exists(line)) begin
+      return;
+    end
+    position = stray_position[line];
+    latency  = int'(cycle - stray_cycle[line]);
+    if (position >= 0) begin
+      stray_answered[position]++;
+      if (latency > stray_latency_max[position]) begin
+        stray_latency_max[position] = latency;
+      end
+      if (with_data) begin
+        fail($sformatf(
+             "line %0d: snoop in %s answered with data", line, StrayStates[position].name()));
+      end
+      if (latency > SnoopAnswerBound) begin
+        fail($sformatf(
+             "line %0d: snoop in %s answered after %0d cycles",
+             line,
+             StrayStates[position].name(),
+             latency
+             ));
+      end
+      stray_pieces.push_back(stray_seq[line]);
+    end
+    stray_target.delete(line);
+    stray_position.delete(line);
+    stray_seq.delete(line);
+    stray_cycle.delete(line);
+  endfunction
+
+  // Every state met and answered, and every snooped piece finished
+  function automatic void stray_final_checks();
+    for (int position = 0; position < NumStrayStates; position++) begin
+      $display("[%0d] snoops in %s: sent %0d, met %0d, answered %0d, longest %0d cycles", cycle,
+               StrayStates[position].name(), stray_sent[position], stray_met[position],
+               stray_answered[position], stray_latency_max[position]);
+      if (stray_answered[position] == 0) begin
+        fail($sformatf("no snoop met and answered in %s", StrayStates[position].name()));
+      end
+    end
+    foreach (stray_pieces[position]) begin
+      piece_t piece;
+      piece = pieces[stray_pieces[position]];
+      if (!piece.freed || (!piece.performed && !piece.failed)) begin
+        fail($sformatf(
+             "snooped piece %0d on tracker %0d did not finish", stray_pieces[position], piece.idx));
+      end
+      if (piece.is_read && !piece.read_returned) begin
+        fail($sformatf("snooped read %0d never answered", stray_pieces[position]));
+      end
+    end
+  endfunction
+
   // Give credit grants when they fall due
   function automatic void credit_grants();
     for (int home = 0; home < NumHomes; home++) begin
@@ -1307,6 +1496,7 @@ module tb_trk_snp;
 
   function automatic void observe();
     trace_events();
+    stray_observe();
     // Snoop decision of the previous cycle
     if (trk_snp_decision.valid) begin
       int idx;
@@ -1691,11 +1881,15 @@ module tb_trk_snp;
         end
         if ((trk_req_gen[idx] == gen_t'(tag / NumTrackers)) && !shadow_doubt[idx] &&
             !pieces[trk_seq[idx]].failed) begin
-          if (grant_is_fill[tag] && !(fill_cycle[idx] > grant_delivered[tag])) begin
+          if (grant_is_fill[tag] && !stray_ack_early.exists(
+                  tag
+              ) && !(fill_cycle[idx] > grant_delivered[tag])) begin
             fail($sformatf("tracker %0d: CompAck before its fill", idx));
           end
           if (start_before_grant[idx] && (pieces[trk_seq[idx]].kind == KIND_ATOMIC) &&
-              grant_is_fill[tag] && !(atom_written_cycle[idx] > grant_delivered[tag])) begin
+              grant_is_fill[tag] && !stray_ack_early.exists(
+                  tag
+              ) && !(atom_written_cycle[idx] > grant_delivered[tag])) begin
             fail($sformatf("tracker %0d: CompAck before the ALU write of a permitted atomic", idx));
           end
         end
@@ -1703,6 +1897,7 @@ module tb_trk_snp;
           open_acks.delete(tag);
           grant_delivered.delete(tag);
           grant_is_fill.delete(tag);
+          stray_ack_early.delete(tag);
         end
       end
     end
@@ -1924,6 +2119,7 @@ module tb_trk_snp;
     // Home work for the next cycle
     home_serve();
     cpu_snoop();
+    stray_snoop();
     credit_grants();
     present_messages();
   endfunction
@@ -1942,6 +2138,7 @@ module tb_trk_snp;
   function automatic void snoop_answered(int line, bit with_data, line_data_t data);
     int latency;
     latency = int'(cycle - snoop_sent_cycle[line]);
+    stray_answer(line, with_data);
     if (latency > snoop_latency_max) begin
       snoop_latency_max = latency;
     end
@@ -2001,6 +2198,7 @@ module tb_trk_snp;
     percent_evict_retry = 0;
     percent_write_back_retry = 0;
     percent_snoop_at_ack = 0;
+    percent_stray_snoop = 0;
     fill_delay_max = 3;
     drain_test = 1'b0;
     drain_on_error = 1'b0;
@@ -2157,6 +2355,20 @@ module tb_trk_snp;
         fill_delay_max = 12;
         latency_min = 4;
         latency_max = 16;
+      end
+      "test_stray_snoops": begin
+        num_pieces = 2000;
+        num_lines = 8;
+        percent_read = 30;
+        percent_partial = 40;
+        percent_atomic = 10;
+        percent_relaxed = 20;
+        percent_snoop = 60;
+        percent_commit_hold = 80;
+        percent_retry = 20;
+        percent_stray_snoop = 40;
+        cpu_hold = 5;
+        fill_delay_max = 12;
       end
       "test_evict_retry": begin
         percent_nderr = 4;
@@ -2369,6 +2581,9 @@ module tb_trk_snp;
         if ((snoops_near_fill == 0) || (commits_near_fill == 0) || (fills_waited == 0)) begin
           fail("no snoop or commit next to a fill write, or no fill held in its bank");
         end
+      end
+      "test_stray_snoops": begin
+        stray_final_checks();
       end
       "test_evict_retry": begin
         if ((evict_retries == 0) || (protocol_error_cycle < 0)) begin
