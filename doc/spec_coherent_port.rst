@@ -656,6 +656,43 @@ answers according to the state of the tracker that holds it
 A commit and a snoop on one tracker in the same cycle are decided in favour of
 the commit, and the snoop then gets SnpRespData with the committed line.
 
+Snoops that the protocol rules out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A home that keeps the rules under `CompAck and the home's obligations`_ never
+snoops a tracker in the four states below. A home that breaks them still gets
+a defined answer within the same bound, no committed data is lost, and the
+tracker finishes its piece.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - Tracker state
+     - Decision
+     - Answer and what the tracker does next
+   * - ``TRK_FILL``, granted but before its CompAck
+     - ``SNOOP_RELEASE``
+     - SnpResp. The line is uncommitted, so it is released as in
+       ``TRK_OWNED``. The tracker counts a loss, sends the CompAck it owes at
+       once and requests the line again once the queued fill is written. A
+       failed piece goes to ``TRK_DONE`` instead.
+   * - ``TRK_READ_DATA``
+     - ``SNOOP_NOT_HELD``
+     - SnpResp. A ReadOnce gives no ownership. The read returns the data it
+       already has.
+   * - ``TRK_WRITE_PTL``
+     - ``SNOOP_NOT_HELD``
+     - SnpResp. An escalated write owns no line, and its WritePtl goes on.
+   * - ``TRK_RETRY_WAIT``
+     - ``SNOOP_NOT_HELD``
+     - SnpResp. A refused request holds no line, and it still waits for its
+       CreditGrant.
+
+An escalated atomic released in ``TRK_FILL`` is lost although it has commit
+permission, and it sends ReadUnique again. No snoop in these states sends
+SnpRespData, because none of them holds a committed line.
+
 A SnpRespData carries the line's poison bits, and a word with an uncorrectable
 ECC error in the row is sent poisoned.
 

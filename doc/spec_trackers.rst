@@ -355,8 +355,12 @@ assertion that no snoop read meets a queued write of its row.
 
 A tracker has at most one fill in flight. A tracker whose fill is still queued
 sends no request and is not freed. A snoop that reaches a tracker in
-``TRK_FILL`` releases the line at once, but the request that re-acquires it
-waits for the report of the earlier fill.
+``TRK_FILL``, which only a home that breaks the protocol sends, releases the
+line at once with SnpResp. The tracker then sends its CompAck without waiting
+for the fill, since it no longer holds the line, but the request that
+re-acquires the line waits for the report of the earlier fill. The answers to
+the other snoops that the protocol rules out are given under snoops in
+:doc:`spec_coherent_port`.
 
 Commit
 ------
