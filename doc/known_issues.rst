@@ -115,33 +115,14 @@ Missed or unmeasured targets
   that change has not been made. rim_req was still in detailed routing when
   these figures were taken, and no other unit, no register-file macro and no
   unit of the Large build has been laid out.
+* ``make coverage`` has not been run over a full ``make test`` since
+  test_stray_snoops was added, so the cover-point figure of all 163 points is
+  not measured. The four points that test fills are counted in
+  :doc:`verification`.
 * The netlist tests have run on rim_ras (synthesized and routed) and rim_link
   (synthesized only). The top-level netlist test (test_smoke_write and
   test_read_latency on the rim_top netlist) has not run, because no routed
   or test-ready rim_top netlist exists.
-
-Missed cover points
--------------------
-
-These cover points are missed by every test that ``make test`` runs. Each
-has count 0 and is named in ``dv/cover/known_misses.txt``, so
-``make coverage`` reports it without failing.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Cover point
-     - Reason
-   * - ``snoop_in_retry_wait``
-     - A tracker waits in ``TRK_RETRY_WAIT`` only for a refused ownership
-       request, so it holds no line and a home that keeps the protocol does
-       not snoop it. A refused WriteBackFull, which used to wait there, is
-       now a link protocol violation.
-   * - ``snoop_in_fill``, ``snoop_in_read_data``, ``snoop_in_write_ptl``
-     - A home that keeps the protocol sends no such snoop (none before
-       CompAck, none to a ReadOnce or to an escalated write), and the
-       tracker testbench does not drive one.
 
 Design gaps
 -----------

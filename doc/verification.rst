@@ -76,12 +76,13 @@ Unit testbenches
        that writes each row only at its reported fill, with snoops and
        commits next to the fill write (test_fill_race), a refused Evict
        that starts the drain (test_evict_retry), a refused WriteBackFull
-       whose line is then logged lost (test_write_back_retry), and a drain
+       whose line is then logged lost (test_write_back_retry), a drain
        that times out while the link holds a supplied line's SnpRespData
-       (test_drain_supply_lost)
-       that starts the drain (test_evict_retry), and order failures held back
-       until a snoop of the same tracker comes in their cycle
-       (test_fail_snoop)
+       (test_drain_supply_lost), order failures held back until a snoop of
+       the same tracker comes in their cycle (test_fail_snoop), and snoops
+       from a home that breaks the protocol, sent to trackers in
+       ``TRK_FILL``, ``TRK_READ_DATA``, ``TRK_WRITE_PTL`` and
+       ``TRK_RETRY_WAIT`` (test_stray_snoops)
    * - ``test-snp``, ``test-req``
      - the line CAM and snoop flow with the snoops still to answer, and the
        oldest-first and kept-grant rules
@@ -683,9 +684,34 @@ figure is the better guide. The lcov data counts every instance apart and
 gives 98.8% of 12,061 branch points, and the report prints that figure too.
 
 159 of the 163 cover points were hit in the last full run of ``make ci``.
-The four left are named in ``dv/cover/known_misses.txt`` and described in
-:doc:`known_issues`. A home that keeps the protocol never sends the snoops
-they need.
+The four it missed are the snoops that meet a tracker in ``TRK_FILL``,
+``TRK_READ_DATA``, ``TRK_WRITE_PTL`` or ``TRK_RETRY_WAIT``, which a home that
+keeps the protocol never sends. test_stray_snoops in ``make test-trk_snp``
+now sends them, and the data of that target alone hits all 71 points of
+``rim_trk_cover``. The table gives the counts of the four in that test's
+data, and no other test of the target hits them.
+``make coverage`` has not been run over a full ``make test`` since, so the
+figure for all 163 points is still to be measured.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Cover point
+     - Large build
+     - Small build
+   * - ``snoop_in_fill``
+     - 39
+     - 27
+   * - ``snoop_in_read_data``
+     - 39
+     - 27
+   * - ``snoop_in_write_ptl``
+     - 38
+     - 26
+   * - ``snoop_in_retry_wait``
+     - 38
+     - 26
 
 ECC tests
 ~~~~~~~~~

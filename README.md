@@ -89,7 +89,7 @@ says what a line and a branch are and gives the figures per unit.
 |---|---|---|---|
 | lines of the design | 90% | 99.9% (3,577 of 3,582) | `make coverage` |
 | branches of the design | 90% | 99.5% (1,313 of 1,319) | `make coverage` |
-| cover points of the test plan | all | 159 of 163, the other 4 listed as unreachable | `make coverage` |
+| cover points of the test plan | all | 159 of 163 in the last full run, the other 4 since hit by `make test-trk_snp` | `make coverage` |
 
 ## CI time
 
