@@ -95,7 +95,6 @@ class rim_tb_hline;
   int unsigned write_back_retries;
   int unsigned write_ptls_seen;
   rim_pkg::line_poison_t write_ptl_poison;
-  int unsigned write_back_retries;
   int unsigned dbid_parity_errors;
 
   // Grants a test sends after their requester timed out
@@ -798,21 +797,6 @@ class rim_tb_home;
           return;
         end
         write_backs++;
-
-        // Refuse the WriteBackFull, which a home never does
-        if (ln.write_back_retries > 0) begin
-          ln.write_back_retries--;
-          rim_tb_log::info($sformatf(
-                           "home: RetryAck to the WriteBackFull of tag 0x%0h for %s",
-                           tag,
-                           rim_tb_line_name(
-                               m.line_addr
-                           )
-                           ));
-          send_rsp_at(rim_tb_log::now + cfg.retry_latency, make_rsp(
-                      rim_pkg::RSP_RETRY_ACK, m.home, tag, OUT_PLAIN));
-          return;
-        end
         begin
           rim_tb_rsp_out o;
           o = make_rsp(rim_pkg::RSP_COMP_DBID, m.home, tag, OUT_DBID);
