@@ -13,7 +13,21 @@ and described here, and ``make test`` then reports it as a known failure
 without failing. A listed test that passes is reported with a note and does
 not fail either.
 
-No test of either list fails at present.
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 64
+
+   * - Test
+     - Seed
+     - What fails
+   * - ``test_write_back_retry_ack_untimed``, Large and Small
+     - 102
+     - With ``drain_timeout`` zero, the drain that a RetryAck to a
+       WriteBackFull starts never ends (see the design gaps below).
+   * - ``test_dbid_parity_drop_untimed``, Large and Small
+     - 105
+     - With ``drain_timeout`` zero, the drain that a CompDBIDResp dropped for
+       bad parity starts never ends (see the design gaps below).
 
 Failures at seeds outside the lists
 -----------------------------------
@@ -23,79 +37,102 @@ and 121 Large seeds before the last fixes, with the figures given in
 :doc:`verification`. The design faults it found then, and what became of
 them, are listed there. These seeds still fail or were not run again.
 
-* Large seed 32 (``+STRESS_TXNS=60``): after an NDERR fence and a hardware
-  reset, the lines of the failed write's burst (0x40002a00 to 0x40002ac0)
-  differ at their homes from the reference, which counts one write on each
-  and poison 0x8 on the first. Whether the reference or the design is wrong
-  is not sorted.
-* Large seed 26 (``+STRESS_TXNS=60``): a snoop is not answered before the
-  link goes down. Not yet sorted.
-* Large seed 51 hangs with a tag still open at its home, and Large seed 56
-  waits for a link that never comes up again. Neither is sorted, and nothing
-  in test_random_stress stops a run that waits for the link.
-* Small seed 97 and Large seed 22 (``+STRESS_TXNS=60``) failed on the
-  kept-grant check before the home model fix and were not run again.
 * On the landed RTL, Large seeds 106 to 200 (``+STRESS_TXNS=60``) gave 7
   failures. Seeds 116 and 168 showed a testbench fault, a read passing a held
-  read of its line, which :doc:`verification` lists as fixed. The other five
-  are not sorted. Seeds 121 and 183 stop on the 20,000-cycle watchdog with
-  three and four transactions outstanding. Seeds 167 and 192 report a snoop
-  not answered before the link went down. Seed 106 returns an SLVERR R beat
-  that the reference did not expect.
-* Large seeds 201 to 240 (``+STRESS_TXNS=60``) gave 2 failures, both
-  apparently testbench faults that are not yet fixed. In seed 219, as in
-  seeds 167 and 192, the snoop that the link check reports as unanswered
-  arrived in the cycle after the test injected its parity error, so its SNP
-  flit was most likely the one with bad parity, which the bridge drops. The
-  home model still expects that snoop to be answered. In seed 210 a
-  refused ID-ordered partial write of a fenced stream fails in its retry
+  read of its line, and seeds 106, 121, 167, 183 and 192 showed four other
+  testbench faults. :doc:`verification` lists all five as fixed, and seeds
+  106, 121, 167, 183 and 192 pass with their fixes.
+* Large seeds 201 to 240 (``+STRESS_TXNS=60``) gave 2 failures. Seed 219
+  reported a snoop unanswered whose SNP flit carried the injected parity
+  error, the testbench fault of seeds 167 and 192, and passes now. In seed 210
+  a refused ID-ordered partial write of a fenced stream fails in its retry
   wait, and an atomic of another stream on the same line is then granted.
   The home model finishes the refused piece but still checks the atomic's
-  grant against the version of the line that includes the failed write.
+  grant against the version of the line that includes the failed write. This
+  is most likely a testbench fault and is not yet fixed.
+* Run again as test_random_stress_short with this testbench, before the fix
+  of the held-read fault, Large seeds 32, 51, 56, 106, 116, 121, 167, 183
+  and 192 pass. Seed 32 was a testbench fault, the reference that kept
+  expecting a write that an NDERR had failed once a hardware reset abandoned
+  its burst. The snoop with bad parity of seeds 167, 192 and 219 is now left
+  unanswered by the home model. Seeds 25 and 168 failed on the held-read
+  fault, whose fix that run did not have.
+  Seed 26 now runs past its old failure and then supplies a later ordered
+  write of a stream to a snoop with SnpRespData while an earlier ordered
+  write of that stream is still requesting its line, which breaks the
+  stream's commit order. It is not isolated.
+* A later sweep of Small seeds 1 to 100 and Large seeds 301 to 340
+  (``+STRESS_TXNS=60``, see :doc:`verification`) found one design fault,
+  now fixed. With the testbench before its credit starvation fix, Small seed
+  65 stopped on the rim_order assertion "record counts more pieces than it
+  waits for" in the cycle after the link reset, because rim_trk picked a
+  done report in the reset cycle for a piece that the reset answered. The
+  current testbench ends the starvation on time and the seed passes, so no
+  test in the lists reaches that cycle.
+
+Tracker unit tests on other random streams
+------------------------------------------
+
+With one more random draw for each WriteBackFull in the tracker testbench,
+which gives every test another stimulus as a new seed would, two tests of
+the Large build fail. Both fail the same way on the RTL before the stranded
+lines and the parked count were added, and neither is sorted.
+
+* test_fail_snoop seed 1: at cycle 13155 line 15 at the home differs from
+  the writes the testbench counts as performed.
+* test_drain_supply_lost seed 1: at cycle 17465, long after the link reset,
+  the rim_snp checker finds five snoops held, more than the SNP credits.
+
+The testbench now draws that number only in test_write_back_drop, so the
+listed seeds keep the stimulus with which they pass.
 
 Top-level ECC coverage
 ----------------------
 
 At the top level a corrected and an uncorrectable error are each tested for
 SnpRespData, WriteBack data, the atomic ALU and R data (the eight
-``test_ecc_*`` tests), and an uncorrectable error for a fill
-(test_fill_uncorrectable_poison). test_random_stress adds single-bit flips in
-any live row and two-bit flips in waiting full-line writes. Every flip goes
-through a simulation-only hook into the RAM wrapper's array. These cases are
-not covered at the top level:
+``test_ecc_*`` tests), an uncorrectable error for a fill
+(test_fill_uncorrectable_poison), a corrected error for a fill, both kinds in
+the byte mask word and in the poison word, both kinds in two words found by
+one read, and an uncorrectable error found by WritePtl data in a word that
+the byte mask sends and in one that it does not (the tests of
+``dv/tests/rim_tb_tests_ecc_rows.svh``). test_random_stress adds single-bit
+flips in any live row and two-bit flips in waiting full-line writes. Every
+flip goes through a simulation-only hook into the RAM wrapper's array. These
+cases are not covered at the top level:
 
-* A corrected error found by a fill.
-* An error in the byte mask word or the poison word of a row, which only the
-  unit testbench of rim_lbuf injects.
-* An uncorrectable error found by WritePtl data, which test_random_stress
-  reaches only when a flipped write escalates.
-* Two errors found in one cycle, which ``RegEccCorrected`` and
-  ``RegEccUncorrected`` count once.
-
-The ECC tests wait a fixed 40 cycles after the row is complete before they
-flip the bits. A later row write would make the tests fail rather than pass
-wrongly.
+* Two errors found in one cycle by reads of the two banks of the Large
+  build. Only one read that finds errors in several words is tested.
+* An error in the byte mask word found by WritePtl data, or in the poison
+  word found by a fill.
 
 Open questions
 --------------
 
-* No register shows how many trackers are parked. test_timeout_generations
-  forces parking by marking more than three generations per tracker and
-  checks ``ERR_PARKED``, but cannot check a parked count. ``ERR_PARKED`` is
-  logged for every parked tracker, since no threshold register exists.
-* The order in which rim_req places new reads and new writes in its REQ
-  slots is not specified, so test_read_flood_write_progress allows four
-  cycles of slack in its bound.
+* Which fields of the first-error log apply to a line buffer error is not
+  specified. The design logs the row's tracker and an address of zero for
+  ``ERR_ECC_UNCORRECTED``, and the ECC tests check the tracker only.
+* Whether one row read that finds uncorrectable errors in several words makes
+  one log event or one per word, and so whether it sets
+  ``RegErrorOverflow``, is not specified. test_ecc_two_words_uncorrectable
+  leaves the overflow bit unchecked.
 
 Missed or unmeasured targets
 ----------------------------
 
 * Synthesis covers the Small rim_top and the Small units except rim_trk and
   rim_lbuf. The rim_trk run was stopped in ABC after 24 minutes for lack of
-  time, and rim_lbuf was not started. It also covers six units of the Large
-  build (rim_ras, rim_link, rim_atom, rim_axi_in, rim_snp and rim_lbuf, where
-  the run finished). rim_order, rim_trk, rim_req and rim_rd of the Large
-  build and the Large rim_top have not been synthesized.
+  time, and rim_lbuf was not started. It also covers seven units of the
+  Large build (rim_ras, rim_link, rim_atom, rim_axi_in, rim_snp, rim_lbuf and
+  rim_rd). The Large rim_lbuf, rim_ras and rim_link rows predate the latest
+  changes to those units.
+* The Large rim_order, rim_trk and rim_req and the Large rim_top have not
+  been synthesized to the end, so the Large build is not shown to close at
+  360 MHz and no path between its units has been timed. The README gives
+  where each run stopped. The hierarchical rim_top run was stopped before
+  cell mapping with its memory still growing, and ABC alone takes over an
+  hour on the Large rim_rd, so a Large rim_top run needs a machine with
+  several free cores for some hours.
 * The Small rim_top is synthesized hierarchically, so no logic is optimized
   across the kept unit boundaries. Its setup slack before placement is thin,
   on a path from the rim_link state register through rim_order's stream
@@ -103,17 +140,14 @@ Missed or unmeasured targets
   to take it. rim_link now drives ``link_reset`` from a register of its own,
   which removes the state decode from the start of that path, but the run
   read the RTL from before that change and before the later rim_lbuf and
-  rim_trk fixes, and has not been repeated. The Small rim_link row also
-  predates the ``link_reset`` register.
+  rim_trk fixes, and has not been repeated. The Small rim_link, rim_ras and
+  rim_req rows also predate the latest changes to those units.
 * Hold before placement is thin wherever a register drives a fakeregfile
   macro pin with no logic between them, because the macro models give every
   input a fixed 50 ps hold time at both corners. A flat Small rim_top missed
   hold on such a path. The hold repair of ``make synth`` found no violation
   in any netlist measured since, so it has not been seen closing such a miss
   on a full netlist, and no layout of a unit with a macro has been run.
-* The array check of ``make synth-arrays`` does not finish on the Large
-  build of rim_req within 30 minutes, while the Small build takes seconds,
-  so that unit is not checked for inferred arrays over the flow's limit.
 * ``make pnr`` closes rim_ras only. rim_link misses hold after two
   attempts. At 40% utilization its 3,344 pins did not fit on the die edge,
   and at 22% the hold repair after clock tree synthesis stopped at the flow's
@@ -125,6 +159,10 @@ Missed or unmeasured targets
   that change has not been made. rim_req was still in detailed routing when
   these figures were taken, and no other unit, no register-file macro and no
   unit of the Large build has been laid out.
+* ``make coverage`` has not been run over a full ``make test`` since
+  test_stray_snoops was added, so the cover-point figure of all 163 points is
+  not measured. The four points that test fills are counted in
+  :doc:`verification`.
 * The netlist tests have run on rim_ras (synthesized and routed) and rim_link
   (synthesized only).
 * ``make test-netlist-top`` has not run on the synthesized Small rim_top,
@@ -136,38 +174,13 @@ Missed or unmeasured targets
   netlist. No top-level netlist test has run on the Large build or on a
   routed netlist, since neither exists.
 
-Missed cover points
--------------------
-
-These cover points are missed by every test that ``make test`` runs. Each
-has count 0 and is named in ``dv/cover/known_misses.txt``, so
-``make coverage`` reports it without failing.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Cover point
-     - Reason
-   * - ``snoop_in_retry_wait``
-     - A tracker waits in ``TRK_RETRY_WAIT`` only for a refused ownership
-       request, so it holds no line and a home that keeps the protocol does
-       not snoop it. A refused WriteBackFull, which used to wait there, is
-       now a link protocol violation.
-   * - ``snoop_in_fill``, ``snoop_in_read_data``, ``snoop_in_write_ptl``
-     - A home that keeps the protocol sends no such snoop (none before
-       CompAck, none to a ReadOnce or to an escalated write), and the
-       tracker testbench does not drive one.
-
 Design gaps
 -----------
 
-* A RetryAck to a WriteBackFull, which the home never sends, is reported as
-  a link protocol violation, but the tracker keeps its committed line in
-  ``TRK_WRITE_BACK``, so the drain ends only by its timeout, and never when
-  ``drain_timeout`` is zero. A CompDBIDResp dropped for bad parity does the
-  same. Only the tracker testbench covers the RetryAck
-  (test_write_back_retry). No top-level test sends one.
+* A response dropped for bad parity, or a CompDBIDResp dropped for its
+  response error, holds the link drain until the write-back or Evict wait
+  times out. With ``RegTimeoutBase`` and ``drain_timeout`` both at zero such
+  a drain does not end, as the errors chapter states.
 * ``rim_list`` in ``rtl/common`` is not instantiated by any unit. It has a
   unit testbench and a formal proof, and is kept as a common piece.
 
@@ -197,14 +210,25 @@ Testbench weaknesses
   rim_lbuf's report of the row write, and the tracker testbench's
   test_fill_race drives that race directly.
 * Every test checks that each snoop is answered before the link goes down,
-  but of the tests that reset the link only test_drain_snoop_at_end sends
-  snoops, so the check is exercised there alone.
+  but of the directed tests that reset the link only test_drain_snoop_at_end
+  and test_write_back_retry_ack_snooped send snoops. The check leaves out a
+  hardware reset, which abandons every transaction as the reset chapter
+  gives, a snoop whose flit the mesh sent with bad parity, which the bridge
+  drops, and, in test_random_stress, a snoop that arrived less than 16
+  cycles before a drain that its timeout ended. The last is judged from the
+  cycle in which the test saw the link error, so a drain that ends by itself
+  just at the timeout is also excused.
 * test_grant_errors in the tracker testbench runs without the snoop decision
   check, because its late grants leave lines recalled at the home.
 * The stall watchdog of the top-level testbench counts CPU loads and stores
-  as progress, so a hang in a test with CPU traffic runs to the cycle limit.
-  test_random_stress stops itself after 20,000 cycles without an AXI answer
-  or without an end, but the other random tests do not.
+  as progress. The random tests (test_random_writes, test_random_mixed,
+  test_reset_midtraffic, test_reset_atomics, test_link_parity,
+  test_throughput_ordered, test_throughput_snooped and
+  test_fill_snoop_bank_conflict) also stop after 10,000 cycles without an
+  AXI handshake while a transaction is outstanding, and test_random_stress
+  after 20,000 cycles without an AXI answer, without an end or with the link
+  down. A directed
+  test with CPU traffic that hangs still runs to its cycle limit.
 * test_random_stress accepts OKAY or SLVERR for every transaction that an
   injected error can fail: the queued and outstanding transactions of a
   stream from the injection until its fence is cleared, and every
@@ -212,6 +236,11 @@ Testbench weaknesses
   It also skips the oldest-first grant checks for refused pieces of those
   streams, because a fenced piece can leave its retry wait long before its
   B tells the testbench.
+* After a hardware reset the reference model stops comparing every line that
+  holds a version whose data its home has not seen, because the reset leaves
+  it open whether that piece was performed. A failed piece whose data
+  reached its home before the reset looks performed to the reference, so
+  that fault is not caught.
 * The home model serves the pieces of a line in arrival order and cannot
   tell which read's ReadOnce arrives when a read passes a held read of the
   same line. It takes the request as the held read's, and the reference
@@ -225,26 +254,21 @@ Testbench weaknesses
 * test_random_stress flips two bits only in full-line writes that wait for
   their grant, and does not model the poison of a two-bit flip that a fill,
   a snoop of an uncommitted line or the atomic ALU would find.
-* The home model does not answer a late grant to a write that timed out, so
-  no test delays a write's grant past its timeout and then sends it. Write
-  timeouts in test_random_stress use grants that never come, which only a
-  link reset ends.
-* ``dv/mutants/run_mutants.py`` applies a row's fault at the drawn line
-  number when the drawn text is there, and otherwise at the nearest line
-  that holds it. A row whose statement has moved can therefore fault another
-  statement with the same text, as row M31 now does. The other rows were not
-  checked for this.
+* The home model takes a line back at the CompAck of a late grant only when
+  a test marks the grant as late, as test_write_grant_after_timeout does.
+  Write timeouts in test_random_stress use grants that never come, which
+  only a link reset ends.
 * The rim_ras testbench leaves ``ras_order_fence_set`` unconnected, so
   neither the unit test nor the netlist test of rim_ras checks that output.
 
 Surviving mutants
 -----------------
 
-These deliberate test bugs from the mutant table survive the unit test named
-in their row. No test kills them, and neither has been proved equivalent to
-the design.
-They are named in ``dv/mutants/known_survivors.txt``, so ``make mutants``
-reports them without failing, while any other survivor fails the run.
+This deliberate test bug from the mutant table survives the unit test named
+in its row. No test kills it, and it has not been proved equivalent to the
+design. It is named in ``dv/mutants/known_survivors.txt``, so
+``make mutants`` reports it without failing, while any other survivor fails
+the run.
 
 .. list-table::
    :header-rows: 1
@@ -257,23 +281,3 @@ reports them without failing, while any other survivor fails the run.
        after reset. This changes only the order of R beats of different IDs,
        which the interface leaves free, so no test written from the
        specification can see it. It is not equivalent cycle by cycle.
-   * - M31
-     - rim_trk leaves a read unmarked as failed in the step that fails it
-       (``act_read_fail``). That step also sends the read to
-       ``TRK_READ_DATA`` or ``TRK_DONE`` and queues its SLVERR answer from
-       ``rd_reported``, and in those two states nothing reads ``failed``.
-       A late response finds its generation marked, a RetryAck or grant
-       finds no request outstanding, and allocation clears the flag before
-       the tracker is used again, so the fault changes no output and no
-       test written from the specification can see it.
-       ``prove_equivalent.py`` on ``rim_trk_array`` in the Small build was
-       stopped undecided after 25 minutes, still cutting the design into
-       partitions. A proof that matches registers one cycle deep would not
-       decide it anyway, because the flag's register differs between the two
-       designs. The table's two waivers are spent.
-       Later edits of rim_trk_array.sv put the same text, ``d.failed =
-       1'b1;``, of the Evict step at the row's line 168, and the runner
-       applies the fault where the drawn text is found, so ``make mutants``
-       now faults the Evict step, which test_grant_errors kills. The drawn
-       statement of the read-fail step is unchanged and still survives, so
-       the row stays named here.

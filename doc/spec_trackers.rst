@@ -68,7 +68,8 @@ Tracker states
    * - ``TRK_COMMITTED``
      - The piece is committed and its WriteBackFull is not yet sent.
    * - ``TRK_WRITE_BACK``
-     - WriteBackFull is sent and it waits for CompDBIDResp.
+     - WriteBackFull is sent and it waits for CompDBIDResp, or holds its
+       stranded line (see stranded lines in :doc:`spec_errors`).
    * - ``TRK_WB_DATA``
      - CompDBIDResp has arrived and the WriteBack data, valid or cancelled,
        is being sent.
@@ -355,8 +356,12 @@ assertion that no snoop read meets a queued write of its row.
 
 A tracker has at most one fill in flight. A tracker whose fill is still queued
 sends no request and is not freed. A snoop that reaches a tracker in
-``TRK_FILL`` releases the line at once, but the request that re-acquires it
-waits for the report of the earlier fill.
+``TRK_FILL``, which only a home that breaks the protocol sends, releases the
+line at once with SnpResp. The tracker then sends its CompAck without waiting
+for the fill, since it no longer holds the line, but the request that
+re-acquires the line waits for the report of the earlier fill. The answers to
+the other snoops that the protocol rules out are given under snoops in
+:doc:`spec_coherent_port`.
 
 Commit
 ------
@@ -416,12 +421,13 @@ same path as every other unexpected message, which starts the link drain (see
 :doc:`spec_errors`). The Evict is not sent again, and the tracker goes to
 ``TRK_DONE``, so the drain does not wait for a Comp that will not come.
 
-The home never refuses a WriteBackFull either. A RetryAck to it is left
-unused by the tracker in ``TRK_WRITE_BACK`` and reported as an unexpected
-message, and the WriteBackFull is not sent again. The tracker stays in
-``TRK_WRITE_BACK`` with its committed line, so a snoop can still take the
-line with SnpRespData. The drain then ends only by its timeout, and at the
-link reset the line is logged as lost unless a snoop has taken it.
+The home never refuses a WriteBackFull either. A RetryAck to it is reported
+as a link protocol violation in the same way, and the WriteBackFull is not
+sent again. The tracker stays in ``TRK_WRITE_BACK`` with its committed line,
+which is now stranded. A snoop can still take the line with SnpRespData, the
+drain does not wait for the tracker, and at the link reset the line is logged
+as lost unless a snoop has taken it (see stranded lines in
+:doc:`spec_errors`).
 
 Tags and generations
 --------------------
@@ -438,8 +444,9 @@ state, so a timeout while waiting for a CreditGrant marks nothing.
 
 A tracker whose four generations are all marked is parked. It stays out of the
 free list and does not count against either reservation until one of its marks
-clears. An error of code ``ERR_PARKED`` is logged each time a tracker is
-parked.
+clears. ``RegParkedCount`` shows the number of parked trackers, and an error of
+code ``ERR_PARKED`` is logged when that number rises above
+``RegParkedThreshold`` (see parked trackers in :doc:`spec_errors`).
 
 Completion timers
 -----------------
@@ -472,7 +479,9 @@ cycle as the timeout is taken and the timeout is dropped.
      - As above for its kind, but nothing is marked.
    * - ``TRK_WRITE_BACK`` or ``TRK_EVICT``
      - Logged once as ``ERR_WB_TIMEOUT`` and nothing else. The tracker keeps
-       its data and goes on waiting without a timer.
+       its data and goes on waiting without a timer. During a link drain the
+       timed-out wait no longer holds the drain (see stranded lines in
+       :doc:`spec_errors`).
 
 An escalated write that times out after its WritePtl data was sent may still be
 performed by the home, even though the write is answered with SLVERR.

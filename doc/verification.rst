@@ -79,15 +79,22 @@ Unit testbenches
        that writes each row only at its reported fill, with snoops and
        commits next to the fill write (test_fill_race), a refused Evict
        that starts the drain (test_evict_retry), a refused WriteBackFull
-       whose line is then logged lost (test_write_back_retry), and a drain
-       that times out while the link holds a supplied line's SnpRespData
-       (test_drain_supply_lost)
-       that starts the drain (test_evict_retry), and order failures held back
-       until a snoop of the same tracker comes in their cycle
-       (test_fail_snoop)
+       whose line is logged lost at a drain cut short
+       (test_write_back_retry) or at a drain that ends on its own with every
+       timeout off (test_write_back_retry_idle), a dropped CompDBIDResp
+       whose wait times out during the drain (test_write_back_drop), a
+       drain that times out while the link holds a supplied line's
+       SnpRespData (test_drain_supply_lost), order failures held back until
+       a snoop of the same tracker comes in their cycle (test_fail_snoop),
+       snoops from a home that breaks the protocol, sent to trackers in
+       ``TRK_FILL``, ``TRK_READ_DATA``, ``TRK_WRITE_PTL`` and
+       ``TRK_RETRY_WAIT`` (test_stray_snoops), and in every test the parked
+       count against the trackers whose four generations all wait at the
+       home model (most of all in test_park)
    * - ``test-snp``, ``test-req``
      - the line CAM and snoop flow with the snoops still to answer, and the
-       oldest-first and kept-grant rules
+       oldest-first and kept-grant rules and the placement of new reads and
+       writes by tracker index
    * - ``test-order``
      - stream and pair lists, relaxed writes, reads, fences, burst records and
        per-ID B order, B held for the burst's last W beat, also after a link
@@ -112,8 +119,9 @@ Unit testbenches
    * - ``test-ras``
      - the reset value, access type, byte strobes and side effects of every
        register, the first-error log, overflow, counters, fence clears, the
-       interrupt and the codes without a status bit, against a register
-       model, from random initial flop values
+       interrupt, the codes without a status bit, and ``ERR_PARKED`` as the
+       parked count passes its threshold (test_ras_parked), against a
+       register model, from random initial flop values
 
 Every unit target is built and run by one rule in ``dv/unit/units.mk`` and
 the script ``dv/unit/run_unit.sh``. The unit's ``Makefile.inc`` gives its
@@ -150,7 +158,11 @@ The reference model checks every B and R response, the data at the homes,
 per-stream visibility order and the producer-consumer rule. Monitors check
 one owner per line, exactly one answer per accepted transaction and the
 16-cycle snoop bound. A cycle watchdog fails a test that stops making
-progress.
+progress. Because CPU loads and stores count as progress there, the random
+tests also set ``answer_stall_cycles`` in the test configuration, and a
+second watchdog then fails the test when that many cycles pass without an
+accepted AW, AR or W beat, a B or the last R beat of a burst while an AXI
+transaction is outstanding.
 
 Error tests
 ~~~~~~~~~~~
@@ -196,10 +208,13 @@ them, and every other transaction must be answered with OKAY.
    * - ``test_timeout_generations``
      - A refused read times out while it waits for its CreditGrant. Then more
        reads time out with their ReadOnce outstanding than three per
-       tracker, so at least one tracker must be parked (``ERR_PARKED``). No
-       tag is reused while its ReadOnce is unanswered, every late CompData is
-       counted in ``RegLateResponses``, and reads after the marks clear
-       return their data.
+       tracker, so trackers must be parked. ``RegParkedThreshold`` is one,
+       so ``ERR_PARKED`` is logged, and ``RegParkedCount`` must equal the
+       number of trackers whose four tags all wait for a ReadOnce at the
+       homes, and zero once the late CompData has arrived. No tag is reused
+       while its ReadOnce is unanswered, every late CompData is counted in
+       ``RegLateResponses``, and reads after the marks clear return their
+       data.
    * - ``test_poison_merge_refill``
      - A partial write with W poison is filled with ``RESP_DERR`` and a
        poisoned line, lost to a CPU load and filled again with other poison.
@@ -311,8 +326,9 @@ after the first WriteBack data flit must get SnpResp.
    * - ``test_read_flood_write_progress``
      - Large
      - Writes issued during continuous 4 KB reads from eight other streams
-       reach MakeUnique within the unloaded time plus the starvation limit
-       and four cycles, and get their B while the reads go on. The test
+       reach MakeUnique within the unloaded time plus the starvation limit,
+       since REQ places them among the ReadOnce by tracker index, and get
+       their B while the reads go on. The test
        fails if the reads did not take at least 0.9 allocations per cycle.
 
 Design-gap tests
@@ -389,11 +405,49 @@ current design is named in ``dv/cases/known_failures.txt``.
        first-error log must hold one of them with ``RegErrorOverflow`` set,
        and the link is drained and reset once.
 
+Stranded-line tests
+~~~~~~~~~~~~~~~~~~~
+
+These directed tests in ``dv/tests/rim_tb_tests_stranded.svh`` show that a
+link drain ends when a committed line can no longer be written back. Each
+turns the drain timeout off, and a write of another stream waits 170 cycles
+for its grant, so that the grant comes after the drain has started. The line must be logged as
+``ERR_LOST_LINE`` with its stream fenced, the waiting write fails and fences
+its stream, and writes after the restart and after the fence clears complete
+as the fences require.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 12 56
+
+   * - Test
+     - Builds
+     - What it shows
+   * - ``test_write_back_retry_drain``
+     - Large, Small
+     - The home answers the WriteBackFull with RetryAck, and
+       ``RegTimeoutBase`` is zero, so only the stranding of the refused line
+       can end the drain. The link must go down within 1,000 cycles of the
+       WriteBackFull, which is never sent again.
+   * - ``test_compdbidresp_drop_drain``
+     - Large, Small
+     - The home answers the WriteBackFull with a response error on its
+       CompDBIDResp, which the bridge drops. ``RegTimeoutBase`` is 100, and
+       the link must go down after the write-back wait times out, from 200
+       to 400 cycles after the WriteBackFull, and ``ERR_WB_TIMEOUT`` must be
+       logged as well.
+
 In every test the homes also check that each snoop whose flit arrived while
 ``rim_mesh_link_req`` was high is answered before the request falls, and
 ``+CHECK_SNOOPS_AT_LINK_RESET=0`` turns the check off. A flit that the mesh
 sends in the cycle in which the request is already low is ignored by the
-bridge, and is not counted.
+bridge, and is not counted. Nor are a snoop whose flit had bad parity, which
+the bridge drops, snoops open at a hardware reset, which abandons every
+transaction, and snoops that arrived less than 16 cycles before the end of a
+drain that its timeout ended, since the timeout does not wait for them.
+test_random_stress tells the homes its drain timeout and the cycle in which
+it saw each link error, and no other test does, so elsewhere such a snoop is
+still an error.
 
 Coverage-hole tests
 ~~~~~~~~~~~~~~~~~~~
@@ -464,6 +518,65 @@ answered with CompAck and did not keep.
      - The home answers the Evict of a failed owned line after 100 cycles,
        and a snoop of the line reaches the bridge in that time. It must be
        answered with SnpResp before the Comp arrives.
+
+Write-back fault tests
+~~~~~~~~~~~~~~~~~~~~~~
+
+The tests in ``dv/tests/rim_tb_tests_writeback.svh`` break the write-back of
+a committed full-line write on stream 6 while a write of stream 7 waits 400
+cycles for its grant. A home can refuse a WriteBackFull with RetryAck, which
+it never does, or send its CompDBIDResp with bad parity, and a test can tell
+a home that the next grant of a line comes after its requester timed out, so
+that the home takes the line back at the CompAck. Each test checks the
+registers against the register reference after the link is up again, then
+clears the fences and writes the faulted line once more.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 12 56
+
+   * - Test
+     - Builds
+     - What it shows
+   * - ``test_write_back_retry_ack``
+     - Large, Small
+     - With ``drain_timeout`` at 2 (512 cycles) the home answers the
+       WriteBackFull with RetryAck. B is OKAY, ``ERR_LINK_PROTOCOL`` is logged
+       first and ``ERR_LOST_LINE`` for the line and stream 6 second, and
+       streams 6 and 7 are fenced. The WriteBackFull is sent once, no
+       WriteBack data follows, and the link must go down within the drain
+       timeout and 300 cycles of the RetryAck. After the restart an ordered
+       write of each fenced stream fails and a write of stream 9 completes.
+   * - ``test_write_back_retry_ack_untimed``
+     - Large, Small
+     - As above with ``drain_timeout`` at 0. The drain must still end, within
+       3,000 cycles of the RetryAck, because a link error must leave the
+       bridge idle without a chip reset.
+   * - ``test_write_back_retry_ack_snooped``
+     - Large, Small
+     - As ``test_write_back_retry_ack``, with a CPU load of the line 20
+       cycles after the RetryAck. The bridge must answer the snoop with
+       SnpRespData holding the committed line, so no line is lost and stream
+       6 stays open.
+   * - ``test_dbid_parity_drop``
+     - Large, Small
+     - With ``drain_timeout`` at 2 the CompDBIDResp of the WriteBackFull has
+       bad parity. ``ERR_LINK_PARITY`` is logged first and ``ERR_LOST_LINE``
+       second, no WriteBack data is sent, and the rest is as for the
+       RetryAck.
+   * - ``test_dbid_parity_drop_untimed``
+     - Large, Small
+     - As above with ``drain_timeout`` at 0, and the same 3,000-cycle bound.
+   * - ``test_write_grant_after_timeout``
+     - Large, Small
+     - ``RegTimeoutBase`` is 100, and the home grants an ordered full-line
+       write after 900 cycles, long after its SLVERR. ``ERR_WRITE_TIMEOUT``
+       is logged for its stream, tracker and line, the stream is fenced and a
+       later ordered write fails. The late Comp must be answered with CompAck
+       within 16 cycles and counted in ``RegLateResponses``, and no Evict,
+       WriteBackFull or snoop answer may follow, so a CPU load of the line
+       needs no snoop. After the fence clear an ordered write to the line
+       completes.
 
 Read order test
 ~~~~~~~~~~~~~~~
@@ -686,24 +799,52 @@ figure is the better guide. The lcov data counts every instance apart and
 gives 98.8% of 12,061 branch points, and the report prints that figure too.
 
 159 of the 163 cover points were hit in the last full run of ``make ci``.
-The four left are named in ``dv/cover/known_misses.txt`` and described in
-:doc:`known_issues`. A home that keeps the protocol never sends the snoops
-they need.
+The four it missed are the snoops that meet a tracker in ``TRK_FILL``,
+``TRK_READ_DATA``, ``TRK_WRITE_PTL`` or ``TRK_RETRY_WAIT``, which a home that
+keeps the protocol never sends. test_stray_snoops in ``make test-trk_snp``
+now sends them, and the data of that target alone hits all 71 points of
+``rim_trk_cover``. The table gives the counts of the four in that test's
+data, and no other test of the target hits them.
+``make coverage`` has not been run over a full ``make test`` since, so the
+figure for all 163 points is still to be measured.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Cover point
+     - Large build
+     - Small build
+   * - ``snoop_in_fill``
+     - 39
+     - 27
+   * - ``snoop_in_read_data``
+     - 39
+     - 27
+   * - ``snoop_in_write_ptl``
+     - 38
+     - 26
+   * - ``snoop_in_retry_wait``
+     - 38
+     - 26
 
 ECC tests
 ~~~~~~~~~
 
 No port can cause a line buffer bit error, so the ECC tests flip stored bits
 through the simulation-only hook of ``dv/tb/rim_tb_lbuf_flip.svh``, which
-writes the RAM wrapper's array by hierarchical reference. Each test flips one
-data bit, or two, of word 3 of one tracker row while the row holds a complete
-line that nothing has read, and then lets exactly one read of that row find
-the error. A corrected word must reach the mesh or R with its original data.
-An uncorrectable word must leave poisoned, and its data is not compared. The
-register reference (``rim_tb_ras_ref``) then gives ``RegIrqStatus``, the
-first-error log with the row's tracker, ``RegErrorOverflow`` and both ECC
-counters, which the test reads over APB. The counter of the error's kind must
-read one and the other zero.
+writes the RAM wrapper's array by hierarchical reference. The hook also copies
+one watched row out of the array every cycle, and a test flips the row as soon
+as the watched row holds the data that the read under test will use, so no
+test waits a fixed number of cycles. Each test then lets exactly one read of
+that row find the error. A corrected word must reach the mesh or R with its
+original data. An uncorrectable word must leave poisoned, and its data is not
+compared. The register reference (``rim_tb_ras_ref``) then gives
+``RegIrqStatus``, the first-error log with the row's tracker,
+``RegErrorOverflow`` and both ECC counters, which the test reads over APB. Both
+counters count cycles with an event, so errors that one read finds count once.
+
+The first eight tests flip one data bit, or two, of word 3.
 
 .. list-table::
    :header-rows: 1
@@ -717,21 +858,64 @@ read one and the other zero.
        must answer with SnpRespData and never write back.
    * - WriteBack data
      - A full-line write waits 200 cycles for its grant. The bits are flipped
-       in that wait, and the WriteBack data after the commit is the first
-       read of the row.
+       once its W piece is in the row, and the WriteBack data after the commit
+       is the first read of the row.
    * - atomic ALU
      - An eight-byte AtomicLoad ADD on word 3 waits behind a slow head of its
-       stream. The bits are flipped after its fill, and the ALU read is the
-       first read of the row. The original value on R and the result word
-       must carry the poison of an uncorrectable error.
+       stream. The bits are flipped once its fill is in the row, and the ALU
+       read is the first read of the row. The original value on R and the
+       result word must carry the poison of an uncorrectable error.
    * - R data
      - Two reads of one ARID, the first held 400 cycles at its home. The
-       second read's data is written to its row, the bits are flipped, and R
+       bits are flipped once the second read's data is in its row, and R
        reads the row once the first read has returned.
 
-Each case runs as ``test_ecc_<read>_corrected`` and
+Each of these runs as ``test_ecc_<read>_corrected`` and
 ``test_ecc_<read>_uncorrectable``, with ``<read>`` one of ``snoop``,
 ``writeback``, ``atomic`` and ``read``, in both builds.
+
+The tests in ``dv/tests/rim_tb_tests_ecc_rows.svh`` reach the other reads and
+fields of a row. Every one runs in both builds, and each reads the line back
+over AXI to check its poison at the home.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Flip and what must follow
+   * - ``test_ecc_fill_corrected``
+     - One bit of a byte under the mask of a partial write, before its fill.
+       The fill must merge the corrected byte, and ``RegEccCorrected`` reads
+       one.
+   * - ``test_ecc_mask_corrected``
+     - One bit of the byte mask word, before the fill, on a byte the piece
+       writes. The fill must keep the piece's byte.
+   * - ``test_ecc_mask_uncorrectable``
+     - Two bits of the byte mask word, before the fill. Every W-poison and
+       line poison bit is set, so the line reaches its home with every word
+       poisoned, and the error is logged.
+   * - ``test_ecc_poison_corrected``
+     - One line poison bit of a full-line write with W poison in word 5. The
+       WriteBack data carries the W poison alone.
+   * - ``test_ecc_poison_uncorrectable``
+     - A line poison bit and a check bit of the poison word. The WriteBack
+       data carries poison in every word, and its data is compared.
+   * - ``test_ecc_two_words_corrected``
+     - One bit in each of words 1 and 5, found by the WriteBack data read.
+       ``RegEccCorrected`` reads one.
+   * - ``test_ecc_two_words_uncorrectable``
+     - Two bits in each of words 1 and 5 and one bit in word 6, found by the
+       WriteBack data read. Words 1 and 5 are poisoned, and both counters
+       read one. ``RegErrorOverflow`` is not checked, because whether one
+       read makes one log event or one per word is not specified.
+   * - ``test_ecc_write_ptl_uncorrectable``
+     - Two bits of word 1 of a partial write after its fourth loss, before
+       its WritePtl. The byte mask sends part of word 1, so the WritePtl data
+       carries its poison.
+   * - ``test_ecc_write_ptl_unsent_word``
+     - As above in word 5, which the byte mask does not send. The error is
+       logged, and the WritePtl data carries the W poison alone.
 
 Random stress
 ~~~~~~~~~~~~~
@@ -748,6 +932,11 @@ and new traffic goes to fresh addresses. At the end the test drains the link
 if a grant was held back for ever, and reads ``RegIrqStatus`` and the ECC
 counters. Every status bit must have a cause that the run injected, and an
 uncorrectable error that left the bridge must have been counted.
+
+The CPU traffic of the test counts as progress for the cycle watchdog, so the
+test watches for a hang itself. It fails a run that goes 20,000 cycles without
+an AXI answer while transactions are outstanding, without an end once every
+transaction is generated, or with the link down.
 
 A flip of two bits is placed only in the row of a full-line write that waits
 for its grant, so its word must leave the bridge poisoned. The reference model
@@ -891,14 +1080,31 @@ data for a line that its home had not sent, seeds 121 and 183 on the
 20,000-cycle watchdog with transactions outstanding, seeds 167 and 192 on a
 snoop not answered before the link went down, and seed 106 on an SLVERR R
 beat that the reference did not expect. Seeds 116 and 168 showed a
-testbench fault listed below. The other five are not sorted, and
-:doc:`known_issues` lists them. With the first runs, every Large seed from 1
-to 200 has run at least once.
+testbench fault listed below. With the first runs, every Large seed from 1 to
+200 has run at least once.
+
+Seeds 106, 121, 167, 183 and 192, and Large seed 32 of the first runs, failed
+on testbench faults, which are fixed as listed below, and each of them passes
+now. Large seeds 22, 51 and 56 and Small seed 97 failed in the first runs and
+pass on the landed RTL, and Large seed 26 passes with the fixes.
 
 With the fix for a read that passes a held read, ``make regress`` ran Large
 seeds 201 to 240 with ``+STRESS_TXNS=60`` on a testbench built without
 coverage. 38 passed and 2 failed, seeds 210 and 219, which
 :doc:`known_issues` describes.
+
+A later sweep ran Small seeds 1 to 100 and Large seeds 301 to 340 with
+``+STRESS_TXNS=60``, on the RTL of the main branch and the testbench before
+the fixes below that name these seeds, two simulations at a time. Small
+passed 95 seeds in 537,615 cycles and failed 5. Seeds 6, 13, 77 and 83 were
+testbench faults and pass with the fixes. Seed 65 stopped on an assertion of
+rim_order at the link reset after a drain in which the mesh gave no credits
+of one channel, and it passes once the testbench ends its credit starvation
+on time, so the fault no longer shows on this testbench. Large passed 38
+seeds in 182,449 cycles and failed 2, both testbench faults. In seed 322 an
+NDERR failed a write whose burst a hardware reset then abandoned before its
+B, and the reference still expected the write at its home. In seed 334 the
+flit with the injected parity error was a snoop, as in Small seed 6.
 
 These testbench faults were found by the stress runs and fixed. The seeds that
 showed them pass with the fix.
@@ -950,6 +1156,38 @@ showed them pass with the fix.
   chain error and dropped the request, whose read then timed out with SLVERR
   (Small seed 92). The home model now finishes such a piece when another tag
   requests its line.
+* A credit starvation that was running when a link error began never ended,
+  because the test stops its own steps until the link is back and AXI is idle.
+  With no credit of that channel after the link came up again, the requests
+  of the transactions still open were never sent, and the run stopped on the
+  watchdog (Large seeds 121 and 183, Small seed 13). A starvation now ends on
+  time during a link error as well.
+* The mesh model counted a snoop whose SNP flit carried the injected parity
+  error as arrived, and expected its answer before the link went down (Large
+  seeds 167, 192 and 334, Small seed 6). The bridge drops such a flit, as the
+  coherent-port chapter states under parity, so the model now owes it no
+  answer.
+* A drain that its timeout ends does not wait for a snoop that has just
+  arrived, and the homes reported it as unanswered (Small seed 83). They now
+  excuse a snoop that arrived less than 16 cycles before such a drain ended.
+* A refusal or late CreditGrant that the retry timeout injection had set up
+  stayed armed through a hardware reset. A request of the traffic after the
+  reset was then refused and timed out with SLVERR that nothing allowed
+  (Large seed 106, Small seed 77). The test now withdraws both at a hardware
+  reset.
+* A write that had failed on an NDERR and was abandoned by a hardware reset
+  before its B kept its data in the reference model, which then expected that
+  data at the homes (Large seeds 32 and 322). The resets chapter has a
+  hardware reset abandon every transaction without B or R, so at a hardware
+  reset the reference now stops comparing each line that holds a version
+  whose data its home has not seen.
+* A snoop that took the owned line of a failed piece before its Evict was sent
+  left the piece open in the home model, which still waited for that Evict.
+  The trackers chapter has the bridge send no Evict then, so the next request
+  for the line was reported as a chain error. This was seen only with the
+  random draws of Small seed 92 shifted by one after its first credit
+  starvation, which no kept test repeats. The home model now finishes a failed
+  piece at that SnpResp.
 
 The runs also found these design faults. The ones still open are listed in
 :doc:`known_issues` with their seeds.
@@ -993,7 +1231,12 @@ wall-clock time-out counts as no kill, while the cycle watchdog of a
 testbench does. Row M25 left the table when its line was removed as dead
 code, because no response can reach an Evict's cancel flag once a RetryAck
 to an Evict is a link protocol violation, and row M31 was drawn in its place
-from the data lines of rim_trk. The product RTL is never changed. The mutant builds leave out
+from the data lines of rim_trk. Row M31 left in turn when its statement, which
+marked a read as failed in the step that sends it to ``TRK_READ_DATA`` or
+``TRK_DONE``, was removed as redundant, because nothing reads that flag in
+those states. Row M32 was drawn in its place, again from the data lines of
+rim_trk. A new row takes the id after the highest one the table has ever
+held, so no id is used twice. The product RTL is never changed. The mutant builds leave out
 coverage (``RIM_COVERAGE=0``), which only slows them. The rows of rim_link were drawn
 before rim_link had a testbench of its own and name the top-level test, so
 ``make mutants`` runs them against ``test-link-small``. rim_ras has no row.
@@ -1043,8 +1286,23 @@ all, so two cores need about 23 minutes.
      - 1
      - 15 s
 
-Edits above a drawn line move it. The script then applies the fault to the
-nearest line that still holds the drawn text and names the line it used.
+Edits above a drawn line move it. The runner applies a fault only at the
+line that the table gives, and a row whose line no longer holds the drawn
+text fails without a verdict, since another line with the same text may be
+another statement. After an edit you bring the line numbers up to date with
+the generator, which follows each row's line through ``git diff`` from the
+commit that gave the row its number, and takes out a row whose line is gone.
+
+.. code-block:: sh
+
+   python3 dv/mutants/draw_mutants.py --renumber
+
+A row that leaves is replaced by a new draw of the same unit and class, for
+example as follows for a data row of rim_trk.
+
+.. code-block:: sh
+
+   python3 dv/mutants/draw_mutants.py --units trk=test-trk_snp-small --count 1 --kind data
 
 A surviving mutant is either killed by a new test, proved equivalent to the
 design, or named in ``dv/mutants/known_survivors.txt`` and in

@@ -11,19 +11,25 @@ package rim_tb_test_pkg;
   typedef class rim_tb_errors_factory;
   typedef class rim_tb_protocol_factory;
   typedef class rim_tb_ecc_factory;
+  typedef class rim_tb_ecc_rows_factory;
+  typedef class rim_tb_writeback_factory;
   typedef class rim_tb_stress_factory;
   typedef class rim_tb_gaps_factory;
   typedef class rim_tb_holes_factory;
   typedef class rim_tb_reads_factory;
+  typedef class rim_tb_stranded_factory;
 
   `include "rim_tb_tests.svh"
   `include "rim_tb_tests_errors.svh"
   `include "rim_tb_tests_protocol.svh"
   `include "rim_tb_tests_ecc.svh"
+  `include "rim_tb_tests_ecc_rows.svh"
   `include "rim_tb_tests_stress.svh"
   `include "rim_tb_tests_gaps.svh"
   `include "rim_tb_tests_holes.svh"
+  `include "rim_tb_tests_writeback.svh"
   `include "rim_tb_tests_reads.svh"
+  `include "rim_tb_tests_stranded.svh"
 
   /* verilator lint_on WIDTHTRUNC */
   /* verilator lint_on WIDTHEXPAND */

@@ -115,6 +115,7 @@ class test_random_stress extends rim_tb_test;
   cycle_t finish_started;
   int unsigned last_answers;
   cycle_t last_answer_cycle;
+  cycle_t link_up_cycle;
 
   function new(rim_tb_env env);
     super.new(env);
@@ -211,6 +212,7 @@ class test_random_stress extends rim_tb_test;
   function void program_registers();
     void'(env.apb.write(RegTimeoutBase, 32'(TimeoutBase), "RegTimeoutBase"));
     void'(env.apb.write(RegLinkControl, 32'(DrainTimeoutSteps), "RegLinkControl"));
+    cfg.drain_timeout_cycles = 256 * DrainTimeoutSteps;
   endfunction
 
   // Streams open for new traffic
@@ -610,6 +612,7 @@ class test_random_stress extends rim_tb_test;
     causes[ERR_WRITE_TIMEOUT] = 1'b1;
     causes[ERR_READ_TIMEOUT] = 1'b1;
     count_retry_timeout++;
+    rim_tb_log::info($sformatf("stress: home %0d refuses its next request and grants it late", h));
   endfunction
 
   // Find the request the home refused and hold its stream
@@ -659,13 +662,18 @@ class test_random_stress extends rim_tb_test;
     count_wb_timeout++;
   endfunction
 
+  // End a credit starvation that is due
+  function void end_starvation();
+    if (starve_channel >= 0 && env.now >= starve_until) begin
+      env.link.credit_hold[starve_channel] = 1'b0;
+      starve_channel = -1;
+    end
+  endfunction
+
   // Give the bridge no credit of one channel for a while
   function void starve_credits();
     if (starve_channel >= 0) begin
-      if (env.now >= starve_until) begin
-        env.link.credit_hold[starve_channel] = 1'b0;
-        starve_channel = -1;
-      end
+      end_starvation();
       return;
     end
     if (env.rng.below(10000) >= starve_rate) begin
@@ -676,6 +684,10 @@ class test_random_stress extends rim_tb_test;
     env.link.credit_hold[starve_channel] = 1'b1;
     env.link.credit_allow[starve_channel] = 0;
     count_starve++;
+    rim_tb_log::info(
+        $sformatf(
+        "stress: no credits on outgoing channel %0d until cycle %0d", starve_channel, starve_until
+        ));
   endfunction
 
   // One flipped bit in a word of a tracker row that no flip touched before
@@ -827,6 +839,7 @@ class test_random_stress extends rim_tb_test;
       fence_clears.delete(s);
     end
     count_link_errors++;
+    env.home.drain_starting();
     rim_tb_log::info($sformatf("stress: %s, waiting for the link reset", why));
   endfunction
 
@@ -875,11 +888,14 @@ class test_random_stress extends rim_tb_test;
       cfg.allow_failures = 1'b0;
       blocked.delete();
       fence_clears.delete();
-      retry_watch = 1'b0;
-      if (retry_window_end != 0) begin
+      // Drop a late grant set up before the reset, or it times out the next refused request
+      if (retry_watch || retry_window_end != 0) begin
+        env.home.ports[retry_watch_home].force_retries = 0;
+        env.home.ports[retry_watch_home].grant_delay_override = 0;
         env.home.ports[retry_watch_home].no_random_retries = 1'b0;
-        retry_window_end = 0;
       end
+      retry_watch = 1'b0;
+      retry_window_end = 0;
       if (starve_channel >= 0) begin
         env.link.credit_hold[starve_channel] = 1'b0;
         starve_channel = -1;
@@ -941,10 +957,20 @@ class test_random_stress extends rim_tb_test;
     end
   endfunction
 
+  // Stop a run whose link stays down, which the answer watch misses once AXI is idle
+  function void watch_link();
+    if (env.in_reset || env.link_up()) begin
+      link_up_cycle = env.now;
+    end else if (env.now > link_up_cycle + FinishLimit) begin
+      env.stop($sformatf("the link stayed down for %0d cycles", FinishLimit));
+    end
+  endfunction
+
   virtual function void advance();
     bit traffic;
     report_progress();
     watch_answers();
+    watch_link();
     restore_flips();
     if (env.in_reset) begin
       return;
@@ -970,6 +996,8 @@ class test_random_stress extends rim_tb_test;
                            "a CompDBIDResp carried NDERR");
       env.link.parity_injected = 1'b0;
     end
+    // End a credit starvation on time while the link recovers, or no grant can be answered
+    end_starvation();
     if (link_error) begin
       leave_link_error();
       return;

@@ -51,7 +51,9 @@ module tb_trk_snp;
   int                                percent_evict_slow;
   int                                percent_evict_retry;
   int                                percent_write_back_retry;
+  int                                percent_write_back_drop;
   int                                percent_snoop_at_ack;
+  int                                percent_stray_snoop;
   int                                fill_delay_max;
   bit                                drain_test;
   bit                                drain_on_error;
@@ -115,6 +117,7 @@ module tb_trk_snp;
   logic                              trk_link_idle;
   logic                              trk_link_lost_pending;
   logic            [           15:0] ras_trk_timeout_base;
+  trk_count_t                        trk_ras_parked_count;
   err_event_t                        trk_ras_error;
   snp_msg_t                          link_snp_snoop;
   logic                              snp_link_snoop_credit;
@@ -189,6 +192,7 @@ module tb_trk_snp;
       .trk_link_idle           (trk_link_idle),
       .trk_link_lost_pending   (trk_link_lost_pending),
       .ras_trk_timeout_base    (ras_trk_timeout_base),
+      .trk_ras_parked_count    (trk_ras_parked_count),
       .trk_ras_error           (trk_ras_error)
   );
 
@@ -284,7 +288,10 @@ module tb_trk_snp;
   int fails_seen = 0;
   int frees_seen = 0;
   int protocol_errors = 0;
-  int parked_seen = 0;
+  int parked_max = 0;
+  int parked_compared = 0;
+  int write_back_drops = 0;
+  int lost_target_timeouts = 0;
   int snoop_wb_before_load = 0;
   int snoop_wb_at_load = 0;
   int snoop_wb_loaded = 0;
@@ -851,6 +858,19 @@ module tb_trk_snp;
               lost_target = request.idx;
               lost_target_stream = pieces[request.seq].stream;
               lost_target_line = line;
+            end else if ((percent_write_back_drop != 0) && !link_drain &&
+                         (write_back_drops == 0) && chance(
+                    percent_write_back_drop
+                )) begin
+              // Lose one CompDBIDResp, as a parity error on its flit would
+              // Only the test that drops one draws a number here, so the other
+              // tests keep their stimulus.
+              write_back_drops++;
+              lost_target = request.idx;
+              lost_target_stream = pieces[request.seq].stream;
+              lost_target_line = line;
+              $display("[%0d] CompDBIDResp of tracker %0d for line %0d dropped", cycle,
+                       request.idx, line);
             end else begin
               send_rsp(RSP_COMP_DBID, RESP_OK, line, tag, 1 + $urandom_range(dbid_delay_max));
               wait_data_tag[line] = tag;
@@ -905,6 +925,194 @@ module tb_trk_snp;
       if (owner_bridge[line] && !wait_ack[line] && !snoop_open[line]) begin
         send_snoop(line);
         snoop_credits--;
+      end
+    end
+  endfunction
+
+  // ----------------------------------------------------------------------
+  // Snoops from a home that breaks the protocol
+  // ----------------------------------------------------------------------
+
+  // A home that keeps the protocol never snoops a tracker in these states.
+  localparam int unsigned NumStrayStates = 4;
+  localparam trk_state_e StrayStates[NumStrayStates] = '{
+      TRK_FILL,
+      TRK_READ_DATA,
+      TRK_WRITE_PTL,
+      TRK_RETRY_WAIT
+  };
+
+  int            stray_sent            [NumStrayStates];
+  int            stray_met             [NumStrayStates];
+  int            stray_answered        [NumStrayStates];
+  int            stray_latency_max     [NumStrayStates];
+  int            stray_target          [int];
+  int            stray_position        [int];
+  int            stray_seq             [int];
+  longint        stray_cycle           [int];
+  bit            stray_ack_early       [int];
+  int            stray_pieces          [             $];
+  bit            stray_expect_valid;
+  int            stray_expect_idx;
+  int            stray_expect_position;
+  snoop_result_e stray_expect_result;
+
+  function automatic int stray_position_of(trk_state_e state);
+    for (int position = 0; position < NumStrayStates; position++) begin
+      if (StrayStates[position] == state) begin
+        return position;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Send a snoop to a tracker in the least met of the four states
+  function automatic void stray_snoop();
+    int want;
+    int first;
+    if ((percent_stray_snoop == 0) || (snoop_credits == 0) || link_drain || !chance(
+            percent_stray_snoop
+        )) begin
+      return;
+    end
+
+    // Pick the state met least often so far
+    want = 0;
+    for (int position = 1; position < NumStrayStates; position++) begin
+      if (stray_met[position] < stray_met[want]) begin
+        want = position;
+      end
+    end
+
+    first = $urandom_range(NumTrackers - 1);
+    for (int step = 0; step < NumTrackers; step++) begin
+      int idx;
+      int line;
+      bit owner;
+      idx = (first + step) % NumTrackers;
+      if ((trk_seq[idx] < 0) || (u_trk.entry[idx].state != StrayStates[want])) begin
+        continue;
+      end
+      line  = pieces[trk_seq[idx]].line;
+      owner = owner_bridge[line] && (owner_tag[line] == tag_value(trk_req_gen[idx], idx));
+      if (snoop_open[line] || stray_target.exists(line)) begin
+        continue;
+      end
+
+      // Snoop a fill before its CompAck, and the other states without a line
+      if ((StrayStates[want] == TRK_FILL) ? !owner : owner_bridge[line]) begin
+        continue;
+      end
+      stray_target[line] = idx;
+      stray_position[line] = -1;
+      stray_cycle[line] = cycle;
+      stray_sent[want]++;
+      send_snoop(line);
+      snoop_credits--;
+      return;
+    end
+  endfunction
+
+  // Check the decision of a stray snoop and note the next one
+  function automatic void stray_observe();
+    if (stray_expect_valid) begin
+      if (!trk_snp_decision.valid || (trk_snp_decision.idx != trk_idx_t'(stray_expect_idx))) begin
+        fail($sformatf(
+             "tracker %0d: no decision for the snoop in %s",
+             stray_expect_idx,
+             StrayStates[stray_expect_position].name()
+             ));
+      end else if (trk_snp_decision.result != stray_expect_result) begin
+        fail($sformatf(
+             "tracker %0d: snoop in %s decided %s, expected %s",
+             stray_expect_idx,
+             StrayStates[stray_expect_position].name(),
+             trk_snp_decision.result.name(),
+             stray_expect_result.name()
+             ));
+      end
+      stray_expect_valid = 1'b0;
+    end
+
+    if (snp_trk_snoop.valid) begin
+      int idx;
+      int line;
+      int position;
+      idx = snp_trk_snoop.idx;
+      line = pieces[trk_seq[idx]].line;
+      position = stray_position_of(u_trk.entry[idx].state);
+      if (stray_target.exists(line) && (position >= 0)) begin
+        stray_met[position]++;
+        stray_position[line] = position;
+        stray_seq[line] = trk_seq[idx];
+        stray_expect_valid = 1'b1;
+        stray_expect_idx = idx;
+        stray_expect_position = position;
+
+        // Release a line met in its fill, and hold none in the other states
+        if (StrayStates[position] == TRK_FILL) begin
+          stray_expect_result = SNOOP_RELEASE;
+          stray_ack_early[tag_value(trk_req_gen[idx], idx)] = 1'b1;
+        end else begin
+          stray_expect_result = SNOOP_NOT_HELD;
+        end
+      end
+    end
+  endfunction
+
+  // Check the answer of a stray snoop at the home
+  function automatic void stray_answer(int line, bit with_data);
+    int position;
+    int latency;
+    if (!stray_target.exists(line)) begin
+      return;
+    end
+    position = stray_position[line];
+    latency  = int'(cycle - stray_cycle[line]);
+    if (position >= 0) begin
+      stray_answered[position]++;
+      if (latency > stray_latency_max[position]) begin
+        stray_latency_max[position] = latency;
+      end
+      if (with_data) begin
+        fail($sformatf(
+             "line %0d: snoop in %s answered with data", line, StrayStates[position].name()));
+      end
+      if (latency > SnoopAnswerBound) begin
+        fail($sformatf(
+             "line %0d: snoop in %s answered after %0d cycles",
+             line,
+             StrayStates[position].name(),
+             latency
+             ));
+      end
+      stray_pieces.push_back(stray_seq[line]);
+    end
+    stray_target.delete(line);
+    stray_position.delete(line);
+    stray_seq.delete(line);
+    stray_cycle.delete(line);
+  endfunction
+
+  // Every state met and answered, and every snooped piece finished
+  function automatic void stray_final_checks();
+    for (int position = 0; position < NumStrayStates; position++) begin
+      $display("[%0d] snoops in %s: sent %0d, met %0d, answered %0d, longest %0d cycles", cycle,
+               StrayStates[position].name(), stray_sent[position], stray_met[position],
+               stray_answered[position], stray_latency_max[position]);
+      if (stray_answered[position] == 0) begin
+        fail($sformatf("no snoop met and answered in %s", StrayStates[position].name()));
+      end
+    end
+    foreach (stray_pieces[position]) begin
+      piece_t piece;
+      piece = pieces[stray_pieces[position]];
+      if (!piece.freed || (!piece.performed && !piece.failed)) begin
+        fail($sformatf(
+             "snooped piece %0d on tracker %0d did not finish", stray_pieces[position], piece.idx));
+      end
+      if (piece.is_read && !piece.read_returned) begin
+        fail($sformatf("snooped read %0d never answered", stray_pieces[position]));
       end
     end
   endfunction
@@ -1307,6 +1515,7 @@ module tb_trk_snp;
 
   function automatic void observe();
     trace_events();
+    stray_observe();
     // Snoop decision of the previous cycle
     if (trk_snp_decision.valid) begin
       int idx;
@@ -1691,11 +1900,15 @@ module tb_trk_snp;
         end
         if ((trk_req_gen[idx] == gen_t'(tag / NumTrackers)) && !shadow_doubt[idx] &&
             !pieces[trk_seq[idx]].failed) begin
-          if (grant_is_fill[tag] && !(fill_cycle[idx] > grant_delivered[tag])) begin
+          if (grant_is_fill[tag] && !stray_ack_early.exists(
+                  tag
+              ) && !(fill_cycle[idx] > grant_delivered[tag])) begin
             fail($sformatf("tracker %0d: CompAck before its fill", idx));
           end
           if (start_before_grant[idx] && (pieces[trk_seq[idx]].kind == KIND_ATOMIC) &&
-              grant_is_fill[tag] && !(atom_written_cycle[idx] > grant_delivered[tag])) begin
+              grant_is_fill[tag] && !stray_ack_early.exists(
+                  tag
+              ) && !(atom_written_cycle[idx] > grant_delivered[tag])) begin
             fail($sformatf("tracker %0d: CompAck before the ALU write of a permitted atomic", idx));
           end
         end
@@ -1703,6 +1916,7 @@ module tb_trk_snp;
           open_acks.delete(tag);
           grant_delivered.delete(tag);
           grant_is_fill.delete(tag);
+          stray_ack_early.delete(tag);
         end
       end
     end
@@ -1898,6 +2112,9 @@ module tb_trk_snp;
       if (trk_ras_error.code == ERR_WB_TIMEOUT) begin
         wb_timeouts++;
         wb_timeouts_of[trk_ras_error.idx]++;
+        if (int'(trk_ras_error.idx) == lost_target) begin
+          lost_target_timeouts++;
+        end
         if (wb_timeouts_of[trk_ras_error.idx] > 1) begin
           fail($sformatf(
                "tracker %0d: write-back timeout reported %0d times",
@@ -1907,9 +2124,10 @@ module tb_trk_snp;
         end
       end
       if (trk_ras_error.code == ERR_PARKED) begin
-        parked_seen++;
+        fail("rim_trk reported ERR_PARKED, which rim_ras raises from the parked count");
       end
     end
+    check_parked_count();
     for (int idx = 0; idx < NumTrackers; idx++) begin
       if (snp_trk_escalate[idx] && trk_order_start_ready[idx] && !shadow_doubt[idx] &&
           !escalated_seen[idx]) begin
@@ -1924,6 +2142,7 @@ module tb_trk_snp;
     // Home work for the next cycle
     home_serve();
     cpu_snoop();
+    stray_snoop();
     credit_grants();
     present_messages();
   endfunction
@@ -1942,6 +2161,7 @@ module tb_trk_snp;
   function automatic void snoop_answered(int line, bit with_data, line_data_t data);
     int latency;
     latency = int'(cycle - snoop_sent_cycle[line]);
+    stray_answer(line, with_data);
     if (latency > snoop_latency_max) begin
       snoop_latency_max = latency;
     end
@@ -2000,7 +2220,9 @@ module tb_trk_snp;
     percent_evict_slow = 0;
     percent_evict_retry = 0;
     percent_write_back_retry = 0;
+    percent_write_back_drop = 0;
     percent_snoop_at_ack = 0;
+    percent_stray_snoop = 0;
     fill_delay_max = 3;
     drain_test = 1'b0;
     drain_on_error = 1'b0;
@@ -2158,6 +2380,20 @@ module tb_trk_snp;
         latency_min = 4;
         latency_max = 16;
       end
+      "test_stray_snoops": begin
+        num_pieces = 2000;
+        num_lines = 8;
+        percent_read = 30;
+        percent_partial = 40;
+        percent_atomic = 10;
+        percent_relaxed = 20;
+        percent_snoop = 60;
+        percent_commit_hold = 80;
+        percent_retry = 20;
+        percent_stray_snoop = 40;
+        cpu_hold = 5;
+        fill_delay_max = 12;
+      end
       "test_evict_retry": begin
         percent_nderr = 4;
         percent_read = 20;
@@ -2178,6 +2414,26 @@ module tb_trk_snp;
         drain_test = 1'b1;
         drain_on_error = 1'b1;
         drain_reset_delay = 2;
+        decision_check = 1'b0;
+      end
+      "test_write_back_retry_idle": begin
+        percent_read = 20;
+        percent_partial = 30;
+        percent_write_back_retry = 30;
+        num_lines = 32;
+        timeout_base = 0;
+        drain_test = 1'b1;
+        drain_on_error = 1'b1;
+        decision_check = 1'b0;
+      end
+      "test_write_back_drop": begin
+        percent_read = 20;
+        percent_partial = 30;
+        percent_write_back_drop = 30;
+        num_lines = 32;
+        timeout_base = 40;
+        drain_test = 1'b1;
+        drain_on_error = 1'b1;
         decision_check = 1'b0;
       end
       "test_drain_supply_lost": begin
@@ -2370,6 +2626,9 @@ module tb_trk_snp;
           fail("no snoop or commit next to a fill write, or no fill held in its bank");
         end
       end
+      "test_stray_snoops": begin
+        stray_final_checks();
+      end
       "test_evict_retry": begin
         if ((evict_retries == 0) || (protocol_error_cycle < 0)) begin
           fail($sformatf(
@@ -2379,13 +2638,23 @@ module tb_trk_snp;
                ));
         end
       end
-      "test_write_back_retry": begin
+      "test_write_back_retry", "test_write_back_retry_idle": begin
         if ((write_back_retries == 0) || (protocol_error_cycle < 0) || !lost_target_reported) begin
           fail($sformatf(
                "WriteBackFulls refused %0d, protocol error reported %0d, line reported lost %0d",
                write_back_retries,
                protocol_error_cycle >= 0,
                lost_target_reported
+               ));
+        end
+      end
+      "test_write_back_drop": begin
+        if ((write_back_drops == 0) || !lost_target_reported || (lost_target_timeouts != 1)) begin
+          fail($sformatf(
+               "CompDBIDResps dropped %0d, line reported lost %0d, write-back timeouts %0d",
+               write_back_drops,
+               lost_target_reported,
+               lost_target_timeouts
                ));
         end
       end
@@ -2412,8 +2681,12 @@ module tb_trk_snp;
       end
       default: ;
     endcase
-    if (expect_parking && (parked_seen == 0)) begin
-      fail("no tracker was parked");
+    if (expect_parking && ((parked_max == 0) || (parked_compared == 0))) begin
+      fail($sformatf(
+           "no parked count checked (most parked %0d, checks with a parked tracker %0d)",
+           parked_max,
+           parked_compared
+           ));
     end
     if (snoop_latency_max > SnoopAnswerBound) begin
       fail($sformatf("snoop answered after %0d cycles", snoop_latency_max));
@@ -2427,8 +2700,9 @@ module tb_trk_snp;
     $display("[%0d] snoop credits %0d, queued %0d, snoop unit queue %0d responses %0d pending %0d",
              cycle, snoop_credits, snoop_out.size(), u_snp.queue_count_q, u_snp.resp_count_q,
              u_snp.credit_pending_q);
-    $display("[%0d] grants %0d CompAcks %0d late %0d fails %0d parked %0d, longest snoop %0d",
-             cycle, grants_sent, comp_acks, late_seen, fails_seen, parked_seen, snoop_latency_max);
+    $display("[%0d] grants %0d CompAcks %0d late %0d fails %0d most parked %0d, longest snoop %0d",
+             cycle, grants_sent, comp_acks, late_seen, fails_seen, parked_max, snoop_latency_max);
+    $display("[%0d] parked count checked %0d times with a tracker parked", cycle, parked_compared);
     $display(
         "[%0d] snoops on a write-back: before the data load %0d, at it %0d, loaded %0d, after %0d",
         cycle, snoop_wb_before_load, snoop_wb_at_load, snoop_wb_loaded, snoop_wb_after);
@@ -2452,6 +2726,72 @@ module tb_trk_snp;
       end
     end
     return quiet;
+  endfunction
+
+  // Parked trackers as the home sees them
+  // A free tracker whose four generations all wait for a late response, or
+  // for the CompAck of a late grant, is parked. The design's count follows
+  // a few cycles later, so it is compared once the model has held still.
+  localparam int unsigned ParkedSettleCycles = 8;
+
+  int parked_model = 0;
+  int parked_model_age = 0;
+
+  function automatic int model_parked_count();
+    bit [NumGens-1:0] pending[NumTrackers];
+    int               count;
+    foreach (pending[idx]) begin
+      pending[idx] = '0;
+    end
+    foreach (home_requests[position]) begin
+      pending[home_requests[position].idx][home_requests[position].gen] = 1'b1;
+    end
+    foreach (rsp_out[position]) begin
+      int tag;
+      if (rsp_out[position].msg.opcode != RSP_CREDIT_GRANT) begin
+        tag = int'(rsp_out[position].msg.txn_id);
+        pending[tag%NumTrackers][tag/NumTrackers] = 1'b1;
+      end
+    end
+    foreach (dat_out[position]) begin
+      int tag;
+      tag = int'(dat_out[position].line.header.txn_id);
+      pending[tag%NumTrackers][tag/NumTrackers] = 1'b1;
+    end
+    foreach (open_acks[tag]) begin
+      pending[tag%NumTrackers][tag/NumTrackers] = 1'b1;
+    end
+    count = 0;
+    for (int idx = 0; idx < NumTrackers; idx++) begin
+      if ((trk_seq[idx] < 0) && (&pending[idx])) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic void check_parked_count();
+    int model;
+    model = model_parked_count();
+    if (model == parked_model) begin
+      parked_model_age++;
+    end else begin
+      parked_model = model;
+      parked_model_age = 0;
+    end
+    if ((parked_model_age >= ParkedSettleCycles) && !link_reset && !link_drain) begin
+      if (int'(trk_ras_parked_count) != parked_model) begin
+        fail($sformatf(
+             "parked count %0d, %0d trackers parked at the home", trk_ras_parked_count, parked_model
+             ));
+      end
+      if (parked_model > 0) begin
+        parked_compared++;
+      end
+    end
+    if (int'(trk_ras_parked_count) > parked_max) begin
+      parked_max = int'(trk_ras_parked_count);
+    end
   endfunction
 
   // Lost lines at a link reset that does not wait for idle
@@ -2648,12 +2988,14 @@ module tb_trk_snp;
     // Drain and reset the link in mid-traffic
     if (drain_test) begin
       if (drain_on_error) begin
-        // Drain when the link reports the refused Evict
-        while ((protocol_error_cycle < 0) && (presented < num_pieces)) begin
+        // Drain when the link reports the refused message, or when it would
+        // report the parity error of a dropped CompDBIDResp
+        while ((protocol_error_cycle < 0) && (write_back_drops == 0) &&
+               (presented < num_pieces)) begin
           @(negedge clk);
         end
-        if (protocol_error_cycle < 0) begin
-          fail("no protocol error to start the drain");
+        if ((protocol_error_cycle < 0) && (write_back_drops == 0)) begin
+          fail("no link error to start the drain");
         end
       end else begin
         wait (presented >= num_pieces / 2);
@@ -2721,6 +3063,11 @@ module tb_trk_snp;
             fail($sformatf("idle while the home waits for the data of line %0d", line));
           end
         end
+
+        // Expect the stranded line to be lost at the reset
+        if (lost_target >= 0) begin
+          expect_lost_lines();
+        end
         $display("[%0d] link idle, link reset", cycle);
       end
       link_reset  = 1'b1;
@@ -2729,7 +3076,7 @@ module tb_trk_snp;
       @(negedge clk);
       link_reset = 1'b0;
       link_drain = 1'b0;
-      if (drain_reset_delay != 0) begin
+      if ((drain_reset_delay != 0) || (lost_target >= 0)) begin
         int lost_count;
         int missing;
         // The lost-line flag rises after the reset and falls only once every

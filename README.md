@@ -50,8 +50,10 @@ simulation models of the ASAP7 register-file macros.
   design from the same test runs, and `make formal` runs eleven SymbiYosys
   proofs on rim_order, rim_snp, the tracker allocator, the FIFOs, the line
   buffer queue and the list helper. Ten are proved and one is bounded.
-- 28 of the 30 mutants in the table are killed or proved equivalent
-  (`make mutants`). Two survive and are listed.
+- 29 of the 30 mutants in the table are killed or proved equivalent
+  (`make mutants`). One survives and is listed. The rows of rim_trk,
+  M32 among them, were run again on the landed rim_trk, and the rows of the
+  other units come from the last full run.
 - The two rumur protocol models pass (`make model`, outside CI).
 
 The bridge is not yet at release. What does not work yet, every failing test
@@ -89,7 +91,7 @@ says what a line and a branch are and gives the figures per unit.
 |---|---|---|---|
 | lines of the design | 90% | 99.9% (3,577 of 3,582) | `make coverage` |
 | branches of the design | 90% | 99.5% (1,313 of 1,319) | `make coverage` |
-| cover points of the test plan | all | 159 of 163, the other 4 listed as unreachable | `make coverage` |
+| cover points of the test plan | all | 159 of 163 in the last full run, the other 4 since hit by `make test-trk_snp` | `make coverage` |
 
 ## CI time
 
@@ -134,7 +136,11 @@ the PDK's fakeregfile macros. The flow refuses any other inferred array over
 the rim_lbuf queues and the rim_rd tracker and record fields, is therefore
 written as one register per entry. `make synth-arrays` runs Yosys on each
 selected unit and lists every inferred array, so you can find one over the
-limit in seconds instead of at the end of a long run.
+limit in minutes instead of at the end of a long run. An unpacked array that
+a loop writes entry by entry becomes an array with one write port per entry,
+and Yosys's write port priority pass did not finish in 30 minutes on the 256
+ports of such an array in the Large build. Per-entry storage of that kind is
+therefore written as a packed array, as the rim_req retry list links are.
 
 ### Hierarchical synthesis of rim_top
 
@@ -214,26 +220,44 @@ whose RTL each run read, and fails on a missing report or an unparsed line.
 | rim_axi_in | Large | d98b7d8 | 27,825 | 3,986 | 783 | 36 | not run |
 | rim_snp | Large | d98b7d8 | 124,675 | 15,928 | 912 | 40 | not run |
 | rim_lbuf | Large | d98b7d8 | 110,238 | 21,812 | 908 | 21 | not run |
+| rim_rd | Large | 6cec47a | 304,832 | 41,020 | 934 | 13 | not run |
 
 The area includes the register-file macros. Each Small row names the commit
 that was checked out for its run. 4a26940 carries the RTL of 6cec47a, 9dab6fc
 adds the rim_lbuf fix of b01c4cd, and a858369 changes no RTL.
-Since those runs, 15a4b44 has changed rim_trk and 08b04bd has changed
-rim_link, so the rim_link row and the `rim_top` row read older RTL than the
-landed one, and every other Small row reads the landed RTL of its unit. The
-Large rows were measured on the RTL of d98b7d8, which differs from the landed
-RTL in rim_trk, rim_link and the rim_lbuf fix. They predate the hold repair
-step. rim_order, rim_trk, rim_req and rim_rd of the Large build and the Large
-rim_top have not been synthesized.
+Later commits have changed rim_trk, rim_link, rim_ras and rim_req and added
+declarations to the common package, so the rim_link, rim_ras, rim_req and
+`rim_top` rows read older RTL of their units than the landed one.
+
+The Large rows predate the hold repair step. The Large rows of d98b7d8 hold
+for the landed rim_atom, rim_axi_in and rim_snp, whose RTL has not
+changed since. The landed rim_lbuf (the count of corrected words), rim_ras
+(the parked tracker registers) and rim_link differ from that RTL, and their
+rows have not been measured again. The RTL of the Large rim_rd row differs
+from the landed RTL only by new declarations in the common package.
+
+The Large rim_order, rim_trk and rim_req and the Large `rim_top` have no row,
+because their runs did not finish within the time that was given to them on
+a machine shared with simulation and layout runs (a load of about 25 on
+eight cores). The table below gives each Large run of the landed RTL with
+its elapsed time and the peak memory of its largest process. The rim_order,
+rim_trk and `rim_top` runs used hierarchical synthesis.
+
+| run | elapsed | peak memory | where it ended |
+|---|---|---|---|
+| rim_rd | 1 h 28 min | 1.5 GB | finished, with 96% of the synthesis CPU time in ABC |
+| rim_req | 1 h 26 min | 0.7 GB | stopped in ABC, after 1 h 21 min on the 166,161 gates of the flat unit, when the time set aside for the runs was up |
+| rim_order | 1 h 28 min | 2.7 GB | killed from outside the flow after 1 h 15 min of synthesis, in ABC on rim_order_streams with rim_order_trackers still to map, in the minute in which the machine ran out of memory |
+| rim_trk | 20 min | 2.7 GB | stopped in elaboration, to leave the cores to the other runs |
+| `rim_top` | 1 h 33 min | 5.8 GB | stopped after 17 min of elaboration and 1 h 16 min of synthesis, in the optimization after the generic techmap and before any cell mapping, with its memory still growing |
 
 The `rim_top` row times every path between units. Its worst setup path runs
 over 51 cells from rim_link's state register through rim_order's stream logic
 and the rim_trk entries into a rim_trk response register. Its worst hold path
 runs from a rim_trk select register through one inverter into the read
 address of a rim_trk information macro. `make synth-arrays` finds no inferred
-array over the limit in any unit of either build, except that it does not
-finish on the Large build of rim_req within 30 minutes, so that unit is
-unchecked.
+array over the limit in any unit of either build. On the Large build the
+longest check is rim_trk's, at about ten minutes.
 
 ## Running
 
