@@ -11,23 +11,37 @@ build_root=${NETLIST_BUILD_DIR:-build/netlist}/${unit}
 jobs=${NETLIST_JOBS:-2}
 cells=${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7/verilog/stdcell
 
-# Tests and their fixed seeds, as in the unit runner
+# Tests, their fixed seeds, run arguments and pass line, as in the unit runner
 tests=("$@")
+run_args='+TEST=@TEST@ +SEED=@SEED@'
+pass_line='^@TEST@: PASS'
+case "${unit}" in
+  ras)
+    default_tests=(test_ras_reset_values:1 test_ras_registers:2 test_ras_errors:3 test_ras_enable_bits:4
+      test_ras_random:5 test_ras_random:6 test_ras_undefined_codes:7)
+    ;;
+  link)
+    default_tests=(test_link_traffic:1 test_link_credits:2 test_link_errors:3 test_link_control:4
+      test_link_random:5 test_link_random:6 test_link_bad_slot:7 test_link_snoop_drop:8
+      test_link_error_pair:9 test_link_drain_snoops:10 test_link_grant_order:11 test_link_dat_header:12)
+    ;;
+  req | snp)
+    default_tests=(main:1)
+    run_args=''
+    pass_line="^${top}: PASS"
+    ;;
+  axi_in | atom)
+    default_tests=(main:1)
+    run_args='+seed=@SEED@'
+    pass_line="^${top}: PASS"
+    ;;
+  *)
+    echo "FAIL test-netlist: no test list for rim_${unit}"
+    exit 1
+    ;;
+esac
 if [ ${#tests[@]} -eq 0 ]; then
-  case "${unit}" in
-    ras)
-      tests=(test_ras_reset_values:1 test_ras_registers:2 test_ras_errors:3 test_ras_enable_bits:4
-        test_ras_random:5 test_ras_random:6)
-      ;;
-    link)
-      tests=(test_link_traffic:1 test_link_credits:2 test_link_errors:3 test_link_control:4
-        test_link_random:5 test_link_random:6 test_link_bad_slot:7 test_link_snoop_drop:8)
-      ;;
-    *)
-      echo "FAIL test-netlist: no test list for rim_${unit}"
-      exit 1
-      ;;
-  esac
+  tests=("${default_tests[@]}")
 fi
 
 # Cell and macro models
@@ -79,11 +93,15 @@ for stage in 1_2_yosys 6_final; do
     test=${entry%%:*}
     seed=${entry##*:}
     log=${build_dir}/${test}_${seed}.log
+    args=${run_args//@TEST@/${test}}
+    args=${args//@SEED@/${seed}}
+    pattern=${pass_line//@TEST@/${test}}
     echo "test-netlist-${unit}: ${stage} ${test} seed ${seed}"
-    timeout 600 "${build_dir}/V${top}" "+TEST=${test}" "+SEED=${seed}" \
+    # shellcheck disable=SC2086
+    timeout 600 "${build_dir}/V${top}" ${args} \
       "+verilator+rand+reset+2" "+verilator+seed+${seed}" >"${log}" 2>&1
     status=$?
-    if [ "${status}" -eq 0 ] && grep -q "^${test}: PASS" "${log}" && ! grep -q "%Error" "${log}"; then
+    if [ "${status}" -eq 0 ] && grep -q -E "${pattern}" "${log}" && ! grep -q "%Error" "${log}"; then
       echo "PASS ${stage} ${test} seed ${seed}"
     else
       grep -m 20 -E "ERROR|%Error|FAIL" "${log}"
