@@ -43,6 +43,13 @@ foreach corner $corners {
   }
 }
 
+# Report the clock tree insertion delay of each corner, which the port delays
+# take from their reference register
+foreach corner $corners {
+  puts "pnr_check: clock latency at $corner"
+  report_clock_latency -scenes $corner -digits 1 > $reports/pnr_clock_[string tolower $corner].txt
+}
+
 # Count signal nets with two or more pins and no routed wire
 set unrouted 0
 foreach net [[ord::get_db_block] getNets] {
