@@ -109,19 +109,27 @@ Missed or unmeasured targets
 * The array check of ``make synth-arrays`` does not finish on the Large
   build of rim_req within 30 minutes, while the Small build takes seconds,
   so that unit is not checked for inferred arrays over the flow's limit.
-* ``make pnr`` closes rim_ras only. rim_link misses hold after two
-  attempts. At 40% utilization its 3,344 pins did not fit on the die edge,
-  and at 22% the hold repair after clock tree synthesis stopped at the flow's
-  limit of 2,829 buffers with the worst hold slack at -97 ps. The minimum
-  input delay of 56 ps is timed from the clock at the port, while the unit's
-  flops see the clock after a four-level tree, so every flop loaded from an
-  input misses hold by about the tree's delay. Adding the launching unit's
-  clock tree delay to the minimum input delay in the SDC would fix it, and
-  that change has not been made. rim_req was still in detailed routing when
-  these figures were taken, and no other unit, no register-file macro and no
-  unit of the Large build has been laid out.
-* The netlist tests have run on rim_ras (synthesized and routed) and rim_link
-  (synthesized only). The top-level netlist test (test_smoke_write and
+* ``make pnr`` has no routed unit on the landed RTL. The port delays of the
+  SDC are now timed from the clock at a register of the unit, and rim_link,
+  which missed hold by 97 ps when they were timed from the clock port, now
+  meets hold after clock tree synthesis with no hold buffer. Its detailed
+  routing was stopped in the first pass, at the rate of about two hours per
+  pass on the loaded machine, so it has no routed figures.
+  rim_ras closed on the RTL before its latest fixes, with the port delays
+  timed from the clock port, and its run on the landed RTL was stopped in
+  placement.
+* rim_axi_in, rim_req, rim_atom and rim_snp (23,000 to 33,000 cells) have
+  been synthesized by ``make pnr`` but not placed and routed, so no
+  register-file macro has been laid out.
+* rim_lbuf (66,811 cells after synthesis by ``make pnr``), rim_order,
+  rim_trk and rim_rd are too large to lay out whole and have no reduced
+  configuration. A configuration with fewer trackers gives rim_lbuf fewer
+  rows than the 64 or 128 that the RAM wrapper maps to a register-file
+  macro, so the wrapper must first map a smaller macro. No unit of the Large
+  build has been laid out.
+* The netlist tests have not run on a routed netlist of the landed RTL, and
+  ``make test-netlist`` and ``make test-netlist-reset`` fail for every unit
+  without a routed netlist. The top-level netlist test (test_smoke_write and
   test_read_latency on the rim_top netlist) has not run, because no routed
   or test-ready rim_top netlist exists.
 * CI time: see the README. The 30-minute aim and the two-core figure are

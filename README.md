@@ -75,8 +75,9 @@ and every missed target is in the known-issues list in
 | Small, unloaded AR to REQ flit | 4 cycles | 4 | `make test-top-small` (test_read_latency) |
 | Small, unloaded DAT flit to first R beat | 4 cycles | 4 | `make test-top-small` (test_read_latency) |
 
-No layout has been run, so the 360 MHz ASAP7 target is measured only after
-synthesis, as given below.
+No unit of the landed RTL has been routed, so the 360 MHz ASAP7 target is
+measured after synthesis, as given below, and for rim_link after global
+routing, as the layout section gives.
 
 ## Coverage
 
@@ -205,48 +206,88 @@ coverage, and `make coverage` reads the data files that they leave.
 
 `make pnr` places and routes units of the Small build with the stock OpenROAD
 flow scripts on ASAP7, outside CI. The bridge is well past 40,000 cells, so it
-is laid out unit by unit. Every run reads the same `syn/config.mk` and
-`syn/constraints.sdc` as synthesis, with setup and hold both checked at the
-slow (WC) and fast (BC) corners. `PNR_UNITS` (default `ras link`) selects the
-units, and each run uses two cores (`PNR_CORES`). The flow output goes to
-`build/pnr`, one log per unit, for example `build/pnr/rim_small_link.log`.
+is laid out unit by unit, each unit at its full Small size. Every run reads
+the same `syn/config.mk` and `syn/constraints.sdc` as synthesis, with setup
+and hold both checked at the slow (WC) and fast (BC) corners. `PNR_UNITS`
+(default `ras link`) selects the units, and each run uses two cores
+(`PNR_CORES`). The flow output goes to `build/pnr`, one log per unit, for
+example `build/pnr/rim_small_link.log`.
+
+The SDC times every input and output delay from the clock at one register of
+the unit, the first edge-triggered register by name, instead of from the `clk`
+port. The register on the far side of a port belongs to another unit, whose
+clock tree the top-level tree balances to the same insertion delay, so it sees
+the clock when the unit's own registers do. With an ideal clock, as in
+synthesis, the reference register sees the clock at the port, so synthesis
+times the budgets given above.
 
 After the flow, `syn/pnr_check.tcl` times the routed netlist with its
 extracted parasitics and propagated clock at both corners, with the reset
-recovery and removal checks on, and counts the signal nets that have no
-routed wire. `syn/pnr_summary.py` then prints the table from those reports
-and the flow's metrics. A run passes with every net routed, no DRC violation
-left by the detailed router, and no negative setup or hold slack at either
-corner. The script fails on a missing report, an unparsed line or a miss.
+recovery and removal checks on, counts the signal nets that have no routed
+wire and writes the clock tree's insertion delay at each corner.
+`syn/pnr_summary.py` then prints the table from those reports and the flow's
+metrics. A run passes with every net routed, no DRC violation left by the
+detailed router, and no negative setup or hold slack at either corner. The
+script fails on a missing report, an unparsed line or a miss.
 
-| unit | cells | area (µm²) | utilization | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) | unrouted nets | DRC | make target |
-|---|---|---|---|---|---|---|---|---|---|---|
-| rim_ras | 2,847 | 312 | 48% | 1,032 | 3.8 | 1,376 | 23.4 | 0 | 0 | `make pnr PNR_UNITS=ras` |
-| rim_link | stopped in clock tree synthesis | | | | −97, worse of the two corners | | | | | `make pnr PNR_UNITS=link` |
+| unit | size | cells | area (µm²) | utilization | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) | unrouted nets | DRC | make target |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| rim_link | Small | stopped in detailed routing | | | | | | | | | `make pnr PNR_UNITS=link` |
+| rim_ras | Small | 2,847 | 312 | 48% | 1,032 | 3.8 | 1,376 | 23.4 | 0 | 0 | `make pnr PNR_UNITS=ras` |
 
-These runs read the RTL of 6e4d1e9, before the fixes to rim_ras (defined
-status bits, a second link error source) and rim_link (the drain's wait for
-snoops, the grant order check, two error ports), and have not been run
-again on the landed RTL. The netlist testbenches have been brought to the
-landed ports. The cell count includes tap, tie, clock and repair buffer cells
-and leaves out the filler cells. Neither unit holds a register-file macro, so the line buffer
-macros are not laid out yet.
+The rim_link run read the RTL of 6cec47a. The rim_ras row was measured on
+the RTL of 6e4d1e9, before the fixes to rim_ras, with the port delays timed
+from the clock port. Its run on the landed RTL was stopped in placement. The
+cell count includes tap, tie, clock and repair buffer cells and leaves out the
+filler cells. rim_link is laid out at 22% core utilization, so that its
+3,402 pins fit on the die edge, and every other unit at 40%.
 
-rim_link is laid out at 22% core utilization, so that its pins fit on the die
-edge. It does not close, because the hold repair after clock tree synthesis
-stops at the flow's buffer limit before hold is met. The known-issues list
-gives the cause and the fix.
+rim_link now meets hold after clock tree synthesis without a single hold
+buffer. Its clock tree has four buffer levels and reaches the registers of
+its worst setup path 195 and 228 ps after the port at the slow corner. The
+flow's global route report (`5_global_route.rpt` in `build/pnr/reports`)
+gives those delays and the slacks below, timed with the global routes'
+estimated parasitics. Detailed routing was stopped at a tenth of its first
+pass after 11 minutes, a rate at which the pass alone would take about two
+hours on the loaded machine.
+
+| unit | stage | cells | area (µm²) | utilization | setup WC (ps) | hold WC (ps) | hold BC (ps) | hold buffers | make target |
+|---|---|---|---|---|---|---|---|---|---|
+| rim_link | after global routing | 15,397 | 1,953 | 25% | 871.5 | 63.6 | 23.7 | 0 | `make pnr PNR_UNITS=link` |
+
+The other units have not been laid out. rim_axi_in, rim_req, rim_atom and
+rim_snp are each under 35,000 cells at the Small size, and `make pnr` has
+synthesized them but not yet placed and routed them. rim_lbuf, rim_order,
+rim_trk and rim_rd are too large to lay out whole within the machine's memory
+and need a reduced configuration, which does not exist yet. The synthesis
+table above gives the sizes of rim_order, rim_trk and rim_rd, and the table
+below the others. No register-file macro has been laid out.
+
+| unit | cells after synthesis by `make pnr` | register-file macros |
+|---|---|---|
+| rim_axi_in | 22,993 | 0 |
+| rim_req | 31,147 | 0 |
+| rim_atom | 31,231 | 5 |
+| rim_snp | 32,922 | 0 |
+| rim_lbuf | 66,811 | 11 |
 
 The netlist tests run on the units that `make pnr` laid out, on both the
-synthesized netlist and the routed one.
+synthesized netlist and the routed one. A target fails when either netlist is
+missing, so both targets fail for every unit below, and the table gives the
+results on the synthesized netlists. `make test-netlist` runs the unit's own
+testbench and test list in Verilator, with the ASAP7 cell models and the
+macro models in `rtl/common/models`. `make test-netlist-reset` starts from
+unknown flops in Icarus and checks that every control output is known after
+the reset.
 
-| target | test | rim_ras | rim_link |
-|---|---|---|---|
-| `make test-netlist` | the unit's own testbench and test list in Verilator, with the ASAP7 cell models and the macro models in `rtl/common/models` | 6 of 6 pass on each netlist | 8 of 8 pass on the synthesized netlist, no routed netlist |
-| `make test-netlist-reset` | from unknown flops in Icarus, every control output known after the reset | passes on each netlist | passes on the synthesized netlist, no routed netlist |
-
-A target fails when a netlist is missing, so both fail for rim_link until it
-is routed.
+| unit | `make test-netlist` | `make test-netlist-reset` |
+|---|---|---|
+| rim_link | not run, the build was stopped | passes |
+| rim_axi_in | 1 of 1 passes | passes |
+| rim_req | 1 of 1 passes | passes |
+| rim_atom | 1 of 1 passes | passes |
+| rim_snp | not run, the build was stopped | passes |
+| rim_ras | 6 of 6 passed on each netlist of 6e4d1e9 | passed on each netlist of 6e4d1e9 |
 
 `doc/verification.rst` describes both tests, and the known-issues list holds
 every unit and check that has not been run.
