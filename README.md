@@ -98,8 +98,14 @@ says what a line and a branch are and gives the figures per unit.
 minutes) on this eight-core machine, while a layout run and a synthesis run
 at low priority used part of it. It ran `make ci` with four make jobs, each
 Verilator build with two. The longest steps were the Large top-level
-testbench build (605 s) and its test list (892 s). A run limited to two cores
-was not made, so there is no two-core figure.
+testbench build (605 s) and its test list (892 s).
+
+Limited to two cores with `taskset -c 0,1`, `.ci/run` from a clean clone of
+6cec47a with an empty HOME passed in 4,172 s (69.5 minutes), within the
+120-minute limit. It then runs `make ci` with one make job. The 30 mutants
+took about 21 minutes, the Large top-level testbench build 795 s and the
+Small one 222 s. The other six cores were busy with synthesis, layout and
+simulation during that run.
 
 The 360 MHz ASAP7 target is measured after synthesis for each unit, and after
 layout only for the units in the layout table below.
@@ -235,7 +241,8 @@ script fails on a missing report, an unparsed line or a miss.
 | rim_link | Small | stopped in detailed routing | | | | | | | | | `make pnr PNR_UNITS=link` |
 | rim_ras | Small | 2,847 | 312 | 48% | 1,032 | 3.8 | 1,376 | 23.4 | 0 | 0 | `make pnr PNR_UNITS=ras` |
 
-The rim_link run read the RTL of 6cec47a. The rim_ras row was measured on
+The rim_link run read the RTL of 6cec47a, before rim_link drove
+`link_reset` from a register of its own. The rim_ras row was measured on
 the RTL of 6e4d1e9, before the fixes to rim_ras, with the port delays timed
 from the clock port. Its run on the landed RTL was stopped in placement. The
 cell count includes tap, tie, clock and repair buffer cells and leaves out the
@@ -288,6 +295,18 @@ the reset.
 | rim_atom | 1 of 1 passes | passes |
 | rim_snp | not run, the build was stopped | passes |
 | rim_ras | 6 of 6 passed on each netlist of 6e4d1e9 | passed on each netlist of 6e4d1e9 |
+
+The whole bridge is too large to lay out, so its netlist tests run on the
+synthesized Small `rim_top` that `make synth SYNTH_BUILDS=small
+SYNTH_UNITS=top SYNTH_HIERARCHICAL=1` leaves in `build/synth`. `NETLIST_TOP`
+names another netlist file. Both targets fail when the netlist is missing.
+
+| target | test | Small rim_top, synthesized |
+|---|---|---|
+| `make test-netlist-top` | test_smoke_write, test_read_latency, test_write_after_reset and test_atomics of the top-level testbench in Verilator, with the models of `make test-netlist`, without the bound checkers, the cover modules and the line buffer bit flips | not run, the Verilator build did not finish |
+| `make test-netlist-top-reset` | from unknown flops in Icarus, the outputs of the hardware reset table low through the reset and known for 32 cycles after it | passes |
+
+The netlist tested read the RTL of 6cec47a.
 
 `doc/verification.rst` describes both tests, and the known-issues list holds
 every unit and check that has not been run.
