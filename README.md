@@ -289,7 +289,7 @@ the reset.
 
 | unit | `make test-netlist` | `make test-netlist-reset` |
 |---|---|---|
-| rim_link | not run, the build was stopped | passes |
+| rim_link | 12 of 12 pass | passes |
 | rim_axi_in | 1 of 1 passes | passes |
 | rim_req | 1 of 1 passes | passes |
 | rim_atom | 1 of 1 passes | passes |
