@@ -104,15 +104,12 @@ Missed or unmeasured targets
 * The array check of ``make synth-arrays`` does not finish on the Large
   build of rim_req within 30 minutes, while the Small build takes seconds,
   so that unit is not checked for inferred arrays over the flow's limit.
-* ``make pnr`` has no routed unit on the landed RTL. The port delays of the
-  SDC are now timed from the clock at a register of the unit, and rim_link,
+* ``make pnr`` closes rim_ras only. The port delays of the SDC are now
+  timed from the clock at a register of the unit, and rim_link,
   which missed hold by 97 ps when they were timed from the clock port, now
   meets hold after clock tree synthesis with no hold buffer. Its detailed
   routing was stopped in the first pass, at the rate of about two hours per
   pass on the loaded machine, so it has no routed figures.
-  rim_ras closed on the RTL before its latest fixes, with the port delays
-  timed from the clock port, and its run on the landed RTL was stopped in
-  placement.
 * rim_axi_in, rim_req, rim_atom and rim_snp (23,000 to 33,000 cells) have
   been synthesized by ``make pnr`` but not placed and routed, so no
   register-file macro has been laid out.
@@ -122,9 +119,8 @@ Missed or unmeasured targets
   rows than the 64 or 128 that the RAM wrapper maps to a register-file
   macro, so the wrapper must first map a smaller macro. No unit of the Large
   build has been laid out.
-* The netlist tests have not run on a routed netlist of the landed RTL, and
-  ``make test-netlist`` and ``make test-netlist-reset`` fail for every unit
-  without a routed netlist.
+* ``make test-netlist`` and ``make test-netlist-reset`` fail for every unit
+  without a routed netlist, which is every unit but rim_ras.
 * ``make test-netlist-top`` has not run on the synthesized Small rim_top,
   because its Verilator build did not finish in the time it was given (see
   :doc:`verification`). So no top-level test has passed on a netlist yet.

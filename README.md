@@ -75,9 +75,9 @@ and every missed target is in the known-issues list in
 | Small, unloaded AR to REQ flit | 4 cycles | 4 | `make test-top-small` (test_read_latency) |
 | Small, unloaded DAT flit to first R beat | 4 cycles | 4 | `make test-top-small` (test_read_latency) |
 
-No unit of the landed RTL has been routed, so the 360 MHz ASAP7 target is
-measured after synthesis, as given below, and for rim_link after global
-routing, as the layout section gives.
+The 360 MHz ASAP7 target is measured after synthesis, as given below, and
+after layout for rim_ras and, up to global routing, rim_link, as the layout
+section gives.
 
 ## Coverage
 
@@ -239,13 +239,10 @@ script fails on a missing report, an unparsed line or a miss.
 | unit | size | cells | area (µm²) | utilization | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) | unrouted nets | DRC | make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | rim_link | Small | stopped in detailed routing | | | | | | | | | `make pnr PNR_UNITS=link` |
-| rim_ras | Small | 2,847 | 312 | 48% | 1,032 | 3.8 | 1,376 | 23.4 | 0 | 0 | `make pnr PNR_UNITS=ras` |
+| rim_ras | Small | 2,814 | 312 | 47% | 1,007.4 | 55.5 | 1,365.6 | 35.3 | 0 | 0 | `make pnr PNR_UNITS=ras` |
 
-The rim_link run read the RTL of 6cec47a, before rim_link drove
-`link_reset` from a register of its own. The rim_ras row was measured on
-the RTL of 6e4d1e9, before the fixes to rim_ras, with the port delays timed
-from the clock port. Its run on the landed RTL was stopped in placement. The
-cell count includes tap, tie, clock and repair buffer cells and leaves out the
+Both runs read the RTL of 6cec47a, which for rim_link is before it drove
+`link_reset` from a register of its own. The cell count includes tap, tie, clock and repair buffer cells and leaves out the
 filler cells. rim_link is laid out at 22% core utilization, so that its
 3,402 pins fit on the die edge, and every other unit at 40%.
 
@@ -293,7 +290,7 @@ the reset.
 | rim_axi_in | 1 of 1 passes | passes |
 | rim_req | 1 of 1 passes | passes |
 | rim_atom | 1 of 1 passes | passes |
-| rim_snp | not run, the build was stopped | passes |
+| rim_snp | 1 of 1 passes | passes |
 | rim_ras | 6 of 6 passed on each netlist of 6e4d1e9 | passed on each netlist of 6e4d1e9 |
 
 The whole bridge is too large to lay out, so its netlist tests run on the
