@@ -277,8 +277,8 @@ below the others. No register-file macro has been laid out.
 
 The netlist tests run on the units that `make pnr` laid out, on both the
 synthesized netlist and the routed one. A target fails when either netlist is
-missing, so both targets fail for every unit below, and the table gives the
-results on the synthesized netlists. `make test-netlist` runs the unit's own
+missing, so both targets fail for every unit below but rim_ras, and for
+those the table gives the results on the synthesized netlist. `make test-netlist` runs the unit's own
 testbench and test list in Verilator, with the ASAP7 cell models and the
 macro models in `rtl/common/models`. `make test-netlist-reset` starts from
 unknown flops in Icarus and checks that every control output is known after
@@ -291,7 +291,7 @@ the reset.
 | rim_req | 1 of 1 passes | passes |
 | rim_atom | 1 of 1 passes | passes |
 | rim_snp | 1 of 1 passes | passes |
-| rim_ras | 6 of 6 passed on each netlist of 6e4d1e9 | passed on each netlist of 6e4d1e9 |
+| rim_ras | 7 of 7 pass on each netlist | passes on each netlist |
 
 The whole bridge is too large to lay out, so its netlist tests run on the
 synthesized Small `rim_top` that `make synth SYNTH_BUILDS=small
