@@ -148,23 +148,30 @@ Missed or unmeasured targets
   hold on such a path. The hold repair of ``make synth`` found no violation
   in any netlist measured since, so it has not been seen closing such a miss
   on a full netlist, and no layout of a unit with a macro has been run.
-* ``make pnr`` closes rim_ras only. rim_link misses hold after two
-  attempts. At 40% utilization its 3,344 pins did not fit on the die edge,
-  and at 22% the hold repair after clock tree synthesis stopped at the flow's
-  limit of 2,829 buffers with the worst hold slack at -97 ps. The minimum
-  input delay of 56 ps is timed from the clock at the port, while the unit's
-  flops see the clock after a four-level tree, so every flop loaded from an
-  input misses hold by about the tree's delay. Adding the launching unit's
-  clock tree delay to the minimum input delay in the SDC would fix it, and
-  that change has not been made. rim_req was still in detailed routing when
-  these figures were taken, and no other unit, no register-file macro and no
-  unit of the Large build has been laid out.
 * ``make coverage`` has not been run over a full ``make test`` since
   test_stray_snoops was added, so the cover-point figure of all 163 points is
   not measured. The four points that test fills are counted in
   :doc:`verification`.
-* The netlist tests have run on rim_ras (synthesized and routed) and rim_link
-  (synthesized only).
+* ``make pnr`` closes rim_ras only. The port delays of the SDC are now
+  timed from the clock at a register of the unit, and rim_link,
+  which missed hold by 97 ps when they were timed from the clock port, now
+  meets hold after clock tree synthesis with no hold buffer. Its detailed
+  routing was stopped in the first pass, at the rate of about two hours per
+  pass on the loaded machine, so it has no routed figures.
+* rim_axi_in, rim_req, rim_atom and rim_snp (23,000 to 33,000 cells) have
+  been synthesized by ``make pnr`` but not placed and routed, so no
+  register-file macro has been laid out.
+* rim_lbuf (66,811 cells after synthesis by ``make pnr``), rim_order,
+  rim_trk and rim_rd are too large to lay out whole and have no reduced
+  configuration. A configuration with fewer trackers gives rim_lbuf fewer
+  rows than the 64 or 128 that the RAM wrapper maps to a register-file
+  macro, so the wrapper must first map a smaller macro. No unit of the Large
+  build has been laid out.
+* ``make test-netlist`` and ``make test-netlist-reset`` fail for every unit
+  without a routed netlist, which is every unit but rim_ras. The rim_ras
+  layout and netlist runs read the RTL before the parked count registers, and
+  the netlist runner's copy of the rim_ras test list does not hold
+  test_ras_parked.
 * ``make test-netlist-top`` has not run on the synthesized Small rim_top,
   because its Verilator build did not finish in the time it was given (see
   :doc:`verification`). So no top-level test has passed on a netlist yet.
@@ -173,6 +180,8 @@ Missed or unmeasured targets
   buffer bit flips, so the ECC tests and test_random_stress cannot run on a
   netlist. No top-level netlist test has run on the Large build or on a
   routed netlist, since neither exists.
+* CI time: see the README. The 30-minute aim and the two-core figure are
+  given there as measured.
 
 Design gaps
 -----------
