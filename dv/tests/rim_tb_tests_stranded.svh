@@ -65,7 +65,7 @@ class rim_tb_stranded_test extends rim_tb_gap_test;
           env.axi.aw_cur == null) begin
         push(committed);
         push(waiting);
-      end else if (env.home.write_backs == 1) begin
+      end else if (env.home.write_backs + env.home.write_back_refusals == 1) begin
         write_back_at = env.now;
         declare_events();
         ras.fence(LostStream);

@@ -93,6 +93,13 @@ class rim_tb_write_back_fault_test extends rim_tb_gap_test;
   function void expect_after_fault();
     tag = int'(committed.pieces[0].tag);
     ras.event_seen(fault == WB_DBID_PARITY ? ERR_LINK_PARITY : ERR_LINK_PROTOCOL, -1, -1, '0, 1'b0);
+
+    // Expect the write-back timeout that ends a drain without its own timeout
+    // The dropped CompDBIDResp leaves the line stranded only once its wait
+    // has timed out, as the errors chapter gives under stranded lines.
+    if (fault == WB_DBID_PARITY && drain_steps == 0) begin
+      ras.event_seen(ERR_WB_TIMEOUT, LostStream, -1, line, 1'b0);
+    end
     if (expect_lost) begin
       ras.event_seen(ERR_LOST_LINE, LostStream, -1, line, 1'b1);
       ras.fence(LostStream);
