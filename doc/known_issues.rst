@@ -13,21 +13,7 @@ and described here, and ``make test`` then reports it as a known failure
 without failing. A listed test that passes is reported with a note and does
 not fail either.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 28 8 64
-
-   * - Test
-     - Seed
-     - What fails
-   * - ``test_write_back_retry_ack_untimed``, Large and Small
-     - 102
-     - With ``drain_timeout`` zero, the drain that a RetryAck to a
-       WriteBackFull starts never ends (see the design gaps below).
-   * - ``test_dbid_parity_drop_untimed``, Large and Small
-     - 105
-     - With ``drain_timeout`` zero, the drain that a CompDBIDResp dropped for
-       bad parity starts never ends (see the design gaps below).
+No test of either top-level list failed in the last run of ``make test``.
 
 Failures at seeds outside the lists
 -----------------------------------
