@@ -134,10 +134,11 @@ Missed or unmeasured targets
   hold on such a path. The hold repair of ``make synth`` found no violation
   in any netlist measured since, so it has not been seen closing such a miss
   on a full netlist, and no layout of a unit with a macro has been run.
-* ``make coverage`` has not been run over a full ``make test`` since
-  test_stray_snoops was added, so the cover-point figure of all 163 points is
-  not measured. The four points that test fills are counted in
-  :doc:`verification`.
+* The last full ``make coverage`` hit 166 of the 167 cover points. It missed
+  ``logged_parked``, whose cover module watched the unit error ports while
+  ``ERR_PARKED`` now comes from rim_ras itself. The point has moved to
+  ``rim_ras_cover``, where ``make test-ras`` hits it, and the full figure has
+  not been measured since.
 * ``make pnr`` closes rim_ras only. The port delays of the SDC are now
   timed from the clock at a register of the unit, and rim_link,
   which missed hold by 97 ps when they were timed from the clock port, now

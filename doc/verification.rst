@@ -743,12 +743,12 @@ of ``make test`` on this branch, 192 data files from 32 targets.
    * - lbuf
      - 317 of 317
      - 100.0
-     - 115 of 116
-     - 99.1
+     - 116 of 116
+     - 100.0
    * - link
-     - 303 of 305
-     - 99.3
-     - 139 of 141
+     - 308 of 310
+     - 99.4
+     - 141 of 143
      - 98.6
    * - order
      - 543 of 543
@@ -756,9 +756,9 @@ of ``make test`` on this branch, 192 data files from 32 targets.
      - 133 of 133
      - 100.0
    * - ras
-     - 154 of 154
+     - 170 of 170
      - 100.0
-     - 81 of 81
+     - 88 of 88
      - 100.0
    * - rd
      - 378 of 378
@@ -776,37 +776,35 @@ of ``make test`` on this branch, 192 data files from 32 targets.
      - 80 of 80
      - 100.0
    * - trk
-     - 684 of 687
-     - 99.6
-     - 198 of 200
-     - 99.0
-   * - total
-     - 3,577 of 3,582
-     - 99.9
-     - 1,313 of 1,319
+     - 706 of 706
+     - 100.0
+     - 204 of 205
      - 99.5
+   * - total
+     - 3,620 of 3,622
+     - 99.9
+     - 1,329 of 1,333
+     - 99.7
 
-The five missed lines are two in rim_link and three in rim_trk. No home
-sends enough RetryAcks to fill rim_link's refusal count of a home, and a
-timeout base of zero, which turns the timeouts off, is never written while a
-test runs. The six missed branches are those two and single arms of ``?:``
-and ``if`` in rim_lbuf, rim_link, rim_req and rim_trk_select.
+The two missed lines are in rim_link: no home sends enough RetryAcks to
+fill rim_link's refusal count of a home. The four missed branches are that
+one and single arms of ``?:`` in rim_link, rim_req and rim_trk_select.
 ``build/coverage/missed.txt`` names each of them.
 
 The line figure is high partly because Verilator counts whole blocks, so a
 line is hit as soon as its block runs, whatever values it sees. The branch
 figure is the better guide. The lcov data counts every instance apart and
-gives 98.8% of 12,061 branch points, and the report prints that figure too.
+gives 98.8% of 12,157 branch points, and the report prints that figure too.
 
-159 of the 163 cover points were hit in the last full run of ``make ci``.
-The four it missed are the snoops that meet a tracker in ``TRK_FILL``,
-``TRK_READ_DATA``, ``TRK_WRITE_PTL`` or ``TRK_RETRY_WAIT``, which a home that
-keeps the protocol never sends. test_stray_snoops in ``make test-trk_snp``
-now sends them, and the data of that target alone hits all 71 points of
-``rim_trk_cover``. The table gives the counts of the four in that test's
-data, and no other test of the target hits them.
-``make coverage`` has not been run over a full ``make test`` since, so the
-figure for all 163 points is still to be measured.
+166 of the 167 cover points were hit in the last full run of ``make ci``.
+The four snoops that meet a tracker in ``TRK_FILL``, ``TRK_READ_DATA``,
+``TRK_WRITE_PTL`` or ``TRK_RETRY_WAIT``, which a home that keeps the protocol
+never sends, are hit by test_stray_snoops in ``make test-trk_snp``, whose
+counts the table gives. The one point that run missed, ``logged_parked``,
+watched the unit error ports in ``rim_top_cover`` while ``ERR_PARKED`` now
+comes from rim_ras itself. It has moved to ``rim_ras_cover``, where
+test_ras_parked of ``make test-ras`` hits it, and ``make coverage`` has not
+run over a full ``make test`` since the move.
 
 .. list-table::
    :header-rows: 1

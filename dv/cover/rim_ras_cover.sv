@@ -1,18 +1,19 @@
 // Register cover points
 
-// The cover module reads only the APB signals.
+// The cover module reads the APB signals and the parked count event.
 module rim_ras_cover
   import rim_pkg::*;
 (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    apb_psel,
-    input logic                    apb_penable,
-    input logic                    apb_pwrite,
-    input logic [ApbAddrWidth-1:0] apb_paddr,
-    input logic [ApbDataWidth-1:0] apb_pwdata,
-    input logic [             3:0] apb_pstrb,
-    input logic                    apb_pready
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          apb_psel,
+    input logic                          apb_penable,
+    input logic                          apb_pwrite,
+    input logic       [ApbAddrWidth-1:0] apb_paddr,
+    input logic       [ApbDataWidth-1:0] apb_pwdata,
+    input logic       [             3:0] apb_pstrb,
+    input logic                          apb_pready,
+    input err_event_t                    parked_error
 );
 
   logic                    apb_done;
@@ -106,16 +107,21 @@ module rim_ras_cover
   write_fence_clear_high_clear :
   cover property (@(posedge clk) disable iff (!rst_n) (apb_paddr == RegFenceClearHigh) && (|apb_written[31:0]));
 
+  // The parked count rising above its threshold, which rim_ras logs itself
+  logged_parked :
+  cover property (@(posedge clk) disable iff (!rst_n) parked_error.valid);
+
 endmodule
 
 bind rim_ras rim_ras_cover u_rim_ras_cover (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .apb_psel   (apb_psel),
-    .apb_penable(apb_penable),
-    .apb_pwrite (apb_pwrite),
-    .apb_paddr  (apb_paddr),
-    .apb_pwdata (apb_pwdata),
-    .apb_pstrb  (apb_pstrb),
-    .apb_pready (apb_pready)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .apb_psel    (apb_psel),
+    .apb_penable (apb_penable),
+    .apb_pwrite  (apb_pwrite),
+    .apb_paddr   (apb_paddr),
+    .apb_pwdata  (apb_pwdata),
+    .apb_pstrb   (apb_pstrb),
+    .apb_pready  (apb_pready),
+    .parked_error(parked_error)
 );

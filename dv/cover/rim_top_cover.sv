@@ -207,8 +207,6 @@ module rim_top_cover
   cover property (@(posedge clk) disable iff (!rst_n) code_logged[ERR_LINK_PROTOCOL]);
   logged_late_response :
   cover property (@(posedge clk) disable iff (!rst_n) code_logged[ERR_LATE_RESPONSE]);
-  logged_parked :
-  cover property (@(posedge clk) disable iff (!rst_n) code_logged[ERR_PARKED]);
   logged_lost_line :
   cover property (@(posedge clk) disable iff (!rst_n) code_logged[ERR_LOST_LINE]);
 

@@ -90,9 +90,9 @@ says what a line and a branch are and gives the figures per unit.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| lines of the design | 90% | 99.9% (3,577 of 3,582) | `make coverage` |
-| branches of the design | 90% | 99.5% (1,313 of 1,319) | `make coverage` |
-| cover points of the test plan | all | 159 of 163 in the last full run, the other 4 since hit by `make test-trk_snp` | `make coverage` |
+| lines of the design | 90% | 99.9% (3,620 of 3,622) | `make coverage` |
+| branches of the design | 90% | 99.7% (1,329 of 1,333) | `make coverage` |
+| cover points of the test plan | all | 166 of 167 in the last full run, the other one since moved to rim_ras_cover and hit by `make test-ras` | `make coverage` |
 
 ## CI time
 
@@ -101,6 +101,11 @@ minutes) on this eight-core machine, while a layout run and a synthesis run
 at low priority used part of it. It ran `make ci` with four make jobs, each
 Verilator build with two. The longest steps were the Large top-level
 testbench build (605 s) and its test list (892 s).
+
+The last full run, from a clean clone of dc1b1a0 on the same machine with
+nothing else running, took 1,288 s (21.5 minutes). Every step passed except
+`make coverage`, on the one cover point that has since moved, as the coverage
+section gives.
 
 Limited to two cores with `taskset -c 0,1`, `.ci/run` from a clean clone of
 6cec47a with an empty HOME passed in 4,172 s (69.5 minutes), within the
