@@ -16,7 +16,8 @@ cd "$(dirname "$0")/../.."
 build_dir=${NETLIST_BUILD_DIR:-build/netlist}/top
 jobs=${NETLIST_JOBS:-2}
 time_limit=${NETLIST_TIME_LIMIT:-1800}
-cells=${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7/verilog/stdcell
+platform=${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7
+cells=${platform}/verilog/stdcell
 
 # Tests and their seeds
 # The seeds are those of the default top-level list. Tests that flip line
@@ -49,38 +50,99 @@ expand_list() {
 # need the packages, in file list order.
 mapfile -t packages < <(expand_list rtl/rim_small.f | grep '_pkg\.sv$')
 
-# Cell and macro models
-# The flip-flops take the models in dv/netlist, which update like the RTL's
-# flops, and every other cell its stock model.
-models=()
+# Netlist with the cell logic from the Liberty functions
+# Verilator inlines a cell instance in a time that grows with the size of the
+# module that holds it, so the units of the netlist, with tens of thousands of
+# cells each, do not finish. The runner writes a copy of the netlist in which
+# every standard cell is replaced by its Liberty function, an assignment for a
+# gate and an always block for a flip-flop, on the same nets. The macros stay
+# instances of their models.
+liberty=("${platform}"/lib/NLDM/asap7sc7p5t_{AO,OA,SIMPLE,INVBUF}_RVT_TT_*.lib.gz
+  "${platform}"/lib/NLDM/asap7sc7p5t_SEQ_RVT_TT_*.lib)
+echo "test-netlist-top: writing the cell logic of ${netlist} from ${#liberty[@]} Liberty files"
+if ! python3 dv/netlist/top_cell_models.py "${liberty[@]}" --netlist "${netlist}" \
+    --netlist-out "${build_dir}/rim_top_cells.v" --check "${build_dir}/cells_check.v"; then
+  echo "FAIL test-netlist-top (netlist not rewritten)"
+  exit 1
+fi
+
+# Check the cell logic against the stock models
+# Every cell that the netlist uses goes side by side with its stock model in
+# Icarus, with every input combination of a gate and a random sequence into a
+# flip-flop. The stock flip-flops are compiled without their timing checks, as
+# in the reset test.
+stock=()
 for file in "${cells}"/asap7sc7p5t_*_RVT_TT_*.v; do
   case "${file}" in
     *_SEQ_*) ;;
-    *) models+=("${file}") ;;
+    *) stock+=("${file}") ;;
   esac
 done
-models+=(dv/netlist/asap7_flops.v "${cells}/empty.v" rtl/common/models/*.sv)
+sed -e '/^[[:space:]]*specify/,/^[[:space:]]*endspecify/d' -e '/wire delayed_/d' -e 's/delayed_//g' \
+  "${cells}"/asap7sc7p5t_SEQ_RVT_TT_*.v >"${build_dir}/asap7_seq_untimed.v"
+echo "test-netlist-top: checking the cell logic against the stock models"
+if ! iverilog -g2012 -o "${build_dir}/cells_check.vvp" -s tb_top_cell_models \
+    "${build_dir}/cells_check.v" "${stock[@]}" "${build_dir}/asap7_seq_untimed.v" \
+    >"${build_dir}/cells_check.log" 2>&1 ||
+  ! vvp -n "${build_dir}/cells_check.vvp" >>"${build_dir}/cells_check.log" 2>&1 ||
+  ! grep -q "^cell check: PASS" "${build_dir}/cells_check.log"; then
+  grep -m 10 -E "ERROR|error|cell check" "${build_dir}/cells_check.log"
+  echo "FAIL test-netlist-top (cell logic differs from the stock models, log ${build_dir}/cells_check.log)"
+  exit 1
+fi
+grep "^cell check: [0-9]" "${build_dir}/cells_check.log" | sed 's/^/    /'
 
-# Build the top-level testbench around the netlist
+# Keep the netlist modules apart
+# The units are kept as modules of their own, which saves Verilator inlining
+# them into one rim_top of about half a million statements.
+modules_vlt=${build_dir}/netlist_modules.vlt
+{
+  echo '`verilator_config'
+  sed -n -E 's/^module \\?([^ (]+).*/\1/p' "${netlist}" | grep -v '^rim_top$' |
+    sed -E 's/(.*)/no_inline -module "\1"/'
+} >"${modules_vlt}"
+echo "test-netlist-top: $(($(wc -l <"${modules_vlt}") - 1)) netlist modules kept apart"
+
+# Macro models
+models=(rtl/common/models/*.sv)
+
+# Verilate the top-level testbench around the netlist
 # RIM_NETLIST leaves out the line buffer flips, which reach into the RTL. The
 # bound checkers and the cover modules are not listed, since the signals they
 # watch are gone from the netlist.
-echo "test-netlist-top: building rim_tb_top on ${netlist}"
+echo "test-netlist-top: verilating rim_tb_top on ${netlist}"
 start=$(date +%s)
-if ! verilator --binary --timing --assert -j "${jobs}" -Wno-fatal -Wno-SPECIFYIGN -Wno-TIMESCALEMOD \
+if ! /usr/bin/time -f "%M" -o "${build_dir}/verilate_memory.txt" \
+  verilator --cc --exe --main --timing --assert -Wno-fatal \
     --timescale 1ns/100ps --x-assign unique --x-initial unique --unroll-count 4 \
-    -CFLAGS "${NETLIST_CFLAGS:--O1}" \
     +define+RIM_NETLIST --top-module rim_tb_top -Mdir "${build_dir}/obj" \
-    "${packages[@]}" "${netlist}" "${models[@]}" \
+    "${modules_vlt}" "${packages[@]}" "${build_dir}/rim_top_cells.v" "${models[@]}" \
     +incdir+dv/tb +incdir+dv/tests \
     dv/tb/rim_tb_axi_if.sv dv/tb/rim_tb_mesh_if.sv dv/tb/rim_tb_apb_if.sv \
     dv/tb/rim_tb_pkg.sv dv/tests/rim_tb_test_pkg.sv dv/tb/rim_tb_top.sv \
     >"${build_dir}/build.log" 2>&1; then
   grep -m 20 "%Error" "${build_dir}/build.log"
-  echo "FAIL test-netlist-top (build failed, log ${build_dir}/build.log)"
+  echo "FAIL test-netlist-top (verilation failed, log ${build_dir}/build.log)"
   exit 1
 fi
-echo "test-netlist-top: built in $(($(date +%s) - start)) s"
+verilated=$(date +%s)
+echo "test-netlist-top: verilated in $((verilated - start)) s, peak $(($(cat "${build_dir}/verilate_memory.txt") / 1024)) MB"
+
+# Compile the model
+# The C++ of the netlist is about 170 MB. At -O1 its two largest parts were
+# still compiling after 15 minutes, so the model is compiled without
+# optimization unless NETLIST_OPT says otherwise. Verilator has exited by
+# then, so its memory is free for the compile.
+echo "test-netlist-top: compiling the model with ${jobs} jobs"
+if ! /usr/bin/time -f "%M" -o "${build_dir}/compile_memory.txt" \
+  make -C "${build_dir}/obj" -f Vrim_tb_top.mk -j "${jobs}" \
+    OPT_FAST="${NETLIST_OPT:--O0}" OPT_GLOBAL="${NETLIST_OPT:--O0}" OPT_SLOW=-O0 \
+    >>"${build_dir}/build.log" 2>&1; then
+  grep -m 20 -E "error|Error" "${build_dir}/build.log"
+  echo "FAIL test-netlist-top (compile failed, log ${build_dir}/build.log)"
+  exit 1
+fi
+echo "test-netlist-top: compiled in $(($(date +%s) - verilated)) s, peak $(($(cat "${build_dir}/compile_memory.txt") / 1024)) MB per job"
 
 # Run
 # A test passes with a clean exit and its RESULT PASS line.
