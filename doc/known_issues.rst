@@ -159,14 +159,15 @@ Missed or unmeasured targets
   layout and netlist runs read the RTL before the parked count registers, and
   the netlist runner's copy of the rim_ras test list does not hold
   test_ras_parked.
-* ``make test-netlist-top`` has not run on the synthesized Small rim_top,
-  because its Verilator build did not finish in the time it was given (see
-  :doc:`verification`). So no top-level test has passed on a netlist yet.
-  ``make test-netlist-top-reset`` passes on the same netlist. The top-level
-  netlist tests leave out the bound checkers, the cover modules and the line
+* The top-level netlist tests have run only on the synthesized Small
+  rim_top, and ``make test-netlist-top`` only with the four tests of its
+  list. They leave out the bound checkers, the cover modules and the line
   buffer bit flips, so the ECC tests and test_random_stress cannot run on a
-  netlist. No top-level netlist test has run on the Large build or on a
-  routed netlist, since neither exists.
+  netlist. Verilator simulates each standard cell from its Liberty function,
+  checked against the stock cell models in Icarus before each build, because
+  it does not finish the netlist with the cell models themselves. No
+  top-level netlist test has run on the Large build or on a routed netlist,
+  since neither exists.
 * CI time: see the README. The 30-minute aim and the two-core figure are
   given there as measured.
 

@@ -1644,9 +1644,8 @@ names another netlist file. Both targets fail when the netlist is missing,
 and neither runs in CI.
 
 ``make test-netlist-top`` builds the top-level testbench in Verilator around
-the netlist, with the cell and macro models of ``make test-netlist``, and runs
-each test from random initial flop values at its seed of the default list.
-``NETLIST_TOP_TESTS`` replaces the list, for example
+the netlist and runs each test from random initial flop values at its seed of
+the default list. ``NETLIST_TOP_TESTS`` replaces the list, for example
 ``NETLIST_TOP_TESTS="test_escalation:18"``. A test passes with a clean exit
 and its ``RESULT PASS`` line, so the reference model, the scoreboard and the
 testbench monitors judge the netlist as they judge the RTL.
@@ -1665,6 +1664,42 @@ testbench monitors judge the netlist as they judge the RTL.
      - 2
    * - ``test_atomics``
      - 20
+
+Verilator does not finish the netlist when every cell is an instance of a
+cell model, as in ``make test-netlist``. It inlines each instance into the
+module that holds it, in a time that grows roughly with the square of the
+number of cells in that module. A netlist module of 10,368 cells took 3 s in
+that step and one of 32,924 cells 33 s, and the largest module of the Small
+``rim_top``, ``rim_trk_array``, holds 85,350 cells. A build of the whole
+netlist with the cell models was still in that step after 20 minutes. The
+runner therefore writes a copy of the netlist,
+``build/netlist/top/rim_top_cells.v``, in which
+``dv/netlist/top_cell_models.py`` replaces every standard cell by the function
+that its Liberty file gives, on the same nets. A gate becomes one assignment
+and a flip-flop one always block with its clock and its asynchronous control.
+Writing only the gates this way is not enough, because inlining the remaining
+flip-flop instances into the units was still running after 10 minutes. The
+register-file macros stay instances of their models in
+``rtl/common/models``, and every netlist module stays a module of its own
+(a ``no_inline`` line per module), so Verilator never builds one flat
+``rim_top``.
+
+Before the build, the runner checks the Liberty logic of every cell that the
+netlist uses against the stock cell models in Icarus. A gate gets every input
+combination, and a flip-flop 400 random steps in which the clock moves apart
+from its other inputs. The stock flip-flops are compiled without their timing
+checks, as in the reset test below. A step counts once both outputs are known,
+and the build stops on any difference. The netlist ties the set or reset pin of
+every flip-flop that has both (``DFFASRHQNx1``) to a tie-high cell, and the
+generator refuses a flip-flop with both driven, because an edge-triggered
+model follows the Liberty function only for one asynchronous control.
+
+Verilator runs on its own first and the C++ is compiled after it, so the two
+never hold memory at the same time. The model is about 170 MB of C++. At
+``-O1`` its two largest parts were still compiling after 15 minutes, so it is
+compiled without optimization, and the tests run at about 700 cycles per
+second. ``NETLIST_OPT`` sets the optimization, for example
+``NETLIST_OPT=-O1``.
 
 The netlist build defines ``RIM_NETLIST`` and leaves out everything that
 reaches inside the RTL.
@@ -1706,8 +1741,9 @@ so the runner copies the stock flop models with each pin wired straight to
 its UDP and compiles every cell without timing. The UDPs, and so the handling
 of unknown values, are those of the stock models.
 
-The netlist of the last run read the RTL of 6cec47a. The figures were taken
-on the eight-core machine while other builds shared it.
+The netlist of the last run read the RTL of 723f856. It holds 414,686 gates,
+56,096 flip-flops and 20 register-file macros. The figures were taken on the
+eight-core machine while other builds shared it.
 
 .. list-table::
    :header-rows: 1
@@ -1717,15 +1753,15 @@ on the eight-core machine while other builds shared it.
      - Result
      - Build and run
    * - ``make test-netlist-top``
-     - not run. Verilator had not finished reading and optimizing the
-       469,182 cells of the netlist after 60 minutes, so the build was
-       stopped.
-     - Verilator held 4.5 GB for those 60 minutes
+     - 4 of 4 pass. test_read_latency measures 4 cycles from AR to the
+       ReadOnce flit and 4 from CompData to the first R beat, as on the RTL.
+     - Verilator 562 s at 3.6 GB, C++ 1,762 s with two jobs of 0.9 GB each,
+       each test 1 to 22 s
    * - ``make test-netlist-top-reset``
      - passes. Every control output is low through the reset and the
        synchronizer cycles and known for the 32 cycles after them.
-     - built in 221 to 1,022 s, depending on the machine's load, and run in
-       107 s, at most 5.0 GB
+     - built in 518 s and run in 121 s. The memory was not measured in this
+       run. It was 5.0 GB on the netlist of 6cec47a.
 
 To show that the reset test can fail, it was also run on a copy of the netlist
 in which the reset input of rim_link was tied high. It fails, because

@@ -380,13 +380,20 @@ The whole bridge is too large to lay out, so its netlist tests run on the
 synthesized Small `rim_top` that `make synth SYNTH_BUILDS=small
 SYNTH_UNITS=top SYNTH_HIERARCHICAL=1` leaves in `build/synth`. `NETLIST_TOP`
 names another netlist file. Both targets fail when the netlist is missing.
+Verilator does not finish this netlist with a model instance per cell, so
+`make test-netlist-top` first writes every standard cell as the function of
+its Liberty file, checks that logic against the stock cell models in Icarus
+and keeps each netlist module apart.
 
 | target | test | Small rim_top, synthesized |
 |---|---|---|
-| `make test-netlist-top` | test_smoke_write, test_read_latency, test_write_after_reset and test_atomics of the top-level testbench in Verilator, with the models of `make test-netlist`, without the bound checkers, the cover modules and the line buffer bit flips | not run, the Verilator build did not finish |
+| `make test-netlist-top` | test_smoke_write, test_read_latency, test_write_after_reset and test_atomics of the top-level testbench in Verilator, with the Liberty logic of the cells and the macro models, without the bound checkers, the cover modules and the line buffer bit flips | 4 of 4 pass, read latency 4 and 4 cycles as on the RTL |
 | `make test-netlist-top-reset` | from unknown flops in Icarus, the outputs of the hardware reset table low through the reset and known for 32 cycles after it | passes |
 
-The netlist tested read the RTL of 6cec47a.
+The netlist tested read the RTL of 723f856 and holds 470,782 standard cells.
+On the shared eight-core machine, `make test-netlist-top` spent 562 s in
+Verilator at 3.6 GB and 1,762 s compiling with two jobs, and its four tests
+ran in 29 s.
 
 `doc/verification.rst` describes both tests, and the known-issues list holds
 every unit and check that has not been run.
