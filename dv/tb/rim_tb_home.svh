@@ -485,6 +485,7 @@ class rim_tb_home;
   local function void grant(rim_tb_hline ln, rim_tb_op op);
     rim_tb_line rl;
     rim_pkg::resp_err_e err;
+    bit in_memory;
     rim_tb_log::check(
         !ln.cpu_dirty && ln.cpu_owner < 0 && !ln.bridge_owned, "home", $sformatf(
         "home model grants %s while it is dirty or owned", rim_tb_line_name(ln.line_addr)));
@@ -492,9 +493,15 @@ class rim_tb_home;
     // Every earlier piece on the line must already be in memory
     rl = refm.lines[ln.line_addr];
     if (op.piece != null && !rl.uncertain && op.piece.version > 0) begin
-      rim_tb_log::check(
-          rim_tb_lanes_equal(ln.mem, rl.ver_data[op.piece.version-1], rl.lanes), "chain", $sformatf(
-          "%s is granted before the earlier writes to its line are in memory", op.piece.name()));
+      in_memory = rim_tb_lanes_equal(ln.mem, rl.ver_data[op.piece.version-1], rl.lanes);
+      rim_tb_log::check(in_memory, "chain", $sformatf(
+                        "%s is granted before the earlier writes to its line are in memory (memory holds version %0d, expected %0d)",
+                        op.piece.name(),
+                        in_memory ? 0 : refm.version_of(
+                            rl, ln.mem
+                        ),
+                        op.piece.version - 1
+                        ));
     end
     ln.bridge_owned = 1'b1;
     ln.owner_tag = op.tag;
@@ -724,6 +731,11 @@ class rim_tb_home;
       end
     end
     retry_timeouts++;
+
+    // Mark the piece failed before it leaves the line
+    if (tags[tag].piece != null) begin
+      refm.fail_unperformed(tags[tag].piece, "retry wait");
+    end
     finish_tag(tag);
   endfunction
 
@@ -859,6 +871,11 @@ class rim_tb_home;
           refm.release_without_data(tags[tag].piece, "Evict");
         end
 
+        // Mark the piece failed, since only a failed piece sends Evict
+        if (tags[tag].piece != null) begin
+          refm.fail_unperformed(tags[tag].piece, "Evict");
+        end
+
         // Refuse the Evict, which a home never does
         if (ln.evict_retries > 0) begin
           ln.evict_retries--;
@@ -894,7 +911,9 @@ class rim_tb_home;
         // Its tracker is freed once the piece is answered, so the next piece
         // on the line may request it before the last beat of a read burst
         // fails the piece here.
-        if (refm.lines.exists(m.line_addr) && refm.lines[m.line_addr].pieces.size() != 0) begin
+        while (refm.lines.exists(
+            m.line_addr
+        ) && refm.lines[m.line_addr].pieces.size() != 0) begin
           rim_tb_piece ahead;
           ahead = refm.lines[m.line_addr].pieces[0];
           if (ahead.bound && ahead.tag != tag && ahead.retry_may_end && tags.exists(
@@ -902,6 +921,8 @@ class rim_tb_home;
               ) && tags[ahead.tag].active && tags[ahead.tag].refused &&
                   tags[ahead.tag].piece == ahead) begin
             forget_refused(ahead.tag);
+          end else begin
+            break;
           end
         end
 
@@ -952,6 +973,13 @@ class rim_tb_home;
         if (p == null) begin
           return;
         end
+        rim_tb_log::note($sformatf(
+                         "home: %s tag 0x%0h%s for %s",
+                         m.opcode.name(),
+                         tag,
+                         m.credited ? " credited" : "",
+                         p.name()
+                         ));
         // Requests that need every earlier write of the stream visible
         if (!p.is_write()) begin
           refm.check_preds(p, "ReadOnce");
@@ -975,6 +1003,7 @@ class rim_tb_home;
 
         // Refuse it, and grant a credit later
         if (!m.credited && refuse(m.home)) begin
+          rim_tb_log::note($sformatf("home: RetryAck to tag 0x%0h", tag));
           retries_sent++;
           ports[m.home].retries++;
           t.refused = 1'b1;
@@ -1138,6 +1167,7 @@ class rim_tb_home;
 
   local function void finish_tag(int unsigned tag);
     if (tags.exists(tag)) begin
+      rim_tb_log::note($sformatf("home: tag 0x%0h finished", tag));
       if (tags[tag].piece != null) begin
         refm.piece_finished(tags[tag].piece);
       end
@@ -1481,6 +1511,9 @@ class rim_tb_home;
   local function void failed_grant_delivered(int unsigned tag);
     error_grants_delivered++;
     error_grant_delivered_at = rim_tb_log::now;
+    if (tags.exists(tag) && tags[tag].piece != null) begin
+      refm.fail_unperformed(tags[tag].piece, "failed grant");
+    end
     finish_tag(tag);
   endfunction
 

@@ -408,6 +408,7 @@ class rim_tb_ref;
   // The piece's work on the mesh ended
   function void piece_finished(rim_tb_piece p);
     rim_tb_line ln;
+    rim_tb_log::note($sformatf("reference: %s finished on the mesh", p.name()));
     p.done = 1'b1;
     ln = lines[p.line_addr];
     foreach (ln.pieces[k]) begin
@@ -418,8 +419,28 @@ class rim_tb_ref;
     end
   endfunction
 
+  // A write or atomic that ended at its home without its data
+  // The bridge ends such a piece, with an Evict, a failed grant or by leaving
+  // its retry wait, only once the piece has failed, so its burst must answer
+  // SLVERR. The line's versions hold bytes that its home never took, so the
+  // line is no longer compared.
+  function void fail_unperformed(rim_tb_piece p, string how);
+    if (!p.is_write() || p.failed || p.data_seen) begin
+      return;
+    end
+    rim_tb_log::note($sformatf("reference: %s failed without its data (%s)", p.name(), how));
+    p.failed = 1'b1;
+    if (lines.exists(p.line_addr)) begin
+      lines[p.line_addr].uncertain = 1'b1;
+    end
+    if (p.txn != null && !p.txn.answered) begin
+      p.txn.must_fail = 1'b1;
+    end
+  endfunction
+
   // A burst answered with an allowed error
   function void fail_txn(rim_tb_axi_txn txn);
+    rim_tb_log::note($sformatf("reference: %s failed", txn.name()));
     foreach (txn.pieces[k]) begin
       if (txn.pieces[k].visible && txn.is_write) begin
         continue;
