@@ -501,6 +501,20 @@ class rim_tb_axi;
       rim_tb_log::error("axi", $sformatf("R beat %0d of %s has %s", i, t.name(), resp.name()));
     end
 
+    // Mark the read piece whose beat failed
+    // A failed piece frees its tracker once its beats are sent, so the next
+    // piece on its line may request the line before the burst's last beat.
+    if (resp == rim_pkg::AXI_RESP_SLVERR && !t.is_atomic() && !t.expect_error) begin
+      t.beat_lanes(i, low, high);
+      byte_addr = t.beat_base(i) + low;
+      line_addr = byte_addr[rim_pkg::AddrWidth-1:rim_pkg::LineOffsetWidth];
+      foreach (t.pieces[k]) begin
+        if (t.pieces[k].line_addr == line_addr) begin
+          t.pieces[k].error_beat = 1'b1;
+        end
+      end
+    end
+
     // Compare the data on the beat's lanes
     if (t.is_atomic()) begin
       atomic_r_check(t, resp);

@@ -907,10 +907,11 @@ class rim_tb_home;
           forget_refused(tag);
         end
 
-        // Finish a refused piece whose wait a test let time out
-        // Its tracker is freed once the piece is answered, so the next piece
-        // on the line may request it before the last beat of a read burst
-        // fails the piece here.
+        // Finish the failed pieces ahead of the request on its line
+        // A failed piece's tracker is freed once the piece is answered, so the
+        // next piece on the line may request it before the last beat of a
+        // read burst fails the piece at the AXI side. A refused piece whose
+        // wait a test let time out is finished the same way.
         while (refm.lines.exists(
             m.line_addr
         ) && refm.lines[m.line_addr].pieces.size() != 0) begin
@@ -921,6 +922,10 @@ class rim_tb_home;
               ) && tags[ahead.tag].active && tags[ahead.tag].refused &&
                   tags[ahead.tag].piece == ahead) begin
             forget_refused(ahead.tag);
+          end else if (!ahead.bound && ahead.kind == rim_pkg::KIND_READ && ahead.error_beat) begin
+            rim_tb_log::info($sformatf(
+                             "home: %s failed with SLVERR before its ReadOnce", ahead.name()));
+            refm.fail_unrequested_read(ahead);
           end else begin
             break;
           end

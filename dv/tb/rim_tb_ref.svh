@@ -438,6 +438,12 @@ class rim_tb_ref;
     end
   endfunction
 
+  // A read whose SLVERR beats came before it requested its line
+  function void fail_unrequested_read(rim_tb_piece p);
+    p.failed = 1'b1;
+    piece_finished(p);
+  endfunction
+
   // A burst answered with an allowed error
   function void fail_txn(rim_tb_axi_txn txn);
     rim_tb_log::note($sformatf("reference: %s failed", txn.name()));

@@ -37,6 +37,9 @@ class rim_tb_piece;
   // An injected error may end the piece's wait for a CreditGrant unseen
   bit retry_may_end;
 
+  // An R beat of this read's line came back with SLVERR
+  bit error_beat;
+
   // Words a line buffer error left poisoned, and those whose data is lost
   rim_pkg::line_poison_t ecc_poison;
   rim_pkg::line_poison_t ecc_unknown;
