@@ -22,8 +22,13 @@ for build in ${builds}; do
     rm -f "build/tb_${build}/logs/${test}_${seed}.log"
   done
   echo "regress: ${test} ${RIM_TOP_PLUSARGS}, ${seeds} seeds from ${first} on the ${build} build, ${jobs} at a time"
-  RIM_TOP_JOBS=${jobs} dv/run_top.sh "${build}" "${args[@]}" >"build/regress/${build}.log" 2>&1 &
-  tail --pid=$! -n +1 -f "build/regress/${build}.log" | grep --line-buffered -E "^top-${build}: (built|running ${test})"
+
+  # Create the log before the runner starts, or tail can find none and return at once
+  : >"build/regress/${build}.log"
+  RIM_TOP_JOBS=${jobs} dv/run_top.sh "${build}" "${args[@]}" >>"build/regress/${build}.log" 2>&1 &
+  runner=$!
+  tail --pid="${runner}" -n +1 -f "build/regress/${build}.log" | grep --line-buffered -E "^top-${build}: (built|running ${test})"
+  wait "${runner}"
 
   # One line per seed with its first error
   for ((seed = first; seed < first + seeds; seed++)); do
