@@ -23,30 +23,11 @@ and 121 Large seeds before the last fixes, with the figures given in
 :doc:`verification`. The design faults it found then, and what became of
 them, are listed there. These seeds still fail or were not run again.
 
-* On the landed RTL, Large seeds 106 to 200 (``+STRESS_TXNS=60``) gave 7
-  failures. Seeds 116 and 168 showed a testbench fault, a read passing a held
-  read of its line, and seeds 106, 121, 167, 183 and 192 showed four other
-  testbench faults. :doc:`verification` lists all five as fixed, and seeds
-  106, 121, 167, 183 and 192 pass with their fixes.
-* Large seeds 201 to 240 (``+STRESS_TXNS=60``) gave 2 failures. Seed 219
-  reported a snoop unanswered whose SNP flit carried the injected parity
-  error, the testbench fault of seeds 167 and 192, and passes now. In seed 210
-  a refused ID-ordered partial write of a fenced stream fails in its retry
-  wait, and an atomic of another stream on the same line is then granted.
-  The home model finishes the refused piece but still checks the atomic's
-  grant against the version of the line that includes the failed write. This
-  is most likely a testbench fault and is not yet fixed.
-* Run again as test_random_stress_short with this testbench, before the fix
-  of the held-read fault, Large seeds 32, 51, 56, 106, 116, 121, 167, 183
-  and 192 pass. Seed 32 was a testbench fault, the reference that kept
-  expecting a write that an NDERR had failed once a hardware reset abandoned
-  its burst. The snoop with bad parity of seeds 167, 192 and 219 is now left
-  unanswered by the home model. Seeds 25 and 168 failed on the held-read
-  fault, whose fix that run did not have.
-  Seed 26 now runs past its old failure and then supplies a later ordered
-  write of a stream to a snoop with SnpRespData while an earlier ordered
-  write of that stream is still requesting its line, which breaks the
-  stream's commit order. It is not isolated.
+* Large seed 26 of test_random_stress_short runs past its old failure and
+  then supplies a later ordered write of a stream to a snoop with
+  SnpRespData while an earlier ordered write of that stream is still
+  requesting its line, which breaks the stream's commit order. It is not
+  isolated.
 * A later sweep of Small seeds 1 to 100 and Large seeds 301 to 340
   (``+STRESS_TXNS=60``, see :doc:`verification`) found one design fault,
   now fixed. With the testbench before its credit starvation fix, Small seed
@@ -55,6 +36,11 @@ them, are listed there. These seeds still fail or were not run again.
   done report in the reset cycle for a piece that the reset answered. The
   current testbench ends the starvation on time and the seed passes, so no
   test in the lists reaches that cycle.
+* A third sweep of test_random_stress_short on Small seeds 101 to 200 and
+  Large seeds 341 to 400 found no design fault. Its one failure, Small seed
+  135, was a testbench fault and passes with its fix, as
+  :doc:`verification` gives. Large seed 210 of an earlier sweep passes with
+  the fix of another testbench fault.
 
 Tracker unit tests on other random streams
 ------------------------------------------
@@ -237,6 +223,12 @@ Testbench weaknesses
   it open whether that piece was performed. A failed piece whose data
   reached its home before the reset looks performed to the reference, so
   that fault is not caught.
+* Once a write or atomic fails, at its SLVERR or at its home when it sends
+  Evict, gets a grant with an error or leaves its retry wait, the reference
+  model stops comparing its line for the rest of the run, because the line's
+  later versions still hold the failed bytes. Later writes to that line are
+  then checked only against the line that their home granted, and ReadOnce
+  data and CPU loads of that line are not compared with a version.
 * The home model serves the pieces of a line in arrival order and cannot
   tell which read's ReadOnce arrives when a read passes a held read of the
   same line. It takes the request as the held read's, and the reference

@@ -1020,14 +1020,17 @@ of 0 to 3 cycles per seed.
 
 ``make regress SEEDS=<n>`` builds each build once and runs the seeds 1 to
 *n* on it, ``JOBS`` at a time (two unless you give it). ``FIRST_SEED`` moves
-the range, and ``BUILDS`` selects the builds. It prints one line per seed with
-the verdict and the first error, then the count of passes and failures, and
-fails if any seed failed.
+the range, ``BUILDS`` selects the builds, and ``TEST`` runs another test in
+place of test_random_stress, such as test_random_stress_short, which
+generates 60 bursts unless ``STRESS_TXNS`` says otherwise. It prints one line
+per seed with the verdict and the first error, then the count of passes and
+failures, and fails if any seed failed.
 
 .. code-block:: sh
 
    make regress SEEDS=200 JOBS=2
    make regress SEEDS=20 FIRST_SEED=500 BUILDS=small PLUSARGS=+STRESS_TXNS=300
+   make regress SEEDS=60 FIRST_SEED=341 BUILDS=large TEST=test_random_stress_short
 
 Stress results
 ^^^^^^^^^^^^^^
@@ -1088,8 +1091,8 @@ pass on the landed RTL, and Large seed 26 passes with the fixes.
 
 With the fix for a read that passes a held read, ``make regress`` ran Large
 seeds 201 to 240 with ``+STRESS_TXNS=60`` on a testbench built without
-coverage. 38 passed and 2 failed, seeds 210 and 219, which
-:doc:`known_issues` describes.
+coverage. 38 passed and 2 failed, seeds 210 and 219. Both were testbench
+faults, listed below, and both seeds pass with their fixes.
 
 A later sweep ran Small seeds 1 to 100 and Large seeds 301 to 340 with
 ``+STRESS_TXNS=60``, on the RTL of the main branch and the testbench before
@@ -1103,6 +1106,42 @@ seeds in 182,449 cycles and failed 2, both testbench faults. In seed 322 an
 NDERR failed a write whose burst a hardware reset then abandoned before its
 B, and the reference still expected the write at its home. In seed 334 the
 flit with the injected parity error was a snoop, as in Small seed 6.
+
+A third sweep ran test_random_stress_short, which generates the same 60
+bursts per seed, on Small seeds 101 to 200 and Large seeds 341 to 400. It
+used the RTL of the main branch and testbenches built without coverage, two
+simulations at a time. The Small seeds ran first on a testbench without the
+last two fixes below, and then again with them. The Large seeds ran once,
+with every fix. No design fault was found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 14 26 20 10 18
+
+   * - Build
+     - Seeds
+     - Testbench
+     - Cycles
+     - Passed
+     - Failed
+   * - Small
+     - 101 to 200
+     - without the last two fixes
+     - 557,686 in the 99 seeds that passed
+     - 99
+     - 1, seed 135, a testbench fault
+   * - Small
+     - 101 to 200
+     - with every fix
+     - 561,434
+     - 100
+     - 0
+   * - Large
+     - 341 to 400
+     - with every fix
+     - 305,356
+     - 60
+     - 0
 
 These testbench faults were found by the stress runs and fixed. The seeds that
 showed them pass with the fix.
@@ -1162,7 +1201,7 @@ showed them pass with the fix.
   time during a link error as well.
 * The mesh model counted a snoop whose SNP flit carried the injected parity
   error as arrived, and expected its answer before the link went down (Large
-  seeds 167, 192 and 334, Small seed 6). The bridge drops such a flit, as the
+  seeds 167, 192, 219 and 334, Small seed 6). The bridge drops such a flit, as the
   coherent-port chapter states under parity, so the model now owes it no
   answer.
 * A drain that its timeout ends does not wait for a snoop that has just
@@ -1186,6 +1225,23 @@ showed them pass with the fix.
   random draws of Small seed 92 shifted by one after its first credit
   starvation, which no kept test repeats. The home model now finishes a failed
   piece at that SnpResp.
+* A write or atomic that failed after its request reached its home kept its
+  bytes in the reference model until its B. An ID-ordered partial write of a
+  stream that a link drain had fenced failed at its pair head while its
+  ReadUnique waited at the home, took its grant and released the line with
+  Evict, and the atomic of another stream behind it on the line was then
+  granted a line without the write's bytes (Large seed 210). The home
+  reported that grant as coming before the earlier writes were in memory. The
+  trackers chapter sends an Evict, ends a grant with an error, and lets a
+  piece leave its retry wait only for a failed piece. At each of the three the
+  reference model now marks the piece failed, stops comparing its line and
+  requires SLVERR for its burst.
+* A read that fails at its stream head before its ReadOnce frees its tracker
+  once its SLVERR beats are sent, so the next piece on its line can request
+  the line before the last beat of the burst. The home model still held the
+  read at the head of the line and reported the request as not matching it
+  (Small seed 135). It now finishes such a read at that request, provided an
+  R beat of its line came back with SLVERR.
 
 The runs also found these design faults. The ones still open are listed in
 :doc:`known_issues` with their seeds.
