@@ -177,8 +177,6 @@ Design gaps
   response error, holds the link drain until the write-back or Evict wait
   times out. With ``RegTimeoutBase`` and ``drain_timeout`` both at zero such
   a drain does not end, as the errors chapter states.
-* ``rim_list`` in ``rtl/common`` is not instantiated by any unit. It has a
-  unit testbench and a formal proof, and is kept as a common piece.
 
 Formal proofs
 -------------
@@ -191,7 +189,7 @@ Formal proofs
 * The snoop bound proof covers the 5 cycles that ``rim_snp`` takes of the 16.
   The link register, the row read and the DAT flits of a SnpRespData are
   checked only by the top-level snoop-bound monitor.
-* The proofs of ``rim_list`` and ``rim_snp`` read internal registers for their
+* The proofs of ``rim_snp`` read internal registers for their
   induction invariants. A change to those registers breaks the harness, which
   then fails ``make formal`` until it is brought up to date.
 * Every proof runs at two or four trackers and two streams, not at a build's

@@ -67,7 +67,7 @@ Unit testbenches
    * - ``test-common``
      - SECDED against an independent encoder (every single-bit error, all
        double-bit errors of a sample), FIFO, both arbiters, the reset
-       synchronizer, the RAM wrapper in both modes, the linked lists
+       synchronizer and the RAM wrapper in both modes
    * - ``test-axi_in``
      - burst splitting, strobe merge, protocol checks, held reads, and write,
        read and atomic bursts cut by a link reset, against a model of AXI
@@ -1387,8 +1387,7 @@ and the proof covers every value. The environment passes the tag value at most
 once between resets, and the harness follows that item from its entry to its
 exit with a small counter. A data path that never looks at its data is proved
 with one data bit, because the tagged item is then the only one that carries
-its value. The order proofs follow two tagged trackers, and the list proof two
-tagged nodes, which covers every pair.
+its value. The order proofs follow two tagged trackers, which covers every pair.
 
 The proofs decide wherever the engines allow. ``abc pdr`` finds its own
 invariants. The ``smtbmc`` k-induction proofs add invariants of their own, which
@@ -1420,13 +1419,6 @@ Results
        live flag following the kills, and no other entry holds the tag value
      - ``abc pdr``, proved
      - 1 s to 3 s
-   * - ``list_nodes4``
-     - ``rim_list``, 4 nodes, 2 lists
-     - a tagged node is listed exactly while the pushes, pops and removes say
-       so, its list is not empty, it is shown only at the head of its own list,
-       and a later node never reaches the head before an earlier one
-     - ``smtbmc yices``, k-induction, proved at depth 3
-     - 27 s
    * - ``trk_alloc``
      - ``rim_trk_alloc``, 4 trackers
      - no tracker is allocated while in service or parked, the read and write
@@ -1489,10 +1481,6 @@ Assumptions
    * - ``lbuf_queue_*``
      - a push into a full queue comes only in a cycle that pops it, as the line
        buffer guarantees
-   * - ``list_nodes4``
-     - none beyond the choice of two distinct tagged nodes. A push of a listed
-       node, a pop of an empty list and a remove of an unlisted node are left
-       free, because the list ignores them
    * - ``trk_alloc``
      - only a tracker in service asks to be freed, ``read_in`` gives the class
        of every tracker in service, and only a parked tracker is unparked
@@ -1538,10 +1526,6 @@ change with it.
    * - ``lbuf_queue_*``
      - every port of ``rim_lbuf_queue``
      - none
-   * - ``list_nodes4``
-     - every port of ``rim_list``
-     - ``list_valid_q``, ``list_head_q``, ``list_tail_q``, ``node_listed_q``,
-       ``node_next_q``, ``node_prev_q``
    * - ``trk_alloc``
      - every port of ``rim_trk_alloc``
      - none
@@ -1585,9 +1569,6 @@ a solver, so the checkers follow every item instead.
    * - ``rim_lbuf_queue_checker``
      - each occupied entry holds the item pushed into it, from a shadow of the
        queue
-   * - ``rim_list_checker``
-     - membership and lengths (already present), and no member of a list is
-       older than its head, from a sequence number per push
    * - ``rim_trk_checker``
      - allocation of free trackers only and the class limits (already
        present), free grants only on request and within ``NumTrackers``

@@ -21,7 +21,6 @@ PROOFS = [
     ("lbuf_queue_depth2", "rim_formal_lbuf_queue.sby", "depth2"),
     ("lbuf_queue_depth4", "rim_formal_lbuf_queue.sby", "depth4"),
     ("lbuf_queue_depth8", "rim_formal_lbuf_queue.sby", "depth8"),
-    ("list_nodes4", "rim_formal_list.sby", "nodes4"),
     ("trk_alloc", "rim_formal_trk_alloc.sby", ""),
     ("snp_holder", "rim_formal_snp_holder.sby", ""),
     ("snp_bound", "rim_formal_snp_bound.sby", ""),

@@ -6,4 +6,3 @@ rtl/common/rim_arb_rr.sv
 rtl/common/rim_arb_prio.sv
 rtl/common/rim_reset_sync.sv
 rtl/common/rim_ram_1r1w.sv
-rtl/common/rim_list.sv

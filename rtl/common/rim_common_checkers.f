@@ -5,4 +5,3 @@ rtl/common/rim_arb_rr_checker.sv
 rtl/common/rim_arb_prio_checker.sv
 rtl/common/rim_reset_sync_checker.sv
 rtl/common/rim_ram_1r1w_checker.sv
-rtl/common/rim_list_checker.sv

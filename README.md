@@ -47,9 +47,9 @@ simulation models of the ASAP7 register-file macros.
   passes except the ones named in `dv/cases/known_failures.txt`, which the
   known-issues list describes.
 - `make coverage` reports line, branch and cover-point coverage of the
-  design from the same test runs, and `make formal` runs eleven SymbiYosys
-  proofs on rim_order, rim_snp, the tracker allocator, the FIFOs, the line
-  buffer queue and the list helper. Ten are proved and one is bounded.
+  design from the same test runs, and `make formal` runs ten SymbiYosys
+  proofs on rim_order, rim_snp, the tracker allocator, the FIFOs and the line
+  buffer queue. Nine are proved and one is bounded.
 - 29 of the 30 mutants in the table are killed or proved equivalent
   (`make mutants`). One survives and is listed. The rows of rim_trk,
   M32 among them, were run again on the landed rim_trk, and the rows of the
