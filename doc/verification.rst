@@ -1032,6 +1032,11 @@ failures, and fails if any seed failed.
    make regress SEEDS=20 FIRST_SEED=500 BUILDS=small PLUSARGS=+STRESS_TXNS=300
    make regress SEEDS=60 FIRST_SEED=341 BUILDS=large TEST=test_random_stress_short
 
+To follow a failing seed, you run it again with ``+VERBOSE`` in
+``RIM_TOP_PLUSARGS``. The log then also gives every request that reaches a
+home with the piece it is matched to, every RetryAck, every tag that the
+homes finish, and every piece that the reference model finishes or fails.
+
 Stress results
 ^^^^^^^^^^^^^^
 
