@@ -21,7 +21,10 @@ Failures at seeds outside the lists
 ``make regress`` ran test_random_stress at 60 bursts per seed on 200 Small
 and 121 Large seeds before the last fixes, with the figures given in
 :doc:`verification`. The design faults it found then, and what became of
-them, are listed there. These seeds still fail or were not run again.
+them, are listed there. The latest sweep, of test_random_stress_short on
+Small seeds 101 to 200 and Large seeds 341 to 400, found no design fault, and
+every one of its seeds passes with the testbench fixes it led to. These seeds
+still fail or were not run again.
 
 * Large seed 26 of test_random_stress_short runs past its old failure and
   then supplies a later ordered write of a stream to a snoop with
@@ -36,11 +39,6 @@ them, are listed there. These seeds still fail or were not run again.
   done report in the reset cycle for a piece that the reset answered. The
   current testbench ends the starvation on time and the seed passes, so no
   test in the lists reaches that cycle.
-* A third sweep of test_random_stress_short on Small seeds 101 to 200 and
-  Large seeds 341 to 400 found no design fault. Its one failure, Small seed
-  135, was a testbench fault and passes with its fix, as
-  :doc:`verification` gives. Large seed 210 of an earlier sweep passes with
-  the fix of another testbench fault.
 
 Tracker unit tests on other random streams
 ------------------------------------------

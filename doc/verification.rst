@@ -1112,7 +1112,7 @@ NDERR failed a write whose burst a hardware reset then abandoned before its
 B, and the reference still expected the write at its home. In seed 334 the
 flit with the injected parity error was a snoop, as in Small seed 6.
 
-A third sweep ran test_random_stress_short, which generates the same 60
+The latest sweep ran test_random_stress_short, which generates the same 60
 bursts per seed, on Small seeds 101 to 200 and Large seeds 341 to 400. It
 used the RTL of the main branch and testbenches built without coverage, two
 simulations at a time. The Small seeds ran first on a testbench without the
