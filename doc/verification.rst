@@ -1783,8 +1783,9 @@ so the runner copies the stock flop models with each pin wired straight to
 its UDP and compiles every cell without timing. The UDPs, and so the handling
 of unknown values, are those of the stock models.
 
-The netlist of the last run read the RTL of 723f856. It holds 414,686 gates,
-56,096 flip-flops and 20 register-file macros. The figures were taken on the
+The netlist of the last run read the RTL of 723f856, and its tests ran with
+the testbench of the same commit. The netlist holds 414,686 gates, 56,096
+flip-flops and 20 register-file macros. The figures were taken on the
 eight-core machine while other builds shared it.
 
 .. list-table::
