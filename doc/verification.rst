@@ -1719,9 +1719,9 @@ runner therefore writes a copy of the netlist,
 ``dv/netlist/top_cell_models.py`` replaces every standard cell by the function
 that its Liberty file gives, on the same nets. A gate becomes one assignment
 and a flip-flop one always block with its clock and its asynchronous control.
-Writing only the gates this way is not enough, because inlining the remaining
-flip-flop instances into the units was still running after 10 minutes. The
-register-file macros stay instances of their models in
+Writing only the gates this way was not enough. Inlining the remaining
+flip-flop instances into the units had not finished after 4 minutes, when the
+build was stopped. The register-file macros stay instances of their models in
 ``rtl/common/models``, and every netlist module stays a module of its own
 (a ``no_inline`` line per module), so Verilator never builds one flat
 ``rim_top``.
