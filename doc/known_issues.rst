@@ -40,6 +40,30 @@ still fail or were not run again.
   current testbench ends the starvation on time and the seed passes, so no
   test in the lists reaches that cycle.
 
+Failures on the synthesized netlist
+-----------------------------------
+
+The build of ``make test-netlist-top`` on the Small rim_top of 723f856 also
+ran the 56 other tests of the Small list that flip no line buffer bits (see
+:doc:`verification`). Four of them fail on the netlist and pass on the RTL,
+all on the CompAck that answers a late grant. These tests are outside the
+target's own list, so ``make test-netlist-top`` still passes.
+
+* test_write_grant_after_timeout seed 106: the netlist sends the CompAck of
+  the late grant (tag 0x3f) at cycle 931, as the RTL does, and then sends it
+  again in every cycle until the test ends at cycle 1124. The home model
+  reports each extra one as a CompAck without a grant.
+* test_write_timeout_ordered, test_write_timeout_relaxed and
+  test_write_timeout_id_ordered (seeds 80 to 82) fail the same way on tag
+  0x3e from cycle 1530.
+
+The RTL passes the four tests both with the RAM wrapper's array and with
+``UseMacros`` set and the same macro models, and the Liberty logic of the
+cells matches the stock models, so the difference lies between the RTL and
+the synthesized netlist. The repeated CompAck means that the generation mark
+of the timed-out tracker in rim_trk_array keeps its owed bit after the
+acknowledge selector has loaded it. It is not isolated further.
+
 Tracker unit tests on other random streams
 ------------------------------------------
 
@@ -144,8 +168,9 @@ Missed or unmeasured targets
   the netlist runner's copy of the rim_ras test list does not hold
   test_ras_parked.
 * The top-level netlist tests have run only on the synthesized Small
-  rim_top, and ``make test-netlist-top`` only with the four tests of its
-  list. They leave out the bound checkers, the cover modules and the line
+  rim_top. ``make test-netlist-top`` runs the four tests of its list, and
+  the other Small tests have run once on the same build, with the four
+  failures given above. They leave out the bound checkers, the cover modules and the line
   buffer bit flips, so the ECC tests and test_random_stress cannot run on a
   netlist. Verilator simulates each standard cell from its Liberty function,
   checked against the stock cell models in Icarus before each build, because

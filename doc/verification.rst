@@ -1806,6 +1806,32 @@ eight-core machine while other builds shared it.
      - built in 518 s and run in 121 s. The memory was not measured in this
        run. It was 5.0 GB on the netlist of 6cec47a.
 
+The same build then ran the other 56 tests of the Small list that flip no
+line buffer bits, each at its seed of the list, by calling the model directly.
+52 pass, among them test_throughput_ordered at 0.424 lines per cycle and
+test_fence_target, as on the RTL. Four fail on the netlist and pass on the
+RTL, all on the CompAck that answers a late grant.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Test and seed
+     - Expected, as on the RTL
+     - Seen on the netlist
+   * - test_write_grant_after_timeout 106
+     - a write answered with SLVERR at its timeout, its late Comp at cycle
+       926, one CompAck for tag 0x3f at 931
+     - that CompAck, then another for tag 0x3f in every cycle to the end at
+       1124
+   * - test_write_timeout_ordered 80, test_write_timeout_relaxed 81,
+       test_write_timeout_id_ordered 82
+     - one CompAck for the late grant of tag 0x3e
+     - a CompAck for tag 0x3e in every cycle from 1530
+
+The RTL passes these four with ``UseMacros`` set as well, so the macro models
+are not the cause. :doc:`known_issues` holds them until they are isolated.
+
 To show that the reset test can fail, it was also run on a copy of the netlist
 in which the reset input of rim_link was tied high. It fails, because
 ``rim_mesh_dat_valid``, the three ``rim_mesh_*_credit`` outputs and

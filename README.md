@@ -393,7 +393,10 @@ and keeps each netlist module apart.
 The netlist tested read the RTL of 723f856 and holds 470,782 standard cells.
 On the shared eight-core machine, `make test-netlist-top` spent 562 s in
 Verilator at 3.6 GB and 1,762 s compiling with two jobs, and its four tests
-ran in 29 s.
+ran in 29 s. The other 56 Small tests that flip no line buffer bits ran once
+on the same build. 52 pass, and 4 fail on the netlist while passing on the
+RTL, all on the CompAck that answers a late grant, as the known-issues list
+gives.
 
 `doc/verification.rst` describes both tests, and the known-issues list holds
 every unit and check that has not been run.
