@@ -60,7 +60,9 @@ target's own list, so ``make test-netlist-top`` still passes.
 The RTL passes the four tests both with the RAM wrapper's array and with
 ``UseMacros`` set and the same macro models, and the Liberty logic of the
 cells matches the stock models, so the difference lies between the RTL and
-the synthesized netlist. The repeated CompAck means that the generation mark
+the synthesized netlist. test_write_grant_after_timeout fails the same way
+with every flip-flop starting at zero, at one or at other random values, so
+no unreset flip-flop causes it. The repeated CompAck means that the generation mark
 of the timed-out tracker in rim_trk_array keeps its owed bit after the
 acknowledge selector has loaded it. It is not isolated further.
 

@@ -1830,7 +1830,8 @@ RTL, all on the CompAck that answers a late grant.
      - a CompAck for tag 0x3e in every cycle from 1530
 
 The RTL passes these four with ``UseMacros`` set as well, so the macro models
-are not the cause. :doc:`known_issues` holds them until they are isolated.
+are not the cause, and the netlist fails test_write_grant_after_timeout with
+any initial flip-flop values, so an unreset flip-flop is not the cause either. :doc:`known_issues` holds them until they are isolated.
 
 To show that the reset test can fail, it was also run on a copy of the netlist
 in which the reset input of rim_link was tied high. It fails, because
