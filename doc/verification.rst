@@ -1833,6 +1833,11 @@ The RTL passes these four with ``UseMacros`` set as well, so the macro models
 are not the cause, and the netlist fails test_write_grant_after_timeout with
 any initial flip-flop values, so an unreset flip-flop is not the cause either. :doc:`known_issues` holds them until they are isolated.
 
+To show that the Verilator test can fail, test_smoke_write was also run on a
+copy of the netlist of 723f856 in which the reset input of rim_link was tied
+high. It fails, because the testbench sees ``rim_mesh_link_req`` high in the
+cycles of the reset.
+
 To show that the reset test can fail, it was also run on a copy of the netlist
 in which the reset input of rim_link was tied high. It fails, because
 ``rim_mesh_dat_valid``, the three ``rim_mesh_*_credit`` outputs and
