@@ -366,7 +366,8 @@ Messages
    * - ``RESP_NDERR``
      - 2
      - non-data error. Allowed on Comp and CompData. The request failed and
-       no ownership is granted.
+       no ownership is granted. A WritePtl whose Comp carries it has not been
+       performed, and the line at the home keeps its earlier data.
 
 The four snoop opcodes (``SNP_SHARED``, ``SNP_UNIQUE``, ``SNP_CLEAN_INVALID``
 and ``SNP_MAKE_INVALID``) are all answered in the same way, as if they were

@@ -280,6 +280,7 @@ module tb_trk_snp;
   int wb_timeouts_of[NumTrackers];
   int escalations = 0;
   int write_ptl_sent = 0;
+  int write_ptl_failed = 0;
   int comp_acks = 0;
   int grants_sent = 0;
   int wb_dropped = 0;
@@ -291,6 +292,7 @@ module tb_trk_snp;
   int parked_max = 0;
   int parked_compared = 0;
   int write_back_drops = 0;
+  int snoop_credits_voided = 0;
   int lost_target_timeouts = 0;
   int snoop_wb_before_load = 0;
   int snoop_wb_at_load = 0;
@@ -1957,6 +1959,7 @@ module tb_trk_snp;
       int         idx;
       int         line;
       line_data_t data;
+      resp_err_e  comp_error;
       entry = wb_queue.pop_front();
       if (entry.header != lbuf_link_wb_header) begin
         fail("write-back data header differs from the queued command");
@@ -2006,8 +2009,16 @@ module tb_trk_snp;
               end
             end
             DAT_WRITE_PTL: begin
-              memory[line] = merge(memory[line], data, entry.mask);
-              send_rsp(RSP_COMP, chance(percent_nderr) ? RESP_NDERR : RESP_OK, line, tag, 2);
+              // Perform the write only if its Comp carries no error
+              // A Comp with NDERR says that the request failed, so the bridge
+              // answers the write with SLVERR and the line must keep its data.
+              comp_error = chance(percent_nderr) ? RESP_NDERR : RESP_OK;
+              if (comp_error == RESP_OK) begin
+                memory[line] = merge(memory[line], data, entry.mask);
+              end else begin
+                write_ptl_failed++;
+              end
+              send_rsp(RSP_COMP, comp_error, line, tag, 2);
             end
             default: begin
               if (wait_ptl[line]) begin
@@ -2044,7 +2055,12 @@ module tb_trk_snp;
       snoop_lines_held--;
       void'(supply_queue.pop_front());
     end
-    if (snp_link_snoop_credit) begin
+    // Count returned SNP credits
+    // A credit returned in the link reset cycle belongs to the last session,
+    // whose credits the reset voids, as rim_link drops it at the top level.
+    if (snp_link_snoop_credit && link_reset) begin
+      snoop_credits_voided++;
+    end else if (snp_link_snoop_credit) begin
       snoop_credits++;
     end
 
@@ -2695,11 +2711,14 @@ module tb_trk_snp;
              performed, failed, reads);
     $display("[%0d] snoops %0d decisions checked %0d releases %0d supplies %0d cancels %0d", cycle,
              snoops_sent, decisions_checked, releases, supplies, cancels);
-    $display("[%0d] commit and snoop in one cycle %0d, retries %0d, escalations %0d, WritePtl %0d",
-             cycle, commit_snoop_same_cycle, retries_seen, escalations, write_ptl_sent);
-    $display("[%0d] snoop credits %0d, queued %0d, snoop unit queue %0d responses %0d pending %0d",
-             cycle, snoop_credits, snoop_out.size(), u_snp.queue_count_q, u_snp.resp_count_q,
-             u_snp.credit_pending_q);
+    $display(
+        "[%0d] commit and snoop in one cycle %0d, retries %0d, escalations %0d, WritePtl %0d, failed %0d",
+        cycle, commit_snoop_same_cycle, retries_seen, escalations, write_ptl_sent,
+        write_ptl_failed);
+    $display(
+        "[%0d] snoop credits %0d, voided by the link reset %0d, queued %0d, snoop unit queue %0d responses %0d pending %0d",
+        cycle, snoop_credits, snoop_credits_voided, snoop_out.size(), u_snp.queue_count_q,
+        u_snp.resp_count_q, u_snp.credit_pending_q);
     $display("[%0d] grants %0d CompAcks %0d late %0d fails %0d most parked %0d, longest snoop %0d",
              cycle, grants_sent, comp_acks, late_seen, fails_seen, parked_max, snoop_latency_max);
     $display("[%0d] parked count checked %0d times with a tracker parked", cycle, parked_compared);
