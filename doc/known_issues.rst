@@ -56,22 +56,6 @@ them, are listed there. These seeds still fail or were not run again.
   current testbench ends the starvation on time and the seed passes, so no
   test in the lists reaches that cycle.
 
-Tracker unit tests on other random streams
-------------------------------------------
-
-With one more random draw for each WriteBackFull in the tracker testbench,
-which gives every test another stimulus as a new seed would, two tests of
-the Large build fail. Both fail the same way on the RTL before the stranded
-lines and the parked count were added, and neither is sorted.
-
-* test_fail_snoop seed 1: at cycle 13155 line 15 at the home differs from
-  the writes the testbench counts as performed.
-* test_drain_supply_lost seed 1: at cycle 17465, long after the link reset,
-  the rim_snp checker finds five snoops held, more than the SNP credits.
-
-The testbench now draws that number only in test_write_back_drop, so the
-listed seeds keep the stimulus with which they pass.
-
 Top-level ECC coverage
 ----------------------
 

@@ -138,6 +138,54 @@ Late responses are discarded by rim_trk, not by rim_link, so
 test_drain_timeout was also run once at seeds 2 to 12 in the Small build and
 6 to 12 in the Large build, outside the list, and every run passed.
 
+The home model of the tracker testbench draws the chance of a dropped
+CompDBIDResp for every WriteBackFull, also in the tests that never drop one.
+When that draw was added, it gave every test another stimulus and showed two
+testbench faults, which are now fixed.
+
+* The home model merged WritePtl data into its line before it drew the error
+  of the Comp, so a WritePtl that failed with NDERR still changed the line.
+  The tracker fails such a write, as the errors chapter gives, and the
+  response error table of the coherent-port chapter states that the home has
+  not performed it. The model now merges the data only when the Comp carries
+  no error.
+* The testbench counted an SNP credit that rim_snp returned in the link reset
+  cycle as a credit of the next link session. It could then send a fifth
+  snoop while four were held, which the rim_snp checker reported. The
+  coherent-port chapter voids every credit once the link is down, and rim_link
+  drops such a return at the top level, so the testbench now drops it too.
+
+test_fail_snoop and test_drain_supply_lost, the two tests that showed these
+faults, were run at seeds 1 to 30 in each build, outside the list.
+
+.. list-table:: Failing seeds of seeds 1 to 30
+   :header-rows: 1
+   :widths: 28 12 30 30
+
+   * - Test
+     - Build
+     - Earlier stimulus, before the fixes
+     - Current testbench
+   * - test_fail_snoop
+     - Large
+     - 24
+     - none
+   * - test_fail_snoop
+     - Small
+     - none
+     - none
+   * - test_drain_supply_lost
+     - Large
+     - 14, 17, 18, 20
+     - none
+   * - test_drain_supply_lost
+     - Small
+     - 25, 30
+     - none
+
+With the earlier stimulus and the two fixes, the five failing Large seeds
+pass.
+
 Every unit testbench has a cycle watchdog that fails a run which reaches its
 cycle limit without a verdict, with a ``FAIL watchdog`` line. The limit is a
 few times the longest passing run, and ``+WATCHDOG=<cycles>`` changes it. The

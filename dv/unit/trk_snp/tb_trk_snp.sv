@@ -860,13 +860,10 @@ module tb_trk_snp;
               lost_target = request.idx;
               lost_target_stream = pieces[request.seq].stream;
               lost_target_line = line;
-            end else if ((percent_write_back_drop != 0) && !link_drain &&
-                         (write_back_drops == 0) && chance(
+            end else if (!link_drain && (write_back_drops == 0) && chance(
                     percent_write_back_drop
                 )) begin
               // Lose one CompDBIDResp, as a parity error on its flit would
-              // Only the test that drops one draws a number here, so the other
-              // tests keep their stimulus.
               write_back_drops++;
               lost_target = request.idx;
               lost_target_stream = pieces[request.seq].stream;
