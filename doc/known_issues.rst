@@ -182,6 +182,11 @@ Testbench weaknesses
   just at the timeout is also excused.
 * test_grant_errors in the tracker testbench runs without the snoop decision
   check, because its late grants leave lines recalled at the home.
+* The tracker testbench compares the lines at its home with the performed
+  writes only at the end of a test. A wrong write that a later full-line
+  write covers is not seen, which is why a WritePtl that the home model
+  performed in spite of its NDERR showed in only one of 30 Large seeds of
+  test_fail_snoop (see :doc:`verification`).
 * The stall watchdog of the top-level testbench counts CPU loads and stores
   as progress. The random tests (test_random_writes, test_random_mixed,
   test_reset_midtraffic, test_reset_atomics, test_link_parity,
