@@ -1,7 +1,7 @@
 # Unit synthesis on ASAP7
 
-# The caller sets RIM_ROOT (repository root), RIM_BUILD (large or small) and
-# RIM_UNIT (a unit name without its rim_ prefix)
+# The caller sets RIM_ROOT (repository root), RIM_BUILD (large, small or
+# reduced) and RIM_UNIT (a unit name without its rim_ prefix)
 export PLATFORM = asap7
 export DESIGN_NAME = rim_$(RIM_UNIT)
 export DESIGN_NICKNAME = rim_$(RIM_BUILD)_$(RIM_UNIT)
@@ -38,9 +38,11 @@ export SYNTH_SLANG_ARGS = --unroll-limit=1000000
 
 # Register-file macros
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
-                         $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
+                         $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef \
+                         $(PLATFORM_DIR)/lef/fakeregfile_32x46.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib \
-                         $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
+                         $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeregfile_32x46.lib
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 

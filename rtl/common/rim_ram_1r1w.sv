@@ -49,7 +49,11 @@ module rim_ram_1r1w #(
     // the macro registers its read data and no wrapper flop follows it. They
     // do not define a read of the word written at the same edge, so the old
     // data rule holds in the models only and must be confirmed with the real macro.
-    localparam int unsigned MacroWidth = 64;
+
+    // Macro shape
+    // The 32-row register file is 46 bits wide, so a 32-row array is tiled in
+    // 46-bit columns and a deeper one in 64-bit columns.
+    localparam int unsigned MacroWidth = (Depth == 32) ? 46 : 64;
     localparam int unsigned Columns = (Width + MacroWidth - 1) / MacroWidth;
     localparam int unsigned PaddedWidth = Columns * MacroWidth;
 
@@ -62,8 +66,8 @@ module rim_ram_1r1w #(
     assign wr_data_padded = PaddedWidth'(wr_data_in);
     assign wr_mask_padded = PaddedWidth'(wr_mask_in);
 
-    if (Depth != 128 && Depth != 64) begin : gen_depth_error
-      $fatal(1, "rim_ram_1r1w with UseMacros needs Depth 128 or 64");
+    if (Depth != 128 && Depth != 64 && Depth != 32) begin : gen_depth_error
+      $fatal(1, "rim_ram_1r1w with UseMacros needs Depth 128, 64 or 32");
     end
 
     for (genvar column = 0; column < Columns; column++) begin : gen_column
@@ -81,6 +85,18 @@ module rim_ram_1r1w #(
         );
       end else if (Depth == 64) begin : gen_64
         fakeregfile_64x64 u_macro (
+            .rclk(clk),
+            .wclk(clk),
+            .rdata_out(rd_data_padded[column*MacroWidth+:MacroWidth]),
+            .wen_in(wr_enable_in),
+            .ren_in(rd_enable_in),
+            .raddr_in(rd_address_in),
+            .waddr_in(wr_address_in),
+            .wdata_in(wr_data_padded[column*MacroWidth+:MacroWidth]),
+            .wmask_in(wr_mask_padded[column*MacroWidth+:MacroWidth])
+        );
+      end else if (Depth == 32) begin : gen_32
+        fakeregfile_32x46 u_macro (
             .rclk(clk),
             .wclk(clk),
             .rdata_out(rd_data_padded[column*MacroWidth+:MacroWidth]),

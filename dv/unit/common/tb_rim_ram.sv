@@ -6,10 +6,10 @@ module tb_rim_ram;
 
   import rim_common_tb_pkg::*;
 
-  localparam int unsigned NumConfigs = 5;
-  localparam int unsigned ConfigWidth[NumConfigs] = '{72, 130, 64, 72, 20};
-  localparam int unsigned ConfigDepth[NumConfigs] = '{64, 128, 128, 64, 24};
-  localparam bit ConfigMacros[NumConfigs] = '{1'b1, 1'b1, 1'b1, 1'b0, 1'b0};
+  localparam int unsigned NumConfigs = 8;
+  localparam int unsigned ConfigWidth[NumConfigs] = '{72, 130, 64, 72, 20, 672, 46, 45};
+  localparam int unsigned ConfigDepth[NumConfigs] = '{64, 128, 128, 64, 24, 32, 32, 32};
+  localparam bit ConfigMacros[NumConfigs] = '{1'b1, 1'b1, 1'b1, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1};
   localparam int unsigned RandomCycles = 8000;
   localparam int unsigned MinimumCollisions = 100;
 
@@ -187,6 +187,15 @@ module tb_rim_ram;
               u_ram.gen_macros.gen_column[0].gen_64.u_macro.memory_q[address] ==
               64'(model[address]),
               $sformatf("64x%0d: macro word %0d differs", Width, address));
+        end
+      end
+    end else if (UseMacros && Depth == 32) begin : gen_peek_32
+      always @(posedge done[config_index]) begin
+        for (int unsigned address = 0; address < Depth; address++) begin
+          rim_check::check(
+              u_ram.gen_macros.gen_column[0].gen_32.u_macro.memory_q[address] ==
+              46'(model[address]),
+              $sformatf("32x%0d: macro word %0d differs", Width, address));
         end
       end
     end
