@@ -1,5 +1,6 @@
 # Unit layout and netlist tests on ASAP7, outside CI
 
+PNR_BUILD ?= small
 PNR_UNITS ?= ras link
 PNR_CORES ?= 2
 PNR_DIR := $(BUILD_DIR)/pnr
@@ -10,12 +11,12 @@ PNR_DIR := $(BUILD_DIR)/pnr
 PNR_UTILIZATION_link := 22
 
 PNR_FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-           WORK_HOME=$(CURDIR)/$(PNR_DIR) RIM_ROOT=$(CURDIR) RIM_BUILD=small RIM_UNIT=$(RIM_UNIT) \
+           WORK_HOME=$(CURDIR)/$(PNR_DIR) RIM_ROOT=$(CURDIR) RIM_BUILD=$(PNR_BUILD) RIM_UNIT=$(RIM_UNIT) \
            NUM_CORES=$(PNR_CORES) \
            $(if $(PNR_UTILIZATION_$(RIM_UNIT)),CORE_UTILIZATION=$(PNR_UTILIZATION_$(RIM_UNIT)))
-PNR_RUN = $(PNR_DIR)/rim_small_$(RIM_UNIT)
-PNR_RESULTS = $(CURDIR)/$(PNR_DIR)/results/asap7/rim_small_$(RIM_UNIT)/base
-PNR_REPORTS = $(CURDIR)/$(PNR_DIR)/reports/asap7/rim_small_$(RIM_UNIT)/base
+PNR_RUN = $(PNR_DIR)/rim_$(PNR_BUILD)_$(RIM_UNIT)
+PNR_RESULTS = $(CURDIR)/$(PNR_DIR)/results/asap7/rim_$(PNR_BUILD)_$(RIM_UNIT)/base
+PNR_REPORTS = $(CURDIR)/$(PNR_DIR)/reports/asap7/rim_$(PNR_BUILD)_$(RIM_UNIT)/base
 
 NETLIST_UNITS ?= $(PNR_UNITS)
 
@@ -28,13 +29,13 @@ pnr:
 	for unit in $(PNR_UNITS); do \
 	  $(MAKE) --no-print-directory pnr-unit RIM_UNIT=$$unit || failed=1; \
 	done; \
-	python3 syn/pnr_summary.py $(PNR_DIR) $(PNR_UNITS) || failed=1; \
+	python3 syn/pnr_summary.py $(PNR_DIR) $(PNR_BUILD) $(PNR_UNITS) || failed=1; \
 	[ $$failed -eq 0 ]
 
 pnr-unit:
 	@mkdir -p $(PNR_DIR) $(PNR_REPORTS)
 	@rm -f $(PNR_REPORTS)/pnr_*.txt
-	@echo "pnr: rim_$(RIM_UNIT), small build, log in $(PNR_RUN).log"
+	@echo "pnr: rim_$(RIM_UNIT), $(PNR_BUILD) build, log in $(PNR_RUN).log"
 	@$(PNR_FLOW) finish > $(PNR_RUN).log 2>&1 || { echo "pnr: rim_$(RIM_UNIT) failed"; exit 1; }
 	@$(MAKE) --no-print-directory pnr-check RIM_UNIT=$(RIM_UNIT)
 

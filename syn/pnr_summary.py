@@ -61,8 +61,8 @@ def read_summary(path):
     return values
 
 
-def unit_row(root, unit):
-    name = f"rim_small_{unit}"
+def unit_row(root, build, unit):
+    name = f"rim_{build}_{unit}"
     metrics = read_metrics(root / "logs" / "asap7" / name / "base")
     summary = read_summary(root / "reports" / "asap7" / name / "base" / "pnr_summary.txt")
 
@@ -81,16 +81,17 @@ def unit_row(root, unit):
 
 
 def main():
-    if len(sys.argv) < 3:
-        print("usage: pnr_summary.py <layout folder> <unit> ...", file=sys.stderr)
+    if len(sys.argv) < 4:
+        print("usage: pnr_summary.py <layout folder> <build> <unit> ...", file=sys.stderr)
         return 2
     root = Path(sys.argv[1])
+    build = sys.argv[2]
     rows = []
     failed = False
-    for unit in sys.argv[2:]:
-        print(f"pnr_summary: reading rim_{unit}")
+    for unit in sys.argv[3:]:
+        print(f"pnr_summary: reading rim_{unit}, {build} build")
         try:
-            row, passed = unit_row(root, unit)
+            row, passed = unit_row(root, build, unit)
         except ReportError as error:
             row, passed = [f"rim_{unit}"] + [""] * (len(COLUMNS) - 2) + [f"error: {error}"], False
         rows.append(row)
