@@ -12,6 +12,7 @@ UNIT_TB_COMMON := dv/unit/common/rim_common_tb_pkg.sv dv/unit/common/rim_tb_watc
 UNIT_LIST_ARGS := +TEST=@TEST@ +SEED=@SEED@
 UNIT_LIST_PASS := ^@TEST@: PASS
 UNIT_LEAVES :=
+REDUCED_LEAVES :=
 
 include dv/unit/common/Makefile.inc
 include dv/unit/snp/Makefile.inc
@@ -29,7 +30,8 @@ UNIT_TESTS := test-snp test-req test-order test-axi_in test-lbuf test-atom test-
               test-link test-ras
 
 # Build and run one leaf
-$(UNIT_LEAVES):
+# The leaves of the reduced build run only from make test-reduced.
+$(UNIT_LEAVES) $(REDUCED_LEAVES):
 	@UNIT_CASES='$(UNIT_CASES)' UNIT_RUN_ARGS='$(UNIT_RUN_ARGS)' UNIT_PASS='$(UNIT_PASS)' \
 	  UNIT_TIMEOUT='$(UNIT_TIMEOUT)' \
 	  dv/unit/run_unit.sh $@ $(UNIT_BUILD) $(UNIT_TOP) -- $(UNIT_FLAGS) $(UNIT_SOURCES) $(UNIT_COVER)

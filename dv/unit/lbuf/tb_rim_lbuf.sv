@@ -478,8 +478,9 @@ module tb_rim_lbuf;
         end
       end
     end else begin : gen_macros
-      localparam int unsigned Columns = (RowCodeWidth + 63) / 64;
-      localparam int unsigned PaddedWidth = Columns * 64;
+      localparam int unsigned MacroWidth = (BankRows == 32) ? 46 : 64;
+      localparam int unsigned Columns = (RowCodeWidth + MacroWidth - 1) / MacroWidth;
+      localparam int unsigned PaddedWidth = Columns * MacroWidth;
       for (genvar column = 0; column < Columns; column++) begin : gen_column
         if (BankRows == 128) begin : gen_128
           always @(inject_count) begin
@@ -488,17 +489,27 @@ module tb_rim_lbuf;
             if (inject_bank == bank) begin
               dut.gen_bank[bank].u_bank.u_ram.gen_macros.gen_column[column].gen_128.u_macro.memory_q[inject_row] =
                   dut.gen_bank[bank].u_bank.u_ram.gen_macros.gen_column[column].gen_128.u_macro.memory_q[inject_row] ^
-                  padded[64*column+:64];
+                  padded[MacroWidth*column+:MacroWidth];
             end
           end
-        end else begin : gen_64
+        end else if (BankRows == 64) begin : gen_64
           always @(inject_count) begin
             logic [PaddedWidth-1:0] padded;
             padded = PaddedWidth'(inject_flips);
             if (inject_bank == bank) begin
               dut.gen_bank[bank].u_bank.u_ram.gen_macros.gen_column[column].gen_64.u_macro.memory_q[inject_row] =
                   dut.gen_bank[bank].u_bank.u_ram.gen_macros.gen_column[column].gen_64.u_macro.memory_q[inject_row] ^
-                  padded[64*column+:64];
+                  padded[MacroWidth*column+:MacroWidth];
+            end
+          end
+        end else begin : gen_32
+          always @(inject_count) begin
+            logic [PaddedWidth-1:0] padded;
+            padded = PaddedWidth'(inject_flips);
+            if (inject_bank == bank) begin
+              dut.gen_bank[bank].u_bank.u_ram.gen_macros.gen_column[column].gen_32.u_macro.memory_q[inject_row] =
+                  dut.gen_bank[bank].u_bank.u_ram.gen_macros.gen_column[column].gen_32.u_macro.memory_q[inject_row] ^
+                  padded[MacroWidth*column+:MacroWidth];
             end
           end
         end
