@@ -1,7 +1,7 @@
 # Rimini-IOCB build and checks
 
 SHELL := /bin/bash
-BUILDS := large small
+BUILDS := large small reduced
 JOBS ?= $(shell nproc 2>/dev/null || echo 2)
 MUTANT_JOBS ?= $(shell n=$$(( $$(nproc 2>/dev/null || echo 2) / 2 )); [ $$n -lt 1 ] && n=1; echo $$n)
 BUILD_DIR := build
@@ -17,7 +17,7 @@ export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 endif
 
-.PHONY: all ci ci-coverage lint elab test test-unit test-top coverage model mutants regress synth synth-arrays \
+.PHONY: all ci ci-coverage lint elab test test-unit test-reduced test-top coverage model mutants regress synth synth-arrays \
         synth-unit synth-timing clean \
         $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix test-top-,$(BUILDS))
 
@@ -56,6 +56,9 @@ include dv/top.mk
 test: test-top-large test-top-small test-common $(UNIT_TESTS)
 
 test-unit: test-common $(UNIT_TESTS)
+
+# Tests of the reduced build, outside CI
+test-reduced: test-top-reduced test-common-ram $(REDUCED_LEAVES)
 
 # Coverage of the last make test
 COVERAGE_DATA := $(addprefix build/coverage/data/,$(UNIT_LEAVES) test-top-large test-top-small)

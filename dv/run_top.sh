@@ -4,7 +4,7 @@
 set -u -o pipefail
 
 usage() {
-  echo "usage: dv/run_top.sh <large|small> [test[:seed] ...]" >&2
+  echo "usage: dv/run_top.sh <large|small|reduced> [test[:seed] ...]" >&2
   exit 2
 }
 
@@ -12,7 +12,7 @@ usage() {
 build=$1
 shift
 case "${build}" in
-  large | small) ;;
+  large | small | reduced) ;;
   *) usage ;;
 esac
 

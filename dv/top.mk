@@ -1,6 +1,6 @@
 # Top-level tests
 
-.PHONY: test-top test-top-large test-top-small
+.PHONY: test-top test-top-large test-top-small test-top-reduced
 
 test-top: test-top-large test-top-small
 
@@ -9,3 +9,7 @@ test-top-large:
 
 test-top-small:
 	@dv/run_top.sh small
+
+# The reduced build runs its own list outside make test
+test-top-reduced:
+	@dv/run_top.sh reduced
