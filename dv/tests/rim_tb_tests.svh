@@ -1002,13 +1002,18 @@ class test_read_latency extends rim_tb_test;
     next_phase("one read at a time");
   endfunction
 
+  // Read on streams clear of the loaded variant's write stream
+  // Streams 8 to 15 are used wherever the build has them, and the upper half
+  // of the streams in a build with fewer.
+  localparam int unsigned ReadStreams = (NumStreams < 16) ? NumStreams / 2 : 8;
+
   virtual function void advance();
+    int unsigned stream;
     if (phase == 1) begin
       if (issued < count && env.axi.reads_out == 0 && env.axi.ar_q.size() == 0 &&
           env.axi.ar_cur == null && env.now > phase_cycle + 20) begin
-        reads.push_back(
-            line_read(8 + issued % 8, issued, line_on_home(8 + issued % 8, 0, issued % NumHomes, 0)
-            ));
+        stream = ReadStreams + issued % ReadStreams;
+        reads.push_back(line_read(stream, issued, line_on_home(stream, 0, issued % NumHomes, 0)));
         env.axi.push_read(reads[$]);
         issued++;
         phase_cycle = env.now;
