@@ -16,7 +16,7 @@ export VERILOG_FILES = $(call rim_expand,rtl/rim_$(RIM_BUILD).f) \
 export SDC_FILE = $(RIM_ROOT)/syn/constraints.sdc
 
 # Select the register-file macros in the units that have them
-RIM_MACRO_UNITS = lbuf trk rd atom top
+RIM_MACRO_UNITS = lbuf lbuf_bank trk rd atom top
 ifneq ($(filter $(RIM_UNIT),$(RIM_MACRO_UNITS)),)
 export VERILOG_TOP_PARAMS = UseMacros 1
 endif
