@@ -4,7 +4,10 @@ Interface
 This chapter lists what you see at the ports and registers of ``rim_top``
 (``rtl/top/rim_top.sv``). Every port is synchronous to ``clk``, except the
 assertion of ``rst_n``. Types are those of ``rim_pkg``, and widths that differ
-between the builds are given as Large / Small.
+between the builds are given as Large / Small. The reduced build, which
+exists for layout, has the widths of the Small build, and its ``RegBuild``
+reads the tracker and stream counts that the builds table in :doc:`overview`
+gives.
 
 Ports
 -----
@@ -493,7 +496,7 @@ not listed read as zero and ignore writes.
      - RO
      - 0
      - bit *n* is set while stream 32 + *n* is fenced. Zero in the Small
-       build.
+       and reduced builds.
    * - ``RegFenceClearLow``
      - 0x058
      - clear (31:0)

@@ -148,12 +148,18 @@ Missed or unmeasured targets
 * rim_axi_in, rim_req, rim_atom and rim_snp (23,000 to 33,000 cells) have
   been synthesized by ``make pnr`` but not placed and routed, so no
   register-file macro has been laid out.
-* rim_lbuf (66,811 cells after synthesis by ``make pnr``), rim_order,
-  rim_trk and rim_rd are too large to lay out whole and have no reduced
-  configuration. A configuration with fewer trackers gives rim_lbuf fewer
-  rows than the 64 or 128 that the RAM wrapper maps to a register-file
-  macro, so the wrapper must first map a smaller macro. No unit of the Large
-  build has been laid out.
+* rim_lbuf is too large to lay out whole in any build. In the reduced build
+  it has 69,379 cells after synthesis, because its fill, write-back, snoop
+  and W piece queues hold whole lines and keep their depths in every build.
+  Its bank, rim_lbuf_bank, holds the register-file macros and has 40,667
+  cells in the reduced build, above the 35,000 cells that one layout run
+  takes within its memory and time. Neither has been laid out yet. No unit
+  of the Large build has been laid out.
+* The reduced build's top-level list leaves out the 21 tests of the Small
+  list that drive streams 8 to 15, because the reduced build has 8 streams.
+  Those behaviours are covered in the Small build only.
+* The testbenches name the build Large or Small from ``IsLarge`` alone, so
+  the logs of the reduced build call it the Small build.
 * ``make test-netlist`` and ``make test-netlist-reset`` fail for every unit
   without a routed netlist, which is every unit but rim_ras. The rim_ras
   layout and netlist runs read the RTL before the parked count registers, and

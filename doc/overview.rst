@@ -103,69 +103,88 @@ modules that are bound to the units.
 Builds
 ------
 
-Two builds come from one RTL. You choose the build by the file list that you
-compile, ``rtl/rim_large.f`` or ``rtl/rim_small.f``. The file list selects the
-configuration package ``rim_cfg_pkg`` (``rtl/cfg/large`` or ``rtl/cfg/small``),
-and every unit takes its sizes from that package.
+Three builds come from one RTL. You choose the build by the file list that you
+compile, ``rtl/rim_large.f``, ``rtl/rim_small.f`` or ``rtl/rim_reduced.f``.
+The file list selects the configuration package ``rim_cfg_pkg``
+(``rtl/cfg/large``, ``rtl/cfg/small`` or ``rtl/cfg/reduced``), and every unit
+takes its sizes from that package.
+
+The Large and Small builds are the products. The reduced build is the Small
+build with half its trackers, streams and burst records, and it exists so
+that the larger units can be placed and routed whole on ASAP7 (see the README
+for the layout runs). It has no performance target of its own.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 34 18 16 16 16
 
    * - Parameter
      - ``rim_cfg_pkg`` name
      - Large
      - Small
+     - Reduced
    * - AXI and DAT data width
      - ``DataWidth``
      - 512 bits
+     - 256 bits
      - 256 bits
    * - AXI beats or DAT flits per 64-byte line
      -
      - 1
      - 2
+     - 2
    * - Trackers (line pieces in flight)
      - ``NumTrackers``
      - 256
      - 64
+     - 32
    * - Trackers reserved for reads
      - ``ReservedReadTrackers``
      - 64
      - 16
+     - 8
    * - Trackers reserved for writes and atomics
      - ``ReservedWriteTrackers``
      - 64
      - 16
+     - 8
    * - Shared trackers
      -
      - 128
      - 32
+     - 16
    * - Streams
      - ``NumStreams``
      - 64
      - 16
+     - 8
    * - Line buffer banks
      - ``NumBanks``
      - 2 of 128 rows
      - 1 of 64 rows
+     - 1 of 32 rows
    * - Write burst records
      - ``NumWriteBursts``
      - 256
      - 64
+     - 32
    * - Read burst records
      - ``NumReadBursts``
      - 256
      - 64
+     - 32
    * - Ownership latency of the mesh in the performance tests
      -
      - 90 cycles
+     - 60 cycles
      - 60 cycles
    * - Peak rate
      -
      - 1 line per cycle
      - 1 line per 2 cycles
+     - 1 line per 2 cycles
 
-Both builds use an 8-bit AXI ID and a 48-bit byte address. A line address is
+Every build uses an 8-bit AXI ID and a 48-bit byte address. A line address is
 the upper 42 bits of the byte address.
 
 Clock and reset

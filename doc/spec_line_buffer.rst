@@ -38,10 +38,42 @@ linear, they contribute nothing to the check bits and are put back as zeros
 before decoding. A row is 672 bits.
 
 The rows are held in the ASAP7 1R1W register-file macros behind the RAM
-wrapper. The Large build has two banks of 128 rows, and bit 0 of the tracker
-index selects the bank. The Small build has one bank of 64 rows. Each bank
-performs one read and one write per cycle. Read data is available in the cycle
-after the read.
+wrapper. The Large build has two banks, and bit 0 of the tracker index selects
+the bank. The Small and reduced builds have one bank. Each bank performs one
+read and one write per cycle. Read data is available in the cycle after the
+read.
+
+The RAM wrapper ``rim_ram_1r1w`` picks the macro by the depth of the array
+and places as many macros side by side as the width needs. The bits above
+the width in the last macro are never written and their read data is
+dropped. The same rule serves the arrays of rim_trk, rim_rd and rim_atom,
+whose depth also follows the build. An array of any other depth stops
+elaboration when macros are selected.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 28 20 20
+
+   * - Build
+     - Rows per bank
+     - Macro
+     - Macros per bank
+     - Unused bits per row
+   * - Large
+     - 128
+     - ``fakeregfile_128x64``
+     - 11
+     - 32
+   * - Small
+     - 64
+     - ``fakeregfile_64x64``
+     - 11
+     - 32
+   * - Reduced
+     - 32
+     - ``fakeregfile_32x46``
+     - 15
+     - 18
 
 Access priority
 ---------------

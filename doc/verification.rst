@@ -20,16 +20,20 @@ You run every check from the repository root.
      - What it runs
    * - ``make lint``
      - Verilator ``-Wall`` on the design alone and with its checkers, and
-       slang, on both builds
+       slang, on the three builds
    * - ``make test``
-     - the top-level tests of both builds and the unit tests, each built
-       with coverage. ``make -j4 test`` runs four targets side by side.
+     - the top-level tests of the Large and Small builds and the unit tests,
+       each built with coverage. ``make -j4 test`` runs four targets side by side.
    * - ``make test-unit``
      - the unit tests only
    * - ``make test-top-large``, ``make test-top-small``
      - the top-level test list of one build
+   * - ``make test-reduced``
+     - the reduced build's top-level list (``make test-top-reduced``), the
+       RAM wrapper test and the line buffer test with and without the macro
+       models, outside CI (see `Reduced build`_)
    * - ``make elab``
-     - Yosys with ``read_slang`` on both builds, which fails on any latch,
+     - Yosys with ``read_slang`` on the three builds, which fails on any latch,
        combinational loop, undriven or multiply driven net
    * - ``make coverage``
      - the coverage report of the data that the last ``make test`` left,
@@ -67,7 +71,8 @@ Unit testbenches
    * - ``test-common``
      - SECDED against an independent encoder (every single-bit error, all
        double-bit errors of a sample), FIFO, both arbiters, the reset
-       synchronizer, the RAM wrapper in both modes, the linked lists
+       synchronizer, the RAM wrapper in both modes with every macro it maps,
+       the linked lists
    * - ``test-axi_in``
      - burst splitting, strobe merge, protocol checks, held reads, and write,
        read and atomic bursts cut by a link reset, against a model of AXI
@@ -589,6 +594,54 @@ that AR, and an AR of stream 7 and ID 1 to the same line as the second is
 split at once. The third read must send its ReadOnce first and be answered
 before the held read sends its own, and both must return the line as it was.
 The test runs in both builds.
+
+Reduced build
+-------------
+
+The reduced build is checked outside CI by ``make test-reduced``, apart from
+its lint and elaboration, which run in ``make lint`` and ``make elab`` with
+the other two builds. The target runs three parts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Part
+     - Contents
+   * - ``make test-top-reduced``
+     - every test of ``dv/cases/top_tests.txt`` whose build column names
+       ``reduced``, at its Small seed
+   * - ``test-common-ram``
+     - the RAM wrapper test, whose 32-row arrays of 672, 46 and 45 bits go
+       through the ``fakeregfile_32x46`` models
+   * - ``test-lbuf-reduced-0``, ``test-lbuf-reduced-1``
+     - the line buffer testbench with the reduced package, without and with
+       the macro models, so that its ECC injections flip bits in the 46-bit
+       macro columns
+
+The top-level testbench takes its tracker, stream and record counts from the
+package, so most tests run unchanged. 21 tests of the Small list drive
+streams 8 to 15, which the reduced build refuses with SLVERR as it must, and
+they are therefore left out of its list, as the Large-only tests are left out
+of the Small list. test_read_latency reads on the upper half of the streams
+when a build has fewer than 16, so it runs in the reduced build too.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 20 35
+
+   * - Run
+     - Result
+     - Command
+   * - top-level tests of the reduced list
+     - 60 of 60 pass
+     - ``make test-top-reduced``
+   * - RAM wrapper, eight arrays
+     - passes
+     - ``make test-common-ram``
+   * - line buffer, reduced package, without and with the macro models
+     - both pass
+     - ``make test-lbuf-reduced-0 test-lbuf-reduced-1``
 
 Coverage
 --------

@@ -26,6 +26,13 @@ keeps its line storage under SECDED and fences a stream on a fabric error.
 |---|---|---|---|---|
 | Large | `rtl/rim_large.f` | 512 bits | 256 | 64 |
 | Small | `rtl/rim_small.f` | 256 bits | 64 | 16 |
+| Reduced | `rtl/rim_reduced.f` | 256 bits | 32 | 8 |
+
+Large and Small are the builds that ship. The reduced build has half the
+trackers, streams and burst records of the Small build, so that rim_lbuf and
+the other units that scale with them can be laid out whole (see Layout). It
+has no performance target. `doc/overview.rst` gives every parameter of the
+three builds.
 
 The file list selects the build's configuration package. `rtl/rim_checkers.f`
 adds the bound assertion checkers and `rtl/common/rim_common_sim.f` the
@@ -33,7 +40,7 @@ simulation models of the ASAP7 register-file macros.
 
 ## What works today
 
-- All ten units are built and connected in `rim_top`. Both builds pass
+- All ten units are built and connected in `rim_top`. The three builds pass
   Verilator `-Wall` and slang lint (`make lint`) and the Yosys elaboration
   checks (`make elab`).
 - Every unit has a self-checking unit testbench, and those pass
@@ -265,16 +272,37 @@ address of a rim_trk information macro. `make synth-arrays` finds no inferred
 array over the limit in any unit of either build. On the Large build the
 longest check is rim_trk's, at about ten minutes.
 
+### Reduced build
+
+`make synth SYNTH_BUILDS=reduced` synthesizes the units of the reduced build,
+which exists so that the units that grow with the tracker, stream and record
+counts fit one layout run. rim_lbuf does not shrink with them. Its fill,
+write-back, snoop and W piece queues hold whole lines at the same depths in
+every build, and of the reduced rim_lbuf's 12,808 flops they hold 10,018.
+`SYNTH_UNITS=lbuf_bank` synthesizes its bank alone, with the register-file
+macros, as the smallest unit that holds the line buffer.
+
+| unit | RTL commit | cells | area (µm²) | register-file macros | worst setup slack (ps) | worst hold slack (ps) | hold slack after hold repair (ps) |
+|---|---|---|---|---|---|---|---|
+| rim_lbuf | ab72a58 | 69,379 | 11,125 | 15 `fakeregfile_32x46` | 833.7 | 16.9 | 16.9, 0 buffers |
+| rim_lbuf_bank | 6aa085a | 40,667 | 6,904 | 15 `fakeregfile_32x46` | 966.4 | 20.8 | not run |
+| rim_order | d67d162 | 31,417 | 3,902 | 0 | 496.4 | 36.9 | 36.9, 0 buffers |
+| rim_trk | not measured | | | | | | |
+| rim_rd | not measured | | | | | | |
+
+The RTL of the units is the same in the commits named.
+
 ## Running
 
 You need Verilator 5.052, slang, Verible, Yosys with `read_slang`, and
 SymbiYosys with Yices for the proofs.
 
 ```
-make lint          # Verilator -Wall and slang on both builds
-make -j4 test      # unit and top-level tests of both builds, built with coverage
+make lint          # Verilator -Wall and slang on the three builds
+make -j4 test      # unit and top-level tests of the Large and Small builds, built with coverage
+make test-reduced  # top-level, RAM wrapper and line buffer tests of the reduced build, outside CI
 make coverage      # line, branch and cover-point report of the last make test
-make elab          # Yosys elaboration checks on both builds
+make elab          # Yosys elaboration checks on the three builds
 make formal        # the SymbiYosys proofs
 make mutants       # the mutant table against the unit tests
 make ci            # everything that CI runs
@@ -293,12 +321,14 @@ coverage, and `make coverage` reads the data files that they leave.
 
 ## Layout
 
-`make pnr` places and routes units of the Small build with the stock OpenROAD
+`make pnr` places and routes units of one build with the stock OpenROAD
 flow scripts on ASAP7, outside CI. The bridge is well past 40,000 cells, so it
-is laid out unit by unit, each unit at its full Small size. Every run reads
+is laid out unit by unit, each unit at its full Small size or, where that is
+too large, in the reduced build. Every run reads
 the same `syn/config.mk` and `syn/constraints.sdc` as synthesis, with setup
-and hold both checked at the slow (WC) and fast (BC) corners. `PNR_UNITS`
-(default `ras link`) selects the units, and each run uses two cores
+and hold both checked at the slow (WC) and fast (BC) corners. `PNR_BUILD`
+(default `small`) selects the build and `PNR_UNITS`
+(default `ras link`) the units, and each run uses two cores
 (`PNR_CORES`). The flow output goes to `build/pnr`, one log per unit, for
 example `build/pnr/rim_small_link.log`.
 
@@ -346,9 +376,12 @@ The other units have not been laid out. rim_axi_in, rim_req, rim_atom and
 rim_snp are each under 35,000 cells at the Small size, and `make pnr` has
 synthesized them but not yet placed and routed them. rim_lbuf, rim_order,
 rim_trk and rim_rd are too large to lay out whole within the machine's memory
-and need a reduced configuration, which does not exist yet. The synthesis
-table above gives the sizes of rim_order, rim_trk and rim_rd, and the table
-below the others. No register-file macro has been laid out.
+at the Small size, so they are laid out in the reduced build
+(`make pnr PNR_BUILD=reduced PNR_UNITS=order`). rim_lbuf stays too large in
+every build, and its register-file macros are laid out with its bank
+(`PNR_UNITS=lbuf_bank`). The synthesis section gives the reduced sizes, the
+synthesis table above the Small sizes of rim_order, rim_trk and rim_rd, and
+the table below the others. No register-file macro has been laid out.
 
 | unit | cells after synthesis by `make pnr` | register-file macros |
 |---|---|---|
