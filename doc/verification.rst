@@ -600,7 +600,9 @@ Reduced build
 
 The reduced build is checked outside CI by ``make test-reduced``, apart from
 its lint and elaboration, which run in ``make lint`` and ``make elab`` with
-the other two builds. The target runs three parts.
+the other two builds and add about 30 s and 50 s to them. The target runs
+three parts, which took 41 minutes on the shared machine, most of it in the
+Verilator build of the top-level testbench.
 
 .. list-table::
    :header-rows: 1
@@ -642,6 +644,9 @@ when a build has fewer than 16, so it runs in the reduced build too.
    * - line buffer, reduced package, without and with the macro models
      - both pass
      - ``make test-lbuf-reduced-0 test-lbuf-reduced-1``
+   * - one stream of 4 KB ordered full-line writes (test_throughput_ordered)
+     - 0.214 lines per cycle, no target
+     - ``make test-top-reduced``
 
 Coverage
 --------
