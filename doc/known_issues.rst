@@ -148,13 +148,17 @@ Missed or unmeasured targets
 * rim_axi_in, rim_req, rim_atom and rim_snp (23,000 to 33,000 cells) have
   been synthesized by ``make pnr`` but not placed and routed, so no
   register-file macro has been laid out.
-* rim_lbuf is too large to lay out whole in any build. In the reduced build
-  it has 69,379 cells after synthesis, because its fill, write-back, snoop
-  and W piece queues hold whole lines and keep their depths in every build.
-  Its bank, rim_lbuf_bank, holds the register-file macros and has 40,667
-  cells in the reduced build, above the 35,000 cells that one layout run
-  takes within its memory and time. Neither has been laid out yet. No unit
-  of the Large build has been laid out.
+* Of the units that are too large at the Small size, only rim_order comes
+  below the 35,000 cells that one layout run takes within its memory and
+  time in the reduced build. rim_lbuf, rim_rd and rim_trk stay above it, and
+  the README gives their reduced sizes. rim_lbuf and rim_rd are held up by
+  line-wide queues and registers that keep their size in every build.
+  rim_trk is mostly per-tracker logic, so a build with 16 trackers should
+  bring it near the limit, but it has not been synthesized, and the RAM
+  wrapper maps no array of fewer than 32 rows to a macro. The
+  line buffer's macros are laid out with rim_lbuf_bank, at 40,667 cells.
+  None of the reduced units has been laid out yet. No unit of the Large
+  build has been laid out.
 * The reduced build's top-level list leaves out the 21 tests of the Small
   list that drive streams 8 to 15, because the reduced build has 8 streams.
   Those behaviours are covered in the Small build only.

@@ -280,17 +280,22 @@ counts fit one layout run. rim_lbuf does not shrink with them. Its fill,
 write-back, snoop and W piece queues hold whole lines at the same depths in
 every build, and of the reduced rim_lbuf's 12,808 flops they hold 10,018.
 `SYNTH_UNITS=lbuf_bank` synthesizes its bank alone, with the register-file
-macros, as the smallest unit that holds the line buffer.
+macros, as the smallest unit that holds the line buffer. rim_rd also stays
+above the 35,000 cells of one layout run. Half of its 7,338 flops are its
+visit queue, line registers and R data, which keep their size in every build
+with 256-bit data, and the other half are per-tracker and per-record fields.
 
 | unit | RTL commit | cells | area (µm²) | register-file macros | worst setup slack (ps) | worst hold slack (ps) | hold slack after hold repair (ps) |
 |---|---|---|---|---|---|---|---|
 | rim_lbuf | ab72a58 | 69,379 | 11,125 | 15 `fakeregfile_32x46` | 833.7 | 16.9 | 16.9, 0 buffers |
-| rim_lbuf_bank | 6aa085a | 40,667 | 6,904 | 15 `fakeregfile_32x46` | 966.4 | 20.8 | not run |
+| rim_lbuf_bank | 6aa085a | 40,667 | 6,904 | 15 `fakeregfile_32x46` | 966.4 | 20.8 | 20.8, 0 buffers |
 | rim_order | d67d162 | 31,417 | 3,902 | 0 | 496.4 | 36.9 | 36.9, 0 buffers |
-| rim_trk | not measured | | | | | | |
-| rim_rd | not measured | | | | | | |
+| rim_trk | 6aa085a | 49,701 | 5,783 | 1 `fakeregfile_32x46` | 927.7 | 2.6 | 2.6, 0 buffers |
+| rim_rd | 0c86f5f | 53,022 | 7,246 | 3 `fakeregfile_32x46` | 1,199.6 | 4.5 | 4.5, 0 buffers |
 
-The RTL of the units is the same in the commits named.
+The RTL of the units is the same in the commits named. `python3
+syn/report.py build/synth reduced -- lbuf lbuf_bank order trk rd` prints the
+table from the reports.
 
 ## Running
 
@@ -376,10 +381,11 @@ The other units have not been laid out. rim_axi_in, rim_req, rim_atom and
 rim_snp are each under 35,000 cells at the Small size, and `make pnr` has
 synthesized them but not yet placed and routed them. rim_lbuf, rim_order,
 rim_trk and rim_rd are too large to lay out whole within the machine's memory
-at the Small size, so they are laid out in the reduced build
-(`make pnr PNR_BUILD=reduced PNR_UNITS=order`). rim_lbuf stays too large in
-every build, and its register-file macros are laid out with its bank
-(`PNR_UNITS=lbuf_bank`). The synthesis section gives the reduced sizes, the
+at the Small size. In the reduced build rim_order fits
+(`make pnr PNR_BUILD=reduced PNR_UNITS=order`), and the line buffer's
+register-file macros are laid out with its bank
+(`make pnr PNR_BUILD=reduced PNR_UNITS=lbuf_bank`). rim_lbuf, rim_trk and
+rim_rd stay too large. The synthesis section gives the reduced sizes, the
 synthesis table above the Small sizes of rim_order, rim_trk and rim_rd, and
 the table below the others. No register-file macro has been laid out.
 
