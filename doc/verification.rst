@@ -636,7 +636,7 @@ when a build has fewer than 16, so it runs in the reduced build too.
      - Result
      - Command
    * - top-level tests of the reduced list
-     - 60 of 60 pass
+     - 61 of 61 pass
      - ``make test-top-reduced``
    * - RAM wrapper, eight arrays
      - passes

@@ -53,7 +53,7 @@ simulation models of the ASAP7 register-file macros.
   every feature at random in one run. Every test of both top-level lists
   passes except the ones named in `dv/cases/known_failures.txt`, which the
   known-issues list describes.
-- The reduced build passes its top-level list of 60 tests, the RAM wrapper
+- The reduced build passes its top-level list of 61 tests, the RAM wrapper
   test of its 32-row macros and the line buffer testbench with and without
   the macro models (`make test-reduced`, outside CI).
 - `make coverage` reports line, branch and cover-point coverage of the
