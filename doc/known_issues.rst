@@ -137,9 +137,9 @@ Missed or unmeasured targets
   time in the reduced build. rim_lbuf, rim_rd and rim_trk stay above it, and
   the README gives their reduced sizes. rim_lbuf and rim_rd are held up by
   line-wide queues and registers that keep their size in every build.
-  rim_trk is mostly per-tracker logic, so a build with 16 trackers should
-  bring it near the limit, but it has not been synthesized, and the RAM
-  wrapper maps no array of fewer than 32 rows to a macro. The
+  rim_trk is mostly per-tracker logic and shrinks with fewer trackers, but
+  the RAM wrapper maps no array of fewer than 32 rows to a macro, so no
+  build has fewer than 32 trackers. The
   line buffer's macros are laid out with rim_lbuf_bank, at 40,667 cells.
   None of the reduced units has been laid out yet. No unit of the Large
   build has been laid out.
