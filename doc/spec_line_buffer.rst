@@ -136,9 +136,19 @@ Every read decodes every word it uses.
    * - Uncorrectable error in a data word, read by the atomic ALU
      - Every result word that depends on the bad word is poisoned, and the
        original value returned on R carries the poison. Logged as above.
-   * - Uncorrectable error in the byte mask or poison word
+   * - Uncorrectable error in the poison word
      - Every W-poison bit and every line poison bit of the row is set. Logged
        as above.
+   * - Uncorrectable error in the byte mask word
+     - As for the poison word, and the read takes the byte mask as all ones.
+       WritePtl data goes out with a full byte mask, so every word of the line
+       is poisoned at the home. A fill keeps every byte of the row and writes
+       the full mask back.
+
+A byte mask with an uncorrectable error is replaced by a full mask because
+two flipped mask bits can hide every byte that the piece wrote in a word.
+WritePtl data with that mask would leave the word unpoisoned at the home,
+with the piece's bytes missing.
 
 Poison
 ------

@@ -444,13 +444,22 @@ module rim_lbuf_bank
   assign meta_corrected = mask_corrected || poison_corrected;
   assign meta_uncorrectable = mask_uncorrectable || poison_uncorrectable;
 
+  // Take a bad byte mask as a full mask
+  // Two flipped mask bits can hide every byte that the piece wrote in a word,
+  // and WritePtl data would then leave that word unpoisoned at the home. With
+  // a full mask every word goes out, and the poison of a bad mask covers all
+  // of them.
+  line_mask_t row_mask;
+
+  assign row_mask = mask_uncorrectable ? '1 : read_row.byte_mask;
+
   // Find the words a read uses
   // A fill uses only the words that its byte mask touches, because the rest
   // of the row is replaced by fabric data.
   always_comb begin
     for (int unsigned word = 0; word < WordsPerLine; word++) begin
-      word_cover_all[word]  = &read_row.byte_mask[8*word+:8];
-      word_cover_none[word] = ~|read_row.byte_mask[8*word+:8];
+      word_cover_all[word]  = &row_mask[8*word+:8];
+      word_cover_none[word] = ~|row_mask[8*word+:8];
     end
   end
 
@@ -474,7 +483,7 @@ module rim_lbuf_bank
     read_result.valid = (read_kind_q != READ_NONE) && (read_kind_q != READ_FILL);
     read_result.kind = read_kind_q;
     read_result.idx = read_idx_q;
-    read_result.byte_mask = read_row.byte_mask;
+    read_result.byte_mask = row_mask;
     read_result.poison = meta_uncorrectable ? '1 : (read_row.line_poison | word_uncorrectable);
     read_result.w_poison = meta_uncorrectable ? '1 :
         (read_row.w_poison | (word_uncorrectable & ~word_cover_none));
@@ -494,11 +503,11 @@ module rim_lbuf_bank
   // poison survives every later re-fill. A full fill replaces the whole row
   // and leaves no byte mask and no W poison.
   always_comb begin
-    merge_bits = expand_mask(read_row.byte_mask);
+    merge_bits = expand_mask(row_mask);
     merge_w_poison = meta_uncorrectable ? '1 :
         (read_row.w_poison | (word_uncorrectable & word_used));
     merge_row.data = (read_row.data & merge_bits) | (fill_s1_q.data & ~merge_bits);
-    merge_row.byte_mask = read_row.byte_mask;
+    merge_row.byte_mask = row_mask;
     merge_row.w_poison = merge_w_poison;
     for (int unsigned word = 0; word < WordsPerLine; word++) begin
       if (meta_uncorrectable) begin

@@ -41,7 +41,6 @@ module tb_rim_lbuf;
     trk_idx_t     idx;
     dat_header_t  header;
     line_mask_t   byte_mask;
-    bit           check_mask;
     line_poison_t poison;
     line_data_t   data;
     line_poison_t skip_words;
@@ -225,7 +224,8 @@ module tb_rim_lbuf;
 
   // Predict a row read
   // A fill uses only the words its byte mask touches. A double flip is
-  // uncorrectable and leaves the stored bits as they are.
+  // uncorrectable and leaves the stored bits as they are, and a bad byte mask
+  // reads as a full mask.
   function automatic prediction_t predict_read(trk_idx_t idx, bit fill_view);
     prediction_t p;
     int unsigned mask_flips;
@@ -242,8 +242,7 @@ module tb_rim_lbuf;
     poison_bad = (poison_flips >= 2);
     poison_corrected = (poison_flips == 1);
     p.meta_bad = p.mask_bad || poison_bad;
-    p.byte_mask = p.mask_bad ? (model_mask[idx] ^ model_flips[idx][MaskField][WordWidth-1:0]) :
-        model_mask[idx];
+    p.byte_mask = p.mask_bad ? '1 : model_mask[idx];
 
     for (int unsigned word = 0; word < WordsPerLine; word++) begin
       int unsigned count;
@@ -355,7 +354,6 @@ module tb_rim_lbuf;
     e.seq = write_seq[idx];
     e.reads_row = (header.opcode != DAT_WRITE_BACK_CANCEL);
     e.byte_mask = '0;
-    e.check_mask = 1'b1;
     e.poison = '0;
     e.data = '0;
     e.skip_words = '0;
@@ -369,7 +367,6 @@ module tb_rim_lbuf;
       // mask sends some of its bytes
       if (header.opcode == DAT_WRITE_PTL) begin
         e.byte_mask = p.byte_mask;
-        e.check_mask = !p.mask_bad;
         e.poison = p.meta_bad ? '1 : model_w_poison[idx];
         for (int unsigned word = 0; word < WordsPerLine; word++) begin
           if (p.word_bad[word] && (|p.byte_mask[8*word+:8])) begin
@@ -431,7 +428,7 @@ module tb_rim_lbuf;
     rim_check::check(got.header == e.header, $sformatf(
                      "%s row %0d: header %h, expected %h", port, e.idx, got.header, e.header));
     rim_check::check(
-        !e.check_mask || (got.byte_mask == e.byte_mask), $sformatf(
+        got.byte_mask == e.byte_mask, $sformatf(
         "%s row %0d: byte mask %h, expected %h", port, e.idx, got.byte_mask, e.byte_mask));
     rim_check::check(got.poison == e.poison, $sformatf(
                      "%s row %0d: poison %b, expected %b", port, e.idx, got.poison, e.poison));
@@ -1309,6 +1306,28 @@ module tb_rim_lbuf;
     rim_check::check(word.poison == 8'b0010_1111, $sformatf(
                      "R data after WritePtl: poison %b, expected 00101111", word.poison));
     $display("%s: WritePtl poison %b, R data poison %b", TestName, sent.poison, word.poison);
+
+    // Break the byte mask, which must go out full with every word poisoned
+    @(negedge clk);
+    inject(row, MaskField, 2);
+    @(negedge clk);
+    trk_lbuf_wb = '{valid: 1'b1, idx: row, header: random_header(DAT_WRITE_PTL)};
+    @(negedge clk);
+    while (!wb_taken) begin
+      @(negedge clk);
+    end
+    trk_lbuf_wb = '0;
+    while (!(lbuf_link_wb_valid && link_lbuf_wb_ready)) begin
+      @(negedge clk);
+    end
+    sent = lbuf_link_wb_dat;
+    rim_check::check(
+        sent.byte_mask == '1, $sformatf(
+        "WritePtl data with a bad mask: byte mask %h, expected all ones", sent.byte_mask));
+    rim_check::check(sent.poison == '1, $sformatf(
+                     "WritePtl data with a bad mask: poison %b, expected 11111111", sent.poison));
+    $display("%s: WritePtl with a bad byte mask, byte mask %h, poison %b", TestName,
+             sent.byte_mask, sent.poison);
   endtask
 
   // A fill reported in the cycle of its row write
