@@ -517,7 +517,10 @@ event is logged. It fills the first-error log (``RegFirstError`` and its
 address registers) if the log is not valid, and otherwise sets
 ``RegErrorOverflow``. Events of code ``ERR_ECC_UNCORRECTED`` are also counted.
 Fields that do not apply to an event, such as the tracker of an AXI protocol
-violation or every field of ``ERR_PARKED``, are logged as zero. When several
+violation, the stream and address of a line buffer error or every field of
+``ERR_PARKED``, are logged as zero. The line buffer sends one event per row
+read that finds an error, one per cycle, as given under error events in
+:doc:`spec_line_buffer`. When several
 events arrive in one cycle, the log takes the first of them in the order
 rim_link parity, rim_link protocol, rim_trk, rim_lbuf, rim_axi_in, the parked
 count, and ``RegErrorOverflow`` is set. An event of
@@ -648,3 +651,8 @@ cycle.
      - Both entries become visible in the same cycle.
    * - Events for the first-error log in one cycle
      - The order given under error logging.
+   * - Uncorrectable errors found in one cycle by reads of both line buffer
+       banks
+     - Two events, sent to the log in later cycles and in either order. The
+       first fills the log if it is empty, and the second sets
+       ``RegErrorOverflow``.

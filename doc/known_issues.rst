@@ -92,17 +92,6 @@ cases are not covered at the top level:
 * An error in the byte mask word found by WritePtl data, or in the poison
   word found by a fill.
 
-Open questions
---------------
-
-* Which fields of the first-error log apply to a line buffer error is not
-  specified. The design logs the row's tracker and an address of zero for
-  ``ERR_ECC_UNCORRECTED``, and the ECC tests check the tracker only.
-* Whether one row read that finds uncorrectable errors in several words makes
-  one log event or one per word, and so whether it sets
-  ``RegErrorOverflow``, is not specified. test_ecc_two_words_uncorrectable
-  leaves the overflow bit unchecked.
-
 Missed or unmeasured targets
 ----------------------------
 
@@ -173,6 +162,11 @@ Missed or unmeasured targets
 Design gaps
 -----------
 
+* rim_lbuf queues four uncorrectable events per bank and counts 15 waiting
+  corrected events, and sends one event per cycle. When both banks find
+  uncorrectable errors in most cycles for several cycles in a row, as a
+  failed macro could cause, uncorrectable events are lost with a bound
+  checker error, and corrected events beyond the count are lost silently.
 * A response dropped for bad parity, or a CompDBIDResp dropped for its
   response error, holds the link drain until the write-back or Evict wait
   times out. With ``RegTimeoutBase`` and ``drain_timeout`` both at zero such

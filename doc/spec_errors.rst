@@ -7,8 +7,9 @@ itself drain and reset the link without a chip reset. Every error event goes to
 rim_ras as ``err_event_t``, where it sets its interrupt status bit and is
 logged or counted as given in :doc:`interface`.
 
-No error event is dropped. rim_link sends at most one event of each code per
-cycle on two ports, one for ``ERR_LINK_PARITY`` and one for
+No error event is dropped, apart from the line buffer's limit given under
+error events in :doc:`spec_line_buffer`. rim_link sends at most one event of
+each code per cycle on two ports, one for ``ERR_LINK_PARITY`` and one for
 ``ERR_LINK_PROTOCOL``, so a protocol violation found in the cycle of a parity
 error is reported beside it. Several flits with bad parity found in one cycle
 make one parity event, and several violations found in one cycle make one

@@ -150,6 +150,42 @@ two flipped mask bits can hide every byte that the piece wrote in a word.
 WritePtl data with that mask would leave the word unpoisoned at the home,
 with the piece's bytes missing.
 
+Error events
+~~~~~~~~~~~~
+
+rim_lbuf reports one event for each row read that finds an error, whatever
+the number of words or fields in error. A read that finds both kinds reports
+one ``ERR_ECC_CORRECTED`` and one ``ERR_ECC_UNCORRECTED`` event. rim_lbuf
+sends at most one event per cycle to rim_ras. Events found in one cycle, by
+the reads of both banks of the Large build or by a read that finds both
+kinds, go out in later cycles, uncorrectable events first. When both banks
+find uncorrectable errors in one cycle, which of the two is sent first is
+free.
+
+Each event reaches rim_ras in a cycle of its own, so ``RegEccCorrected`` and
+``RegEccUncorrected`` count the row reads that found an error of their kind.
+The first uncorrectable event fills the first-error log, and every later one
+while the log is valid sets ``RegErrorOverflow``. A single read with
+uncorrectable errors in several words therefore logs once and sets no
+overflow, while uncorrectable errors found by both banks in one cycle always
+set it.
+
+An ``ERR_ECC_UNCORRECTED`` entry in the first-error log gives the row's
+tracker, and its stream and address read as zero. rim_lbuf knows a row only
+by its tracker index. The line address and stream of a tracker are kept in
+rim_snp and rim_trk, and the event reaches rim_ras some cycles after the
+read, when the tracker may already have been freed and given to another
+line, so a lookup by index at that point could log the wrong line. Carrying
+the line address and stream with every read would widen each read request
+port of rim_lbuf by about 48 bits. The poisoned data takes the error to its
+consumer, the home or the AXI manager, which knows the address.
+
+rim_lbuf queues up to four uncorrectable events per bank and counts up to 15
+corrected events that wait to be sent. An uncorrectable event is lost only
+when both banks find uncorrectable errors in most cycles for several cycles
+in a row, and a bound checker reports the loss. Corrected events beyond the
+count are dropped without a report.
+
 Poison
 ------
 

@@ -232,8 +232,8 @@ them, and every other transaction must be answered with OKAY.
        find the uncorrectable error and set the word's W poison. A CPU load
        takes the uncommitted line and a clean second fill follows, and the
        word must still be poisoned in the WriteBack data, at the home and in
-       a read back. The error must be logged with the write's tracker and
-       counted once in ``RegEccUncorrected``.
+       a read back. The error must be logged with the write's tracker and a
+       zero stream and address, and counted once in ``RegEccUncorrected``.
    * - ``test_compdbidresp_error``
      - NDERR on the CompDBIDResp of a committed write-back starts the link
        drain. The dropped response leaves the line unwritten, so the drain
@@ -838,9 +838,10 @@ test waits a fixed number of cycles. Each test then lets exactly one read of
 that row find the error. A corrected word must reach the mesh or R with its
 original data. An uncorrectable word must leave poisoned, and its data is not
 compared. The register reference (``rim_tb_ras_ref``) then gives
-``RegIrqStatus``, the first-error log with the row's tracker,
-``RegErrorOverflow`` and both ECC counters, which the test reads over APB. Both
-counters count cycles with an event, so errors that one read finds count once.
+``RegIrqStatus``, the first-error log with the row's tracker and a zero
+stream and address, ``RegErrorOverflow`` and both ECC counters, which the test
+reads over APB. One row read makes one event of each kind it finds, so errors
+that one read finds count once and log once.
 
 The first eight tests flip one data bit, or two, of word 3.
 
@@ -904,9 +905,8 @@ over AXI to check its poison at the home.
        ``RegEccCorrected`` reads one.
    * - ``test_ecc_two_words_uncorrectable``
      - Two bits in each of words 1 and 5 and one bit in word 6, found by the
-       WriteBack data read. Words 1 and 5 are poisoned, and both counters
-       read one. ``RegErrorOverflow`` is not checked, because whether one
-       read makes one log event or one per word is not specified.
+       WriteBack data read. Words 1 and 5 are poisoned, both counters read
+       one, and ``RegErrorOverflow`` reads zero.
    * - ``test_ecc_write_ptl_uncorrectable``
      - Two bits of word 1 of a partial write after its fourth loss, before
        its WritePtl. The byte mask sends part of word 1, so the WritePtl data

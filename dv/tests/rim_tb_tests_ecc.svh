@@ -114,7 +114,7 @@ class rim_tb_ecc_test extends rim_tb_error_test;
     end else begin
       env.refm.ecc_word_lost(piece, BadWord);
     end
-    ras.event_seen(ERR_ECC_UNCORRECTED, -1, tracker, line, 1'b0);
+    ras.event_seen(ERR_ECC_UNCORRECTED, 0, tracker, '0, 1'b1);
   endfunction
 
   // Whether the home has sent the line that the flipped word's read will use

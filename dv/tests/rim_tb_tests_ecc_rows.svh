@@ -18,8 +18,8 @@ typedef enum int {
 // must find it: the fill of a partial write, the WriteBack data read of a
 // full-line write, or the WritePtl data read of an escalated write. The
 // expected data, poison, log and counters follow the errors in the row in
-// the line buffer chapter. Both ECC counters count cycles with an event, as
-// the register table gives, so errors found by one read count once.
+// the line buffer chapter. One read makes one event of each kind it finds,
+// so errors in several words count once and log once, with no overflow.
 class rim_tb_ecc_row_test extends rim_tb_error_test;
   localparam int unsigned GrantLatency = 200;
   localparam int unsigned SlowHeadLatency = 1500;
@@ -186,8 +186,6 @@ class rim_tb_ecc_row_test extends rim_tb_error_test;
         expected_line_poison = expected_line_poison | 8'b0010_0010;
         expected_corrected   = 1;
         expected_uncorrected = 1;
-        // Whether one read makes one log event or one per word is not specified
-        ras.allow(ERR_ECC_UNCORRECTED);
       end
       ROW_WRITE_PTL_SENT_WORD: begin
         positions = '{data_bit(SentWord, 5), data_bit(SentWord, 41)};
@@ -207,9 +205,9 @@ class rim_tb_ecc_row_test extends rim_tb_error_test;
     if (expected_corrected != 0) begin
       ras.event_seen(ERR_ECC_CORRECTED, -1, tracker, '0, 1'b0);
     end
-    // Leave the logged address unchecked, since which fields apply to a row error is not specified
+    // Log the tracker, with a zero stream and address
     if (expected_uncorrected != 0) begin
-      ras.event_seen(ERR_ECC_UNCORRECTED, -1, tracker, line, 1'b0);
+      ras.event_seen(ERR_ECC_UNCORRECTED, 0, tracker, '0, 1'b1);
     end
   endfunction
 

@@ -878,7 +878,7 @@ class test_fill_uncorrectable_poison extends rim_tb_error_test;
     ref_line = env.refm.get_line(line);
     ref_line.ver_poison[p.version] =
         rim_tb_merge_poison(ref_line.ver_poison[p.version-1], p.wpoison, p.mask);
-    ras.event_seen(ERR_ECC_UNCORRECTED, -1, tracker, line, 1'b0);
+    ras.event_seen(ERR_ECC_UNCORRECTED, 0, tracker, '0, 1'b1);
   endfunction
 
   virtual function void advance();
