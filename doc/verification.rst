@@ -915,6 +915,33 @@ over AXI to check its poison at the home.
      - As above in word 5, which the byte mask does not send. The error is
        logged, and the WritePtl data carries the W poison alone.
 
+The tests in ``dv/tests/rim_tb_tests_ecc_fields.svh`` flip the byte mask word
+under WritePtl data and the poison word under a fill. The partial write
+covers words 0 and 1 and half of word 2, with W poison in word 1. Every one
+runs in both builds and reads the line back.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Flip and what must follow
+   * - ``test_ecc_write_ptl_mask_corrected``
+     - One bit of the byte mask word after the fourth loss, before the
+       WritePtl. The WritePtl data must carry the piece's byte mask and W
+       poison, and ``RegEccCorrected`` reads one.
+   * - ``test_ecc_write_ptl_mask_uncorrectable``
+     - Two bits of the byte mask word at the same point. The WritePtl data
+       must carry a full byte mask and poison in every word, and the error is
+       logged.
+   * - ``test_ecc_fill_poison_corrected``
+     - The W-poison bit of word 1, before the fill. The fill must restore it,
+       so word 1 alone is poisoned at the home.
+   * - ``test_ecc_fill_poison_uncorrectable``
+     - The W-poison bit of word 1 and the line poison bit of word 6, before
+       the fill. The WriteBack data carries poison in every word, and its data
+       is compared.
+
 Random stress
 ~~~~~~~~~~~~~
 

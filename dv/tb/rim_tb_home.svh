@@ -1400,6 +1400,7 @@ class rim_tb_home;
         finish_tag(tag);
       end
       rim_pkg::DAT_WRITE_PTL: begin
+        rim_pkg::line_mask_t expected_mask;
         if (!tags.exists(tag) || tags[tag].kind != OP_WRITE_PTL || !tags[tag].dbid_delivered) begin
           rim_tb_log::error("home", $sformatf(
                             "WritePtl data tag 0x%0h without its CompDBIDResp", tag));
@@ -1410,9 +1411,11 @@ class rim_tb_home;
         write_ptls++;
         ln.write_ptls_seen++;
         ln.write_ptl_poison = poison;
+        expected_mask = t.piece.ecc_mask_lost ? '1 : t.piece.mask;
         rim_tb_log::check(
-            mask == t.piece.mask, "data", $sformatf(
-            "WritePtl of %s: byte mask 0x%0h, expected 0x%0h", t.piece.name(), mask, t.piece.mask));
+            mask == expected_mask, "data", $sformatf(
+            "WritePtl of %s: byte mask 0x%0h, expected 0x%0h", t.piece.name(), mask, expected_mask
+            ));
         rim_tb_log::check(rim_tb_lanes_equal(
                           data, t.piece.data, t.piece.mask & ~rim_tb_word_lanes(t.piece.ecc_unknown)
                           ), "data", $sformatf(

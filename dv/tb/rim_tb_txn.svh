@@ -41,6 +41,10 @@ class rim_tb_piece;
   rim_pkg::line_poison_t ecc_poison;
   rim_pkg::line_poison_t ecc_unknown;
 
+  // A line buffer error made the byte mask unknown, so WritePtl data goes out
+  // with a full mask
+  bit ecc_mask_lost;
+
   // Read data given by the home, and whether an R beat of this piece took it
   bit read_data_valid;
   bit read_claimed;
@@ -54,6 +58,7 @@ class rim_tb_piece;
     uid = next_uid++;
     ecc_poison = '0;
     ecc_unknown = '0;
+    ecc_mask_lost = 1'b0;
     retry_may_end = 1'b0;
   endfunction
 

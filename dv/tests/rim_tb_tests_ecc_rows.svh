@@ -323,7 +323,7 @@ class rim_tb_ecc_rows_factory;
       "test_ecc_two_words_uncorrectable": t = new(env, ROW_TWO_WORDS_UNCORRECTABLE);
       "test_ecc_write_ptl_uncorrectable": t = new(env, ROW_WRITE_PTL_SENT_WORD);
       "test_ecc_write_ptl_unsent_word": t = new(env, ROW_WRITE_PTL_UNSENT_WORD);
-      default: t = null;
+      default: return rim_tb_ecc_fields_factory::create(env);
     endcase
     return t;
   endfunction
