@@ -84,13 +84,15 @@ one read, and an uncorrectable error found by WritePtl data in a word that
 the byte mask sends and in one that it does not (the tests of
 ``dv/tests/rim_tb_tests_ecc_rows.svh``). Both kinds are also tested in the
 byte mask word found by WritePtl data and in the poison word found by a fill
-(``dv/tests/rim_tb_tests_ecc_fields.svh``).
+(``dv/tests/rim_tb_tests_ecc_fields.svh``), and in errors found in one cycle
+by both banks of the Large build (``dv/tests/rim_tb_tests_ecc_banks.svh``).
 test_random_stress adds single-bit flips in any live row and two-bit flips in
 waiting full-line writes. Every flip goes through a simulation-only hook into
 the RAM wrapper's array. These cases are not covered at the top level:
 
-* Two errors found in one cycle by reads of the two banks of the Large
-  build. Only one read that finds errors in several words is tested.
+* The two-bank tests bring together only a WriteBack data read and a fill
+  read, or two fill reads. Snoop, atomic and R data reads meeting a read of
+  the other bank are not forced.
 
 Missed or unmeasured targets
 ----------------------------

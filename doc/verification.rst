@@ -942,6 +942,21 @@ runs in both builds and reads the line back.
        the fill. The WriteBack data carries poison in every word, and its data
        is compared.
 
+test_ecc_two_banks_corrected and test_ecc_two_banks_uncorrectable
+(``dv/tests/rim_tb_tests_ecc_banks.svh``) run in the Large build only. Three
+full-line writes and then twelve partial writes, all relaxed, take
+consecutive trackers. The home grants the partial writes together, so their
+fills read the two banks in turn, one row per cycle. Every row gets one
+flipped word before its grant. The full-line writes are granted early enough
+that their WriteBack data reads come while the fills are reading. Each such read either meets
+the other bank's fill or delays a fill of its own bank into the cycle of the
+next one. The testbench copies each bank's ECC result out of rim_lbuf every
+cycle, and the test fails unless both banks found an error in at least one
+cycle and fifteen reads found errors in all. Both counters must count fifteen
+reads. The uncorrectable test also expects the log to hold one of the
+fifteen trackers with a zero stream and address, ``RegErrorOverflow`` set,
+and the flipped word poisoned at the home and in a read back of every line.
+
 Random stress
 ~~~~~~~~~~~~~
 

@@ -43,6 +43,12 @@ class rim_tb_lbuf_inject;
   static int unsigned watch_address;
   static lbuf_row_bits_t watched_row;
 
+  // ECC result of each bank's row read this cycle, copied by rim_tb_top
+  // Tests use it only to show that a case was reached, never for an
+  // expected value.
+  static bit [rim_pkg::NumBanks-1:0] read_corrected;
+  static bit [rim_pkg::NumBanks-1:0] read_uncorrectable;
+
   // Watch the row of one tracker from the next cycle on
   static function void watch_tracker(int unsigned tracker);
     watch_bank = tracker % rim_pkg::NumBanks;

@@ -148,6 +148,19 @@ module rim_tb_top;
     end
   end
 
+  // Bank read results
+  // A test that needs errors found in one cycle by both banks reads these to
+  // show that its stimulus reached that cycle.
+  bit [NumBanks-1:0] bank_read_corrected;
+  bit [NumBanks-1:0] bank_read_uncorrectable;
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : gen_bank_ecc
+    always @(negedge clk) begin
+      bank_read_corrected[bank] = dut.u_lbuf.bank_ecc[bank].corrected;
+      bank_read_uncorrectable[bank] = dut.u_lbuf.bank_ecc[bank].uncorrectable;
+    end
+  end
+
   // Apply one queued flip
   function automatic void apply_line_buffer_flip();
     rim_tb_lbuf_flip flip;
@@ -216,6 +229,8 @@ module rim_tb_top;
       env.sample(rst_n);
 `ifndef RIM_NETLIST
       rim_tb_lbuf_inject::watched_row = watch_row;
+      rim_tb_lbuf_inject::read_corrected = bank_read_corrected;
+      rim_tb_lbuf_inject::read_uncorrectable = bank_read_uncorrectable;
 `endif
       test.step();
       apply_line_buffer_flip();

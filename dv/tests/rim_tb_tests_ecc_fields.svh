@@ -245,7 +245,7 @@ class rim_tb_ecc_fields_factory;
       "test_ecc_write_ptl_mask_uncorrectable": t = new(env, FIELD_MASK_BY_WRITE_PTL_UNCORRECTABLE);
       "test_ecc_fill_poison_corrected": t = new(env, FIELD_POISON_BY_FILL_CORRECTED);
       "test_ecc_fill_poison_uncorrectable": t = new(env, FIELD_POISON_BY_FILL_UNCORRECTABLE);
-      default: t = null;
+      default: return rim_tb_ecc_banks_factory::create(env);
     endcase
     return t;
   endfunction
