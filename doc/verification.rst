@@ -947,10 +947,10 @@ test_ecc_two_banks_corrected and test_ecc_two_banks_uncorrectable
 full-line writes and then twelve partial writes, all relaxed, take
 consecutive trackers. The home grants the partial writes together, so their
 fills read the two banks in turn, one row per cycle. Every row gets one
-flipped word before its grant. The full-line writes are granted early enough
-that their WriteBack data reads come while the fills are reading. Each such read either meets
-the other bank's fill or delays a fill of its own bank into the cycle of the
-next one. The testbench copies each bank's ECC result out of rim_lbuf every
+flipped word before its grant. The full-line writes are granted early
+enough that their WriteBack data reads come while the fills are reading.
+Each such read either meets the other bank's fill or delays a fill of its
+own bank into the cycle of the next one. The testbench copies each bank's ECC result out of rim_lbuf every
 cycle, and the test fails unless both banks found an error in at least one
 cycle and fifteen reads found errors in all. Both counters must count fifteen
 reads. The uncorrectable test also expects the log to hold one of the
