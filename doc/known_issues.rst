@@ -50,26 +50,17 @@ SnpRespData, WriteBack data, the atomic ALU and R data (the eight
 the byte mask word and in the poison word, both kinds in two words found by
 one read, and an uncorrectable error found by WritePtl data in a word that
 the byte mask sends and in one that it does not (the tests of
-``dv/tests/rim_tb_tests_ecc_rows.svh``). test_random_stress adds single-bit
-flips in any live row and two-bit flips in waiting full-line writes. Every
-flip goes through a simulation-only hook into the RAM wrapper's array. These
-cases are not covered at the top level:
+``dv/tests/rim_tb_tests_ecc_rows.svh``). Both kinds are also tested in the
+byte mask word found by WritePtl data and in the poison word found by a fill
+(``dv/tests/rim_tb_tests_ecc_fields.svh``), and in errors found in one cycle
+by both banks of the Large build (``dv/tests/rim_tb_tests_ecc_banks.svh``).
+test_random_stress adds single-bit flips in any live row and two-bit flips in
+waiting full-line writes. Every flip goes through a simulation-only hook into
+the RAM wrapper's array. These cases are not covered at the top level:
 
-* Two errors found in one cycle by reads of the two banks of the Large
-  build. Only one read that finds errors in several words is tested.
-* An error in the byte mask word found by WritePtl data, or in the poison
-  word found by a fill.
-
-Open questions
---------------
-
-* Which fields of the first-error log apply to a line buffer error is not
-  specified. The design logs the row's tracker and an address of zero for
-  ``ERR_ECC_UNCORRECTED``, and the ECC tests check the tracker only.
-* Whether one row read that finds uncorrectable errors in several words makes
-  one log event or one per word, and so whether it sets
-  ``RegErrorOverflow``, is not specified. test_ecc_two_words_uncorrectable
-  leaves the overflow bit unchecked.
+* The two-bank tests bring together only a WriteBack data read and a fill
+  read, or two fill reads. Snoop, atomic and R data reads meeting a read of
+  the other bank are not forced.
 
 Missed or unmeasured targets
 ----------------------------
@@ -151,6 +142,11 @@ Missed or unmeasured targets
 Design gaps
 -----------
 
+* rim_lbuf queues four uncorrectable events per bank and counts 15 waiting
+  corrected events, and sends one event per cycle. When both banks find
+  uncorrectable errors in most cycles for several cycles in a row, as a
+  failed macro could cause, uncorrectable events are lost with a bound
+  checker error, and corrected events beyond the count are lost silently.
 * A response dropped for bad parity, or a CompDBIDResp dropped for its
   response error, holds the link drain until the write-back or Evict wait
   times out. With ``RegTimeoutBase`` and ``drain_timeout`` both at zero such

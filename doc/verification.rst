@@ -285,8 +285,8 @@ them, and every other transaction must be answered with OKAY.
        find the uncorrectable error and set the word's W poison. A CPU load
        takes the uncommitted line and a clean second fill follows, and the
        word must still be poisoned in the WriteBack data, at the home and in
-       a read back. The error must be logged with the write's tracker and
-       counted once in ``RegEccUncorrected``.
+       a read back. The error must be logged with the write's tracker and a
+       zero stream and address, and counted once in ``RegEccUncorrected``.
    * - ``test_compdbidresp_error``
      - NDERR on the CompDBIDResp of a committed write-back starts the link
        drain. The dropped response leaves the line unwritten, so the drain
@@ -944,9 +944,10 @@ test waits a fixed number of cycles. Each test then lets exactly one read of
 that row find the error. A corrected word must reach the mesh or R with its
 original data. An uncorrectable word must leave poisoned, and its data is not
 compared. The register reference (``rim_tb_ras_ref``) then gives
-``RegIrqStatus``, the first-error log with the row's tracker,
-``RegErrorOverflow`` and both ECC counters, which the test reads over APB. Both
-counters count cycles with an event, so errors that one read finds count once.
+``RegIrqStatus``, the first-error log with the row's tracker and a zero
+stream and address, ``RegErrorOverflow`` and both ECC counters, which the test
+reads over APB. One row read makes one event of each kind it finds, so errors
+that one read finds count once and log once.
 
 The first eight tests flip one data bit, or two, of word 3.
 
@@ -1010,9 +1011,8 @@ over AXI to check its poison at the home.
        ``RegEccCorrected`` reads one.
    * - ``test_ecc_two_words_uncorrectable``
      - Two bits in each of words 1 and 5 and one bit in word 6, found by the
-       WriteBack data read. Words 1 and 5 are poisoned, and both counters
-       read one. ``RegErrorOverflow`` is not checked, because whether one
-       read makes one log event or one per word is not specified.
+       WriteBack data read. Words 1 and 5 are poisoned, both counters read
+       one, and ``RegErrorOverflow`` reads zero.
    * - ``test_ecc_write_ptl_uncorrectable``
      - Two bits of word 1 of a partial write after its fourth loss, before
        its WritePtl. The byte mask sends part of word 1, so the WritePtl data
@@ -1020,6 +1020,48 @@ over AXI to check its poison at the home.
    * - ``test_ecc_write_ptl_unsent_word``
      - As above in word 5, which the byte mask does not send. The error is
        logged, and the WritePtl data carries the W poison alone.
+
+The tests in ``dv/tests/rim_tb_tests_ecc_fields.svh`` flip the byte mask word
+under WritePtl data and the poison word under a fill. The partial write
+covers words 0 and 1 and half of word 2, with W poison in word 1. Every one
+runs in both builds and reads the line back.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Flip and what must follow
+   * - ``test_ecc_write_ptl_mask_corrected``
+     - One bit of the byte mask word after the fourth loss, before the
+       WritePtl. The WritePtl data must carry the piece's byte mask and W
+       poison, and ``RegEccCorrected`` reads one.
+   * - ``test_ecc_write_ptl_mask_uncorrectable``
+     - Two bits of the byte mask word at the same point. The WritePtl data
+       must carry a full byte mask and poison in every word, and the error is
+       logged.
+   * - ``test_ecc_fill_poison_corrected``
+     - The W-poison bit of word 1, before the fill. The fill must restore it,
+       so word 1 alone is poisoned at the home.
+   * - ``test_ecc_fill_poison_uncorrectable``
+     - The W-poison bit of word 1 and the line poison bit of word 6, before
+       the fill. The WriteBack data carries poison in every word, and its data
+       is compared.
+
+test_ecc_two_banks_corrected and test_ecc_two_banks_uncorrectable
+(``dv/tests/rim_tb_tests_ecc_banks.svh``) run in the Large build only. Three
+full-line writes and then twelve partial writes, all relaxed, take
+consecutive trackers. The home grants the partial writes together, so their
+fills read the two banks in turn, one row per cycle. Every row gets one
+flipped word before its grant. The full-line writes are granted early
+enough that their WriteBack data reads come while the fills are reading.
+Each such read either meets the other bank's fill or delays a fill of its
+own bank into the cycle of the next one. The testbench copies each bank's ECC result out of rim_lbuf every
+cycle, and the test fails unless both banks found an error in at least one
+cycle and fifteen reads found errors in all. Both counters must count fifteen
+reads. The uncorrectable test also expects the log to hold one of the
+fifteen trackers with a zero stream and address, ``RegErrorOverflow`` set,
+and the flipped word poisoned at the home and in a read back of every line.
 
 Random stress
 ~~~~~~~~~~~~~
