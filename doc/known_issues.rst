@@ -62,25 +62,9 @@ The RTL passes the four tests both with the RAM wrapper's array and with
 cells matches the stock models, so the difference lies between the RTL and
 the synthesized netlist. test_write_grant_after_timeout fails the same way
 with every flip-flop starting at zero, at one or at other random values, so
-no unreset flip-flop causes it. The repeated CompAck means that the generation mark
-of the timed-out tracker in rim_trk_array keeps its owed bit after the
-acknowledge selector has loaded it. It is not isolated further.
-
-Tracker unit tests on other random streams
-------------------------------------------
-
-With one more random draw for each WriteBackFull in the tracker testbench,
-which gives every test another stimulus as a new seed would, two tests of
-the Large build fail. Both fail the same way on the RTL before the stranded
-lines and the parked count were added, and neither is sorted.
-
-* test_fail_snoop seed 1: at cycle 13155 line 15 at the home differs from
-  the writes the testbench counts as performed.
-* test_drain_supply_lost seed 1: at cycle 17465, long after the link reset,
-  the rim_snp checker finds five snoops held, more than the SNP credits.
-
-The testbench now draws that number only in test_write_back_drop, so the
-listed seeds keep the stimulus with which they pass.
+no unreset flip-flop causes it. The repeated CompAck means that the
+generation mark of the timed-out tracker in rim_trk_array keeps its owed bit
+after the acknowledge selector has loaded it. It is not isolated further.
 
 Top-level ECC coverage
 ----------------------
@@ -92,26 +76,17 @@ SnpRespData, WriteBack data, the atomic ALU and R data (the eight
 the byte mask word and in the poison word, both kinds in two words found by
 one read, and an uncorrectable error found by WritePtl data in a word that
 the byte mask sends and in one that it does not (the tests of
-``dv/tests/rim_tb_tests_ecc_rows.svh``). test_random_stress adds single-bit
-flips in any live row and two-bit flips in waiting full-line writes. Every
-flip goes through a simulation-only hook into the RAM wrapper's array. These
-cases are not covered at the top level:
+``dv/tests/rim_tb_tests_ecc_rows.svh``). Both kinds are also tested in the
+byte mask word found by WritePtl data and in the poison word found by a fill
+(``dv/tests/rim_tb_tests_ecc_fields.svh``), and in errors found in one cycle
+by both banks of the Large build (``dv/tests/rim_tb_tests_ecc_banks.svh``).
+test_random_stress adds single-bit flips in any live row and two-bit flips in
+waiting full-line writes. Every flip goes through a simulation-only hook into
+the RAM wrapper's array. These cases are not covered at the top level:
 
-* Two errors found in one cycle by reads of the two banks of the Large
-  build. Only one read that finds errors in several words is tested.
-* An error in the byte mask word found by WritePtl data, or in the poison
-  word found by a fill.
-
-Open questions
---------------
-
-* Which fields of the first-error log apply to a line buffer error is not
-  specified. The design logs the row's tracker and an address of zero for
-  ``ERR_ECC_UNCORRECTED``, and the ECC tests check the tracker only.
-* Whether one row read that finds uncorrectable errors in several words makes
-  one log event or one per word, and so whether it sets
-  ``RegErrorOverflow``, is not specified. test_ecc_two_words_uncorrectable
-  leaves the overflow bit unchecked.
+* The two-bank tests bring together only a WriteBack data read and a fill
+  read, or two fill reads. Snoop, atomic and R data reads meeting a read of
+  the other bank are not forced.
 
 Missed or unmeasured targets
 ----------------------------
@@ -158,12 +133,22 @@ Missed or unmeasured targets
 * rim_axi_in, rim_req, rim_atom and rim_snp (23,000 to 33,000 cells) have
   been synthesized by ``make pnr`` but not placed and routed, so no
   register-file macro has been laid out.
-* rim_lbuf (66,811 cells after synthesis by ``make pnr``), rim_order,
-  rim_trk and rim_rd are too large to lay out whole and have no reduced
-  configuration. A configuration with fewer trackers gives rim_lbuf fewer
-  rows than the 64 or 128 that the RAM wrapper maps to a register-file
-  macro, so the wrapper must first map a smaller macro. No unit of the Large
+* Of the units that are too large at the Small size, only rim_order comes
+  below the 35,000 cells that one layout run takes within its memory and
+  time in the reduced build. rim_lbuf, rim_rd and rim_trk stay above it, and
+  the README gives their reduced sizes. rim_lbuf and rim_rd are held up by
+  line-wide queues and registers that keep their size in every build.
+  rim_trk is mostly per-tracker logic and shrinks with fewer trackers, but
+  the RAM wrapper maps no array of fewer than 32 rows to a macro, so no
+  build has fewer than 32 trackers. The
+  line buffer's macros are laid out with rim_lbuf_bank, at 40,667 cells.
+  None of the reduced units has been laid out yet. No unit of the Large
   build has been laid out.
+* The reduced build's top-level list leaves out the 21 tests of the Small
+  list that drive streams 8 to 15, because the reduced build has 8 streams.
+  Those behaviours are covered in the Small build only.
+* The testbenches name the build Large or Small from ``IsLarge`` alone, so
+  the logs of the reduced build call it the Small build.
 * ``make test-netlist`` and ``make test-netlist-reset`` fail for every unit
   without a routed netlist, which is every unit but rim_ras. The rim_ras
   layout and netlist runs read the RTL before the parked count registers, and
@@ -185,6 +170,11 @@ Missed or unmeasured targets
 Design gaps
 -----------
 
+* rim_lbuf queues four uncorrectable events per bank and counts 15 waiting
+  corrected events, and sends one event per cycle. When both banks find
+  uncorrectable errors in most cycles for several cycles in a row, as a
+  failed macro could cause, uncorrectable events are lost with a bound
+  checker error, and corrected events beyond the count are lost silently.
 * A response dropped for bad parity, or a CompDBIDResp dropped for its
   response error, holds the link drain until the write-back or Evict wait
   times out. With ``RegTimeoutBase`` and ``drain_timeout`` both at zero such
@@ -226,6 +216,11 @@ Testbench weaknesses
   just at the timeout is also excused.
 * test_grant_errors in the tracker testbench runs without the snoop decision
   check, because its late grants leave lines recalled at the home.
+* The tracker testbench compares the lines at its home with the performed
+  writes only at the end of a test. A wrong write that a later full-line
+  write covers is not seen, which is why a WritePtl that the home model
+  performed in spite of its NDERR showed in only one of 30 Large seeds of
+  test_fail_snoop (see :doc:`verification`).
 * The stall watchdog of the top-level testbench counts CPU loads and stores
   as progress. The random tests (test_random_writes, test_random_mixed,
   test_reset_midtraffic, test_reset_atomics, test_link_parity,

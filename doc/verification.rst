@@ -20,16 +20,20 @@ You run every check from the repository root.
      - What it runs
    * - ``make lint``
      - Verilator ``-Wall`` on the design alone and with its checkers, and
-       slang, on both builds
+       slang, on the three builds
    * - ``make test``
-     - the top-level tests of both builds and the unit tests, each built
-       with coverage. ``make -j4 test`` runs four targets side by side.
+     - the top-level tests of the Large and Small builds and the unit tests,
+       each built with coverage. ``make -j4 test`` runs four targets side by side.
    * - ``make test-unit``
      - the unit tests only
    * - ``make test-top-large``, ``make test-top-small``
      - the top-level test list of one build
+   * - ``make test-reduced``
+     - the reduced build's top-level list (``make test-top-reduced``), the
+       RAM wrapper test and the line buffer test with and without the macro
+       models, outside CI (see `Reduced build`_)
    * - ``make elab``
-     - Yosys with ``read_slang`` on both builds, which fails on any latch,
+     - Yosys with ``read_slang`` on the three builds, which fails on any latch,
        combinational loop, undriven or multiply driven net
    * - ``make coverage``
      - the coverage report of the data that the last ``make test`` left,
@@ -67,7 +71,8 @@ Unit testbenches
    * - ``test-common``
      - SECDED against an independent encoder (every single-bit error, all
        double-bit errors of a sample), FIFO, both arbiters, the reset
-       synchronizer and the RAM wrapper in both modes
+       synchronizer and the RAM wrapper in both modes with every macro it
+       maps
    * - ``test-axi_in``
      - burst splitting, strobe merge, protocol checks, held reads, and write,
        read and atomic bursts cut by a link reset, against a model of AXI
@@ -137,6 +142,54 @@ Late responses are discarded by rim_trk, not by rim_link, so
 ``test-trk_snp`` runs seed 1 of every test and seed 5 of test_drain_timeout.
 test_drain_timeout was also run once at seeds 2 to 12 in the Small build and
 6 to 12 in the Large build, outside the list, and every run passed.
+
+The home model of the tracker testbench draws the chance of a dropped
+CompDBIDResp for every WriteBackFull, also in the tests that never drop one.
+When that draw was added, it gave every test another stimulus and showed two
+testbench faults, which are now fixed.
+
+* The home model merged WritePtl data into its line before it drew the error
+  of the Comp, so a WritePtl that failed with NDERR still changed the line.
+  The tracker fails such a write, as the errors chapter gives, and the
+  response error table of the coherent-port chapter states that the home has
+  not performed it. The model now merges the data only when the Comp carries
+  no error.
+* The testbench counted an SNP credit that rim_snp returned in the link reset
+  cycle as a credit of the next link session. It could then send a fifth
+  snoop while four were held, which the rim_snp checker reported. The
+  coherent-port chapter voids every credit once the link is down, and rim_link
+  drops such a return at the top level, so the testbench now drops it too.
+
+test_fail_snoop and test_drain_supply_lost, the two tests that showed these
+faults, were run at seeds 1 to 30 in each build, outside the list.
+
+.. list-table:: Failing seeds of seeds 1 to 30
+   :header-rows: 1
+   :widths: 28 12 30 30
+
+   * - Test
+     - Build
+     - Earlier stimulus, before the fixes
+     - Current testbench
+   * - test_fail_snoop
+     - Large
+     - 24
+     - none
+   * - test_fail_snoop
+     - Small
+     - none
+     - none
+   * - test_drain_supply_lost
+     - Large
+     - 14, 17, 18, 20
+     - none
+   * - test_drain_supply_lost
+     - Small
+     - 25, 30
+     - none
+
+With the earlier stimulus and the two fixes, the five failing Large seeds
+pass.
 
 Every unit testbench has a cycle watchdog that fails a run which reaches its
 cycle limit without a verdict, with a ``FAIL watchdog`` line. The limit is a
@@ -232,8 +285,8 @@ them, and every other transaction must be answered with OKAY.
        find the uncorrectable error and set the word's W poison. A CPU load
        takes the uncommitted line and a clean second fill follows, and the
        word must still be poisoned in the WriteBack data, at the home and in
-       a read back. The error must be logged with the write's tracker and
-       counted once in ``RegEccUncorrected``.
+       a read back. The error must be logged with the write's tracker and a
+       zero stream and address, and counted once in ``RegEccUncorrected``.
    * - ``test_compdbidresp_error``
      - NDERR on the CompDBIDResp of a committed write-back starts the link
        drain. The dropped response leaves the line unwritten, so the drain
@@ -590,6 +643,59 @@ split at once. The third read must send its ReadOnce first and be answered
 before the held read sends its own, and both must return the line as it was.
 The test runs in both builds.
 
+Reduced build
+-------------
+
+The reduced build is checked outside CI by ``make test-reduced``, apart from
+its lint and elaboration, which run in ``make lint`` and ``make elab`` with
+the other two builds and add about 30 s and 50 s to them. The target runs
+three parts, which took 41 minutes on the shared machine, most of it in the
+Verilator build of the top-level testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Part
+     - Contents
+   * - ``make test-top-reduced``
+     - every test of ``dv/cases/top_tests.txt`` whose build column names
+       ``reduced``, at its Small seed
+   * - ``test-common-ram``
+     - the RAM wrapper test, whose 32-row arrays of 672, 46 and 45 bits go
+       through the ``fakeregfile_32x46`` models
+   * - ``test-lbuf-reduced-0``, ``test-lbuf-reduced-1``
+     - the line buffer testbench with the reduced package, without and with
+       the macro models, so that its ECC injections flip bits in the 46-bit
+       macro columns
+
+The top-level testbench takes its tracker, stream and record counts from the
+package, so most tests run unchanged. 21 tests of the Small list drive
+streams 8 to 15, which the reduced build refuses with SLVERR as it must, and
+they are therefore left out of its list, as the Large-only tests are left out
+of the Small list. test_read_latency reads on the upper half of the streams
+when a build has fewer than 16, so it runs in the reduced build too.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 20 35
+
+   * - Run
+     - Result
+     - Command
+   * - top-level tests of the reduced list
+     - 61 of 61 pass
+     - ``make test-top-reduced``
+   * - RAM wrapper, eight arrays
+     - passes
+     - ``make test-common-ram``
+   * - line buffer, reduced package, without and with the macro models
+     - both pass
+     - ``make test-lbuf-reduced-0 test-lbuf-reduced-1``
+   * - one stream of 4 KB ordered full-line writes (test_throughput_ordered)
+     - 0.214 lines per cycle, no target
+     - ``make test-top-reduced``
+
 Coverage
 --------
 
@@ -838,9 +944,10 @@ test waits a fixed number of cycles. Each test then lets exactly one read of
 that row find the error. A corrected word must reach the mesh or R with its
 original data. An uncorrectable word must leave poisoned, and its data is not
 compared. The register reference (``rim_tb_ras_ref``) then gives
-``RegIrqStatus``, the first-error log with the row's tracker,
-``RegErrorOverflow`` and both ECC counters, which the test reads over APB. Both
-counters count cycles with an event, so errors that one read finds count once.
+``RegIrqStatus``, the first-error log with the row's tracker and a zero
+stream and address, ``RegErrorOverflow`` and both ECC counters, which the test
+reads over APB. One row read makes one event of each kind it finds, so errors
+that one read finds count once and log once.
 
 The first eight tests flip one data bit, or two, of word 3.
 
@@ -904,9 +1011,8 @@ over AXI to check its poison at the home.
        ``RegEccCorrected`` reads one.
    * - ``test_ecc_two_words_uncorrectable``
      - Two bits in each of words 1 and 5 and one bit in word 6, found by the
-       WriteBack data read. Words 1 and 5 are poisoned, and both counters
-       read one. ``RegErrorOverflow`` is not checked, because whether one
-       read makes one log event or one per word is not specified.
+       WriteBack data read. Words 1 and 5 are poisoned, both counters read
+       one, and ``RegErrorOverflow`` reads zero.
    * - ``test_ecc_write_ptl_uncorrectable``
      - Two bits of word 1 of a partial write after its fourth loss, before
        its WritePtl. The byte mask sends part of word 1, so the WritePtl data
@@ -914,6 +1020,48 @@ over AXI to check its poison at the home.
    * - ``test_ecc_write_ptl_unsent_word``
      - As above in word 5, which the byte mask does not send. The error is
        logged, and the WritePtl data carries the W poison alone.
+
+The tests in ``dv/tests/rim_tb_tests_ecc_fields.svh`` flip the byte mask word
+under WritePtl data and the poison word under a fill. The partial write
+covers words 0 and 1 and half of word 2, with W poison in word 1. Every one
+runs in both builds and reads the line back.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Flip and what must follow
+   * - ``test_ecc_write_ptl_mask_corrected``
+     - One bit of the byte mask word after the fourth loss, before the
+       WritePtl. The WritePtl data must carry the piece's byte mask and W
+       poison, and ``RegEccCorrected`` reads one.
+   * - ``test_ecc_write_ptl_mask_uncorrectable``
+     - Two bits of the byte mask word at the same point. The WritePtl data
+       must carry a full byte mask and poison in every word, and the error is
+       logged.
+   * - ``test_ecc_fill_poison_corrected``
+     - The W-poison bit of word 1, before the fill. The fill must restore it,
+       so word 1 alone is poisoned at the home.
+   * - ``test_ecc_fill_poison_uncorrectable``
+     - The W-poison bit of word 1 and the line poison bit of word 6, before
+       the fill. The WriteBack data carries poison in every word, and its data
+       is compared.
+
+test_ecc_two_banks_corrected and test_ecc_two_banks_uncorrectable
+(``dv/tests/rim_tb_tests_ecc_banks.svh``) run in the Large build only. Three
+full-line writes and then twelve partial writes, all relaxed, take
+consecutive trackers. The home grants the partial writes together, so their
+fills read the two banks in turn, one row per cycle. Every row gets one
+flipped word before its grant. The full-line writes are granted early
+enough that their WriteBack data reads come while the fills are reading.
+Each such read either meets the other bank's fill or delays a fill of its
+own bank into the cycle of the next one. The testbench copies each bank's ECC result out of rim_lbuf every
+cycle, and the test fails unless both banks found an error in at least one
+cycle and fifteen reads found errors in all. Both counters must count fifteen
+reads. The uncorrectable test also expects the log to hold one of the
+fifteen trackers with a zero stream and address, ``RegErrorOverflow`` set,
+and the flipped word poisoned at the home and in a read back of every line.
 
 Random stress
 ~~~~~~~~~~~~~
