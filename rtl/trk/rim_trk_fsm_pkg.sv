@@ -82,6 +82,12 @@ package rim_trk_fsm_pkg;
       default: v.timed = 1'b0;
     endcase
     v.timeout = sh.tick && v.timed && (q.timer == TimerLast);
+
+    // Current CompAck and data the selectors may load
+    // entry_finish reads both from this view. A function argument is a copy,
+    // so a value set in entry_decide would never reach it.
+    v.ack_current = ack_current_of(q.ack, q.state);
+    v.wb_current = wb_current_of(q.wb_inflight, q.state, q.phase);
     return v;
   endfunction
 
@@ -112,9 +118,6 @@ package rim_trk_fsm_pkg;
     entry_decision_t x;
 
     d = q;
-
-    v.ack_current = ack_current_of(q.ack, q.state);
-    v.wb_current = wb_current_of(q.wb_inflight, q.state, q.phase);
 
     d.unlisted = q.unlisted | ev.unlisted;
     d.rd_done = q.rd_done | ev.rd_done;
