@@ -57,14 +57,48 @@ target's own list, so ``make test-netlist-top`` still passes.
   test_write_timeout_id_ordered (seeds 80 to 82) fail the same way on tag
   0x3e from cycle 1530.
 
-The RTL passes the four tests both with the RAM wrapper's array and with
-``UseMacros`` set and the same macro models, and the Liberty logic of the
-cells matches the stock models, so the difference lies between the RTL and
-the synthesized netlist. test_write_grant_after_timeout fails the same way
-with every flip-flop starting at zero, at one or at other random values, so
-no unreset flip-flop causes it. The repeated CompAck means that the
-generation mark of the timed-out tracker in rim_trk_array keeps its owed bit
-after the acknowledge selector has loaded it. It is not isolated further.
+The cause is in the RTL and is now fixed there. rim_trk_array hands
+``mark_next()`` the selector's load masked by ``ack_current`` and
+``wb_current`` of the tracker view, but only ``entry_decide()`` set those two
+fields, on its own copy of the view, so the view that ``entry_finish()``
+reads never had them written. Verilator reads the unwritten bits as zero and
+passes every load on. The synthesis front end leaves them undefined and the
+optimizer takes them as one, which removes the load, so a late mark keeps
+its ``owed`` bit for good. ``entry_view()`` now sets both fields.
+
+The cause was found by comparing rim_trk_array of the Small build with its
+own netlist, read and synthesized with ``read_slang`` and ``synth -flatten``
+as the flow does, in one Verilator testbench on random events. The wrapper,
+testbench and script of that comparison are not part of the repository and
+no make target runs it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - RTL
+     - RTL against its netlist over 200,000 random cycles
+   * - before the fix
+     - first mismatch at cycle 20. Tracker 3 keeps the ``marked`` and
+       ``owed`` bits of generation 0 after the load and asks for the late
+       CompAck again. 199,961 cycles disagree.
+   * - with the fix
+     - no cycle disagrees. 15,420 loads hit a tracker that asked for a late
+       CompAck.
+
+The four tests have not yet been run on a netlist of rim_top synthesized from
+the fixed RTL, so they stay here until that run.
+
+Before the fix the RTL itself also passed a load of the current CompAck or
+the current write-back or WritePtl data on to the marks. A tracker that owed
+a current and a late CompAck in the same cycle would have lost the late one.
+Whether any test reaches that case was not checked.
+
+An automatic function variable that is read before it is written reads as
+zero in Verilator and as any value in synthesis, and neither Verilator's
+lint nor the elaboration check reports it. The RTL holds no other function
+that writes one of its own arguments, but a field of a local struct that is
+left unwritten on some path is not checked for.
 
 Top-level ECC coverage
 ----------------------

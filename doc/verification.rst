@@ -1979,7 +1979,11 @@ RTL, all on the CompAck that answers a late grant.
 
 The RTL passes these four with ``UseMacros`` set as well, so the macro models
 are not the cause, and the netlist fails test_write_grant_after_timeout with
-any initial flip-flop values, so an unreset flip-flop is not the cause either. :doc:`known_issues` holds them until they are isolated.
+any initial flip-flop values, so an unreset flip-flop is not the cause
+either. :doc:`known_issues` gives the cause, two fields of the tracker view
+that the RTL never wrote and that Verilator and synthesis read differently.
+The RTL now writes them, and the four tests stay in that list until a netlist
+of the fixed RTL passes them.
 
 To show that the Verilator test can fail, test_smoke_write was also run on a
 copy of the netlist of 723f856 in which the reset input of rim_link was tied
