@@ -551,6 +551,11 @@ cycle.
        may become visible before earlier writes. An ID-ordered write is
        visible after every earlier write of its (stream, AWID) pair, and its
        order with other writes is free.
+   * - Two pieces of one write burst that is not relaxed
+     - Visible in the order in which the burst enters its stream list:
+       address order for INCR and beat order for WRAP. The start line of a
+       WRAP burst that starts inside a line is visible last (see splitting
+       and held reads in :doc:`spec_ordering`).
    * - A write, then a read of the same line, any streams
      - The read returns the write's bytes if the write was performed.
    * - A read, then a write of the same line, same stream

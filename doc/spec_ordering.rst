@@ -107,10 +107,14 @@ Splitting and held reads
 ------------------------
 
 A write burst enters its stream list one piece at a time, in address order for
-INCR and in beat order for WRAP. An AR is not split into pieces until every AW
-of its stream that was accepted before it has all its pieces in the list.
-rim_axi_in counts, per stream, the accepted AWs that are not yet fully split,
-and holds such an AR aside so that reads of other streams go on.
+INCR and in beat order for WRAP. A piece enters once the last beat that falls
+in its line has been taken, because it carries the merged bytes of all those
+beats. A WRAP burst that starts inside a line comes back to that line with its
+last beats, so the piece of its start line enters after every other piece of
+the burst. An AR is not split into pieces until every AW of its stream that was
+accepted before it has all its pieces in the list. rim_axi_in counts, per
+stream, the accepted AWs that are not yet fully split, and holds such an AR
+aside so that reads of other streams go on.
 
 A held AR keeps its place in its stream. An AW is not split until every AR of
 its stream that was accepted before it has all its pieces in the list, so a
