@@ -43,10 +43,6 @@ them, are listed there. These seeds still fail or were not run again.
   its burst. The snoop with bad parity of seeds 167, 192 and 219 is now left
   unanswered by the home model. Seeds 25 and 168 failed on the held-read
   fault, whose fix that run did not have.
-  Seed 26 now runs past its old failure and then supplies a later ordered
-  write of a stream to a snoop with SnpRespData while an earlier ordered
-  write of that stream is still requesting its line, which breaks the
-  stream's commit order. It is not isolated.
 * A later sweep of Small seeds 1 to 100 and Large seeds 301 to 340
   (``+STRESS_TXNS=60``, see :doc:`verification`) found one design fault,
   now fixed. With the testbench before its credit starvation fix, Small seed

@@ -590,6 +590,18 @@ split at once. The third read must send its ReadOnce first and be answered
 before the held read sends its own, and both must return the line as it was.
 The test runs in both builds.
 
+Wrapping write test
+~~~~~~~~~~~~~~~~~~~
+
+``test_wrap_start_line_last`` in ``dv/tests/rim_tb_tests_wrap.svh`` shows the
+list order of a WRAP burst that starts inside a line. Sixteen 32-byte beats
+cover an aligned block of eight lines, starting in the upper half of the
+block's second line. The home holds back the grant of that start line for 400
+cycles and snoops the next line 5 cycles after its CompAck. The snooped line
+must be supplied with SnpRespData, every other line of the burst must be
+visible at its home before the start line, and B must be OKAY. The test runs
+in both builds.
+
 Coverage
 --------
 
@@ -1186,6 +1198,15 @@ showed them pass with the fix.
   random draws of Small seed 92 shifted by one after its first credit
   starvation, which no kept test repeats. The home model now finishes a failed
   piece at that SnpResp.
+* A WRAP write burst that starts inside a line comes back to that line with
+  its last beats, and the bridge lists the piece of that line after every
+  other piece of the burst, as the ordering chapter states under splitting and
+  held reads. The reference model ordered the pieces of a burst by the first
+  beat in each line, so it expected the start line first and reported a later
+  line of the burst that a snoop took while the start line still waited for
+  its grant (Large seed 26 of test_random_stress_short). The reference now
+  orders the start line of such a burst last, and test_wrap_start_line_last
+  covers the case.
 
 The runs also found these design faults. The ones still open are listed in
 :doc:`known_issues` with their seeds.

@@ -367,6 +367,7 @@ class rim_tb_axi_txn;
     rim_pkg::addr_t base;
     rim_pkg::addr_t byte_addr;
     rim_pkg::line_addr_t line_addr;
+    rim_pkg::line_addr_t last_line;
     rim_tb_piece p;
     int unsigned ob;
     int unsigned word;
@@ -433,6 +434,17 @@ class rim_tb_axi_txn;
           end
         end
       end
+    end
+
+    // List the start line of a wrapping write last
+    // A WRAP burst that starts inside a line comes back to that line with its
+    // last beats, and the bridge lists the line's piece only once both visits
+    // are merged.
+    byte_addr = beat_addr(beats() - 1);
+    last_line = byte_addr[rim_pkg::AddrWidth-1:rim_pkg::LineOffsetWidth];
+    if (is_write && burst_bits == 2'b10 && pieces.size() > 1 &&
+        pieces[0].line_addr == last_line) begin
+      pieces.push_back(pieces.pop_front());
     end
 
     foreach (pieces[k]) begin

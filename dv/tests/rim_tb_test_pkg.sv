@@ -18,6 +18,7 @@ package rim_tb_test_pkg;
   typedef class rim_tb_holes_factory;
   typedef class rim_tb_reads_factory;
   typedef class rim_tb_stranded_factory;
+  typedef class rim_tb_wrap_factory;
 
   `include "rim_tb_tests.svh"
   `include "rim_tb_tests_errors.svh"
@@ -30,6 +31,7 @@ package rim_tb_test_pkg;
   `include "rim_tb_tests_writeback.svh"
   `include "rim_tb_tests_reads.svh"
   `include "rim_tb_tests_stranded.svh"
+  `include "rim_tb_tests_wrap.svh"
 
   /* verilator lint_on WIDTHTRUNC */
   /* verilator lint_on WIDTHEXPAND */

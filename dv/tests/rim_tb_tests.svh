@@ -1510,6 +1510,9 @@ class rim_tb_test_factory;
           t = rim_tb_stranded_factory::create(env);
         end
         if (t == null) begin
+          t = rim_tb_wrap_factory::create(env);
+        end
+        if (t == null) begin
           t = rim_tb_ecc_factory::create(env);
         end
         if (t == null) begin
