@@ -1116,6 +1116,13 @@ NDERR failed a write whose burst a hardware reset then abandoned before its
 B, and the reference still expected the write at its home. In seed 334 the
 flit with the injected parity error was a snoop, as in Small seed 6.
 
+With the reference model ordering the start line of a wrapping write last,
+test_random_stress_short ran Large seeds 401 to 460 and Small seeds 401 to
+500, two simulations at a time, on testbenches built with coverage. Small
+passed all 100 seeds in 548,030 cycles. Large passed 59 seeds in 261,938
+cycles and failed seed 450 on a testbench fault listed below, which passes
+with its fix. Large seed 26 passes as well.
+
 These testbench faults were found by the stress runs and fixed. The seeds that
 showed them pass with the fix.
 
@@ -1207,6 +1214,13 @@ showed them pass with the fix.
   its grant (Large seed 26 of test_random_stress_short). The reference now
   orders the start line of such a burst last, and test_wrap_start_line_last
   covers the case.
+* A read of a fenced stream fails at its stream head without a ReadOnce, as
+  the errors chapter states, and the next piece on its line may then request
+  the line long before the read's SLVERR R beats reach the testbench. The home
+  model still held the read at the head of its line and matched the
+  ReadUnique of a later relaxed write of that line against it (Large seed 450
+  of test_random_stress_short). It now finishes such a read when a request
+  other than a ReadOnce arrives for its line.
 
 The runs also found these design faults. The ones still open are listed in
 :doc:`known_issues` with their seeds.

@@ -903,6 +903,16 @@ class rim_tb_home;
                   tags[ahead.tag].piece == ahead) begin
             forget_refused(ahead.tag);
           end
+
+          // Finish a read that its stream's fence failed before it requested
+          // A read fails at its stream head without a ReadOnce when its stream
+          // is fenced, and the next piece on its line may then request the
+          // line long before the read's R beats tell the testbench.
+          if (ahead.kind == rim_pkg::KIND_READ && !ahead.bound && ahead.txn.may_fail &&
+              m.opcode != rim_pkg::REQ_READ_ONCE) begin
+            ahead.failed = 1'b1;
+            refm.piece_finished(ahead);
+          end
         end
 
         // Take the release from a re-acquisition that overtook its SnpResp
