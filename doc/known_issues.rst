@@ -105,14 +105,12 @@ Missed or unmeasured targets
   hour on the Large rim_rd, so a Large rim_top run needs a machine with
   several free cores for some hours.
 * The Small rim_top is synthesized hierarchically, so no logic is optimized
-  across the kept unit boundaries. Its setup slack before placement is thin,
-  on a path from the rim_link state register through rim_order's stream
-  logic into a rim_trk response register, and wire delay in layout is likely
-  to take it. rim_link now drives ``link_reset`` from a register of its own,
-  which removes the state decode from the start of that path, but the run
-  read the RTL from before that change and before the later rim_lbuf and
-  rim_trk fixes, and has not been repeated. The Small rim_link, rim_ras and
-  rim_req rows also predate the latest changes to those units.
+  across the kept unit boundaries. Its setup slack before placement is
+  145 ps, on a path of 52 cells from a rim_order tracker register into a
+  rim_trk response register, and the whole bridge has not been laid out, so
+  the wire delay of the paths between units is not known. The Small rim_link,
+  rim_ras, rim_req and rim_lbuf rows predate the latest changes to those
+  units.
 * Hold before placement is thin wherever a register drives a fakeregfile
   macro pin with no logic between them, because the macro models give every
   input a fixed 50 ps hold time at both corners. A flat Small rim_top missed

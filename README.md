@@ -173,16 +173,17 @@ comes from a hierarchical run.
 
 | Small rim_top | flat | hierarchical |
 |---|---|---|
-| RTL commit | 14a38f8 | 6cec47a |
-| Yosys and ABC time | 2 h 6 min | 58 min |
+| RTL commit | 14a38f8 | 723f856 |
+| Yosys and ABC time | 2 h 6 min | 1 h 35 min, on one core of a loaded machine |
 | Yosys peak memory | 2 GB | 1.6 GB |
-| `make synth` time, with timing and hold repair | not recorded | 66 min |
-| peak memory of the whole run | not recorded | 2.8 GB, in the hold repair |
 
-The flat run gave 429,747 cells, 60,063 µm², a setup slack of 600 ps and a
-hold slack of -2 ps. The hierarchical run is the `rim_top` row of the table
-below. It has 9% more cells and a much smaller setup slack, but the two runs
-also read different RTL, so only the run time and memory compare directly.
+An earlier hierarchical run of 6cec47a on a quieter machine took 58 minutes
+in Yosys and ABC and 66 minutes for the whole `make synth`, with a peak of
+2.8 GB in the hold repair. The flat run gave 429,747 cells, 60,063 µm², a
+setup slack of 600 ps and a hold slack of -2 ps. The hierarchical run of
+723f856 is the `rim_top` row of the table below. It has 10% more cells and a
+smaller setup slack, but the two runs also read different RTL, so only the
+run time and memory compare directly.
 
 ### Timing and hold repair
 
@@ -219,7 +220,7 @@ whose RTL each run read, and fails on a missing report or an unparsed line.
 
 | unit | build | RTL commit | cells | area (µm²) | worst setup slack (ps) | worst hold slack (ps) | hold slack after hold repair (ps) |
 |---|---|---|---|---|---|---|---|
-| rim_top | Small | 6cec47a | 469,182 | 64,486 | 34.0 | 2.6 | 2.6, 0 buffers |
+| rim_top | Small | 723f856 | 470,802 | 64,549 | 145.0 | 2.6 | 2.6, 0 buffers |
 | rim_ras | Small | 4a26940 | 2,000 | 266 | 1,271 | 34.9 | 34.9, 0 buffers |
 | rim_link | Small | 4a26940 | 11,888 | 1,698 | 1,239 | 34.9 | 34.9, 0 buffers |
 | rim_snp | Small | 4a26940 | 32,922 | 4,225 | 1,084 | 40.4 | 40.4, 0 buffers |
@@ -241,9 +242,12 @@ whose RTL each run read, and fails on a missing report or an unparsed line.
 The area includes the register-file macros. Each Small row names the commit
 that was checked out for its run. 4a26940 carries the RTL of 6cec47a, 9dab6fc
 adds the rim_lbuf fix of b01c4cd, and a858369 changes no RTL.
-Later commits have changed rim_trk, rim_link, rim_ras and rim_req and added
-declarations to the common package, so the rim_link, rim_ras, rim_req and
-`rim_top` rows read older RTL of their units than the landed one.
+Later commits have changed rim_trk, rim_link, rim_ras, rim_req and rim_lbuf
+and added declarations to the common package, so the unit rows of rim_link,
+rim_ras, rim_req and rim_lbuf read older RTL than the landed one. The
+`rim_top` row reads 723f856, which differs from the landed RTL only in the
+rim_lbuf handling of an uncorrectable byte mask, the RAM wrapper's 32-row
+mapping, which the Small build does not use, and the removed rim_list.
 
 The Large rows predate the hold repair step. The Large rows of d98b7d8 hold
 for the landed rim_atom, rim_axi_in and rim_snp, whose RTL has not
@@ -268,10 +272,10 @@ rim_trk and `rim_top` runs used hierarchical synthesis.
 | `rim_top` | 1 h 33 min | 5.8 GB | stopped after 17 min of elaboration and 1 h 16 min of synthesis, in the optimization after the generic techmap and before any cell mapping, with its memory still growing |
 
 The `rim_top` row times every path between units. Its worst setup path runs
-over 51 cells from rim_link's state register through rim_order's stream logic
-and the rim_trk entries into a rim_trk response register. Its worst hold path
-runs from a rim_trk select register through one inverter into the read
-address of a rim_trk information macro. `make synth-arrays` finds no inferred
+over 52 cells from a rim_order tracker register (`read_q`) into a rim_trk
+response register (`trk_req_retry`). Its worst hold path runs from a rim_trk
+select register straight into the read address of a rim_trk information
+macro. `make synth-arrays` finds no inferred
 array over the limit in any unit of either build. On the Large build the
 longest check is rim_trk's, at about ten minutes.
 
