@@ -1612,8 +1612,13 @@ synthesized netlist (``1_2_yosys.v``) and on the routed netlist
 
 ``make test-netlist`` builds the unit's own testbench in Verilator around the
 netlist instead of the RTL and runs the unit's full test list, from random
-initial flop values. The testbenches of rim_req, rim_snp, rim_axi_in and
-rim_atom run as one test each, with the seed of their unit run. The combinational cells use the stock ASAP7 models of
+initial flop values. The runner reads the testbench, the test list, the run
+arguments and the pass line from the recipe of the unit's own test target of
+the same build (for example ``test-ras-small``, or ``test-lbuf-small-1`` for a
+unit whose target selects the macro models), so the netlist always runs the
+list that ``make test-unit`` runs. The testbenches of rim_req, rim_snp,
+rim_axi_in and rim_atom run as one test each, with the seed of their unit
+run. The combinational cells use the stock ASAP7 models of
 the flow scripts, and the register-file macros their models in
 ``rtl/common/models``. The flip-flops use the models in
 ``dv/netlist/asap7_flops.v``, which update like the RTL's flops. Verilator

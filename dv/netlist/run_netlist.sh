@@ -3,46 +3,59 @@
 
 set -u -o pipefail
 
-unit=${1:?usage: run_netlist.sh <unit> <flow results folder> [test:seed ...]}
-results=${2:?usage: run_netlist.sh <unit> <flow results folder> [test:seed ...]}
+usage="usage: run_netlist.sh <unit> <flow results folder> [test:seed ...]"
+unit=${1:?${usage}}
+results=${2:?${usage}}
 shift 2
-top=tb_rim_${unit}
 build_root=${NETLIST_BUILD_DIR:-build/netlist}/${unit}
 jobs=${NETLIST_JOBS:-2}
 cells=${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7/verilog/stdcell
 
-# Tests, their fixed seeds, run arguments and pass line, as in the unit runner
-tests=("$@")
-run_args='+TEST=@TEST@ +SEED=@SEED@'
-pass_line='^@TEST@: PASS'
-case "${unit}" in
-  ras)
-    default_tests=(test_ras_reset_values:1 test_ras_registers:2 test_ras_errors:3 test_ras_enable_bits:4
-      test_ras_random:5 test_ras_random:6 test_ras_undefined_codes:7)
-    ;;
-  link)
-    default_tests=(test_link_traffic:1 test_link_credits:2 test_link_errors:3 test_link_control:4
-      test_link_random:5 test_link_random:6 test_link_bad_slot:7 test_link_snoop_drop:8
-      test_link_error_pair:9 test_link_drain_snoops:10 test_link_grant_order:11 test_link_dat_header:12)
-    ;;
-  req | snp)
-    default_tests=(main:1)
-    run_args=''
-    pass_line="^${top}: PASS"
-    ;;
-  axi_in | atom)
-    default_tests=(main:1)
-    run_args='+seed=@SEED@'
-    pass_line="^${top}: PASS"
-    ;;
-  *)
-    echo "FAIL test-netlist: no test list for rim_${unit}"
+# Take the build from the flow's design name, rim_<build>_<unit>
+design=$(basename "$(dirname "${results}")")
+build=${design#rim_}
+build=${build%_"${unit}"}
+if [ "${design}" != "rim_${build}_${unit}" ] || [ ! -f "rtl/cfg/${build}/rim_cfg_pkg.sv" ]; then
+  echo "FAIL test-netlist-${unit} (no build in the results folder ${results})"
+  exit 1
+fi
+
+# Unit test target of the build
+# The RAM wrapper of a unit with macros takes the macro models in the
+# leaf whose name ends in -1, which is the one that matches the netlist.
+leaf=${NETLIST_LEAF:-test-${unit}-${build}}
+if ! make -s -n --no-print-directory "${leaf}" >/dev/null 2>&1; then
+  leaf=${leaf}-1
+fi
+
+# Read the test list, run arguments and pass line from that target's recipe,
+# so the netlist runs the same list as the unit tests
+recipe=$(make -s -n --no-print-directory "${leaf}" 2>/dev/null)
+recipe=${recipe//$'\\\n'/}
+if ! [[ ${recipe} =~ dv/unit/run_unit.sh\ ${leaf}\ ${build}\ ([A-Za-z0-9_]+)\ -- ]]; then
+  echo "FAIL test-netlist-${unit} (no unit test target ${leaf} of the ${build} build)"
+  exit 1
+fi
+top=${BASH_REMATCH[1]}
+setting() {
+  if ! [[ ${recipe} =~ $1=\'([^\']*)\' ]]; then
+    echo "FAIL test-netlist-${unit} (no $1 in the recipe of ${leaf})" >&2
     exit 1
-    ;;
-esac
+  fi
+  echo "${BASH_REMATCH[1]}"
+}
+unit_cases=$(setting UNIT_CASES) || exit 1
+run_args=$(setting UNIT_RUN_ARGS) || exit 1
+pass_line=$(setting UNIT_PASS) || exit 1
+
+# Fill in the unit runner's defaults
+read -r -a default_tests <<<"${unit_cases:-main:1}"
+pass_line=${pass_line:-^${top}: PASS}
+tests=("$@")
 if [ ${#tests[@]} -eq 0 ]; then
   tests=("${default_tests[@]}")
 fi
+echo "test-netlist-${unit}: ${top}, test list of ${leaf} (runs: ${#tests[@]})"
 
 # Cell and macro models
 # Take the stock models of every cell but the flip-flops. Verilator updates
@@ -75,7 +88,7 @@ for stage in 1_2_yosys 6_final; do
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-SPECIFYIGN -Wno-TIMESCALEMOD \
       --timescale 1ns/1ps -j "${jobs}" --x-initial unique \
       --top-module "${top}" -Mdir "${build_dir}" \
-      rtl/cfg/small/rim_cfg_pkg.sv \
+      "rtl/cfg/${build}/rim_cfg_pkg.sv" \
       rtl/common/rim_pkg.sv \
       "${netlist}" \
       "${models[@]}" \
@@ -96,10 +109,16 @@ for stage in 1_2_yosys 6_final; do
     args=${run_args//@TEST@/${test}}
     args=${args//@SEED@/${seed}}
     pattern=${pass_line//@TEST@/${test}}
+
+    # Start every flop from a random value where the unit list does not already
+    case " ${args} " in
+      *" +verilator+rand+reset+"*) ;;
+      *) args+=" +verilator+rand+reset+2 +verilator+seed+${seed}" ;;
+    esac
+
     echo "test-netlist-${unit}: ${stage} ${test} seed ${seed}"
     # shellcheck disable=SC2086
-    timeout 600 "${build_dir}/V${top}" ${args} \
-      "+verilator+rand+reset+2" "+verilator+seed+${seed}" >"${log}" 2>&1
+    timeout 600 "${build_dir}/V${top}" ${args} >"${log}" 2>&1
     status=$?
     if [ "${status}" -eq 0 ] && grep -q -E "${pattern}" "${log}" && ! grep -q "%Error" "${log}"; then
       echo "PASS ${stage} ${test} seed ${seed}"
