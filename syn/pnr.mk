@@ -33,7 +33,11 @@ pnr:
 
 pnr-unit:
 	@mkdir -p $(PNR_DIR) $(PNR_REPORTS)
-	@rm -f $(PNR_REPORTS)/pnr_*.txt
+	@rm -f $(PNR_REPORTS)/pnr_*.txt $(PNR_REPORTS)/rtl_commit.txt
+	@# Record the commit that was read, marked dirty when the RTL had local changes
+	@commit=$$(git rev-parse --short=7 HEAD 2>/dev/null || echo unknown); \
+	  git diff --quiet HEAD -- rtl 2>/dev/null || commit=$$commit-dirty; \
+	  echo $$commit > $(PNR_REPORTS)/rtl_commit.txt
 	@echo "pnr: rim_$(RIM_UNIT), small build, log in $(PNR_RUN).log"
 	@$(PNR_FLOW) finish > $(PNR_RUN).log 2>&1 || { echo "pnr: rim_$(RIM_UNIT) failed"; exit 1; }
 	@$(MAKE) --no-print-directory pnr-check RIM_UNIT=$(RIM_UNIT)

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Layout summary"""
 
+import argparse
 import json
 import re
 import sys
@@ -16,7 +17,7 @@ FLOW_METRICS = {
     "utilization": "finish__design__instance__utilization",
     "drc": "detailedroute__route__drc_errors",
 }
-COLUMNS = ("unit", "cells", "macros", "area (um2)", "utilization", "setup WC (ps)", "hold WC (ps)",
+COLUMNS = ("unit", "RTL commit", "cells", "macros", "area (um2)", "utilization", "setup WC (ps)", "hold WC (ps)",
            "setup BC (ps)", "hold BC (ps)", "unrouted nets", "DRC", "result")
 
 
@@ -61,10 +62,22 @@ def read_summary(path):
     return values
 
 
-def unit_row(root, unit):
-    name = f"rim_small_{unit}"
+def read_commit(path):
+    # Expect one commit name, as make pnr writes it
+    if not path.is_file():
+        raise ReportError(f"missing {path.name}")
+    lines = path.read_text().split()
+    if len(lines) != 1 or not re.fullmatch(r"[0-9a-f]{7,40}(-dirty)?|unknown", lines[0]):
+        raise ReportError(f"unparsed {path.name}: {path.read_text()!r}")
+    return lines[0]
+
+
+def unit_row(root, build, unit):
+    name = f"rim_{build}_{unit}"
+    reports = root / "reports" / "asap7" / name / "base"
     metrics = read_metrics(root / "logs" / "asap7" / name / "base")
-    summary = read_summary(root / "reports" / "asap7" / name / "base" / "pnr_summary.txt")
+    summary = read_summary(reports / "pnr_summary.txt")
+    commit = read_commit(reports / "rtl_commit.txt")
 
     # Name every criterion that the run misses
     misses = [key.removesuffix("_ps") for key in SLACK_KEYS if summary[key] < 0]
@@ -73,7 +86,7 @@ def unit_row(root, unit):
     if metrics["drc"] > 0:
         misses.append("DRC")
     result = "pass" if not misses else "miss: " + ", ".join(misses)
-    row = [f"rim_{unit}", f"{metrics['cells']:,.0f}", f"{metrics['macros']:.0f}",
+    row = [f"rim_{unit}", commit, f"{metrics['cells']:,.0f}", f"{metrics['macros']:.0f}",
            f"{metrics['area']:,.0f}", f"{metrics['utilization'] * 100:.0f}%"]
     row += [f"{summary[key]:,.1f}" for key in SLACK_KEYS]
     row += [f"{summary['unrouted_nets']:.0f}", f"{metrics['drc']:.0f}", result]
@@ -81,16 +94,17 @@ def unit_row(root, unit):
 
 
 def main():
-    if len(sys.argv) < 3:
-        print("usage: pnr_summary.py <layout folder> <unit> ...", file=sys.stderr)
-        return 2
-    root = Path(sys.argv[1])
+    parser = argparse.ArgumentParser(description="Print the layout table of make pnr")
+    parser.add_argument("--build", default="small", help="build of the runs")
+    parser.add_argument("root", type=Path, help="layout folder")
+    parser.add_argument("units", nargs="+", help="unit names without the rim_ prefix")
+    args = parser.parse_args()
     rows = []
     failed = False
-    for unit in sys.argv[2:]:
-        print(f"pnr_summary: reading rim_{unit}")
+    for unit in args.units:
+        print(f"pnr_summary: reading rim_{unit}, {args.build} build")
         try:
-            row, passed = unit_row(root, unit)
+            row, passed = unit_row(args.root, args.build, unit)
         except ReportError as error:
             row, passed = [f"rim_{unit}"] + [""] * (len(COLUMNS) - 2) + [f"error: {error}"], False
         rows.append(row)
