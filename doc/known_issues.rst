@@ -155,10 +155,7 @@ Missed or unmeasured targets
   macro, so the wrapper must first map a smaller macro. No unit of the Large
   build has been laid out.
 * ``make test-netlist`` and ``make test-netlist-reset`` fail for every unit
-  without a routed netlist, which is every unit but rim_ras. The rim_ras
-  layout and netlist runs read the RTL before the parked count registers, and
-  the netlist runner's copy of the rim_ras test list does not hold
-  test_ras_parked.
+  without a routed netlist, which is every unit but rim_ras.
 * ``make test-netlist-top`` has not run on the synthesized Small rim_top,
   because its Verilator build did not finish in the time it was given (see
   :doc:`verification`). So no top-level test has passed on a netlist yet.

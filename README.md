@@ -319,18 +319,19 @@ metrics. A run passes with every net routed, no DRC violation left by the
 detailed router, and no negative setup or hold slack at either corner. The
 script fails on a missing report, an unparsed line or a miss.
 
-| unit | size | cells | area (µm²) | utilization | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) | unrouted nets | DRC | make target |
-|---|---|---|---|---|---|---|---|---|---|---|---|
-| rim_link | Small | stopped in detailed routing | | | | | | | | | `make pnr PNR_UNITS=link` |
-| rim_ras | Small | 2,814 | 312 | 47% | 1,007.4 | 55.5 | 1,365.6 | 35.3 | 0 | 0 | `make pnr PNR_UNITS=ras` |
+| unit | size | RTL commit | cells | area (µm²) | utilization | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) | unrouted nets | DRC | make target |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| rim_ras | Small | 723f856 | 2,812 | 318 | 48% | 994.6 | 51.9 | 1,358.6 | 38.7 | 0 | 0 | `make pnr PNR_UNITS=ras` |
+| rim_link | Small | 6cec47a | stopped in detailed routing | | | | | | | | | `make pnr PNR_UNITS=link` |
 
-Both runs read the RTL of 6cec47a, which for rim_link is before it drove
-`link_reset` from a register of its own. The cell count includes tap, tie, clock and repair buffer cells and leaves out the
-filler cells. rim_link is laid out at 22% core utilization, so that its
-3,402 pins fit on the die edge, and every other unit at 40%.
+`syn/pnr_summary.py` prints each row with the commit whose RTL the run read,
+which `make pnr` records. The cell count includes tap, tie, clock and repair
+buffer cells and leaves out the filler cells. rim_link is laid out at 22%
+core utilization, so that its 3,402 pins fit on the die edge, and every other
+unit at 40%.
 
-rim_link now meets hold after clock tree synthesis without a single hold
-buffer. Its clock tree has four buffer levels and reaches the registers of
+On the RTL of 6cec47a, rim_link met hold after clock tree synthesis without
+a single hold buffer. Its clock tree has four buffer levels and reaches the registers of
 its worst setup path 195 and 228 ps after the port at the slow corner. The
 flow's global route report (`5_global_route.rpt` in `build/pnr/reports`)
 gives those delays and the slacks below, timed with the global routes'
@@ -359,22 +360,22 @@ below the others. No register-file macro has been laid out.
 | rim_lbuf | 66,811 | 11 |
 
 The netlist tests run on the units that `make pnr` laid out, on both the
-synthesized netlist and the routed one. A target fails when either netlist is
-missing, so both targets fail for every unit below but rim_ras, and for
-those the table gives the results on the synthesized netlist. `make test-netlist` runs the unit's own
-testbench and test list in Verilator, with the ASAP7 cell models and the
-macro models in `rtl/common/models`. `make test-netlist-reset` starts from
-unknown flops in Icarus and checks that every control output is known after
-the reset.
+synthesized netlist and the routed one, and a target fails when either
+netlist is missing. `make test-netlist` runs the unit's own testbench in
+Verilator with the test list of the unit's own test target, with the ASAP7
+cell models and the macro models in `rtl/common/models`.
+`make test-netlist-reset` starts from unknown flops in Icarus and checks that
+every control output is known after the reset. The rows without a routed
+netlist come from earlier runs on the synthesized netlist alone.
 
-| unit | `make test-netlist` | `make test-netlist-reset` |
-|---|---|---|
-| rim_link | 12 of 12 pass | passes |
-| rim_axi_in | 1 of 1 passes | passes |
-| rim_req | 1 of 1 passes | passes |
-| rim_atom | 1 of 1 passes | passes |
-| rim_snp | 1 of 1 passes | passes |
-| rim_ras | 7 of 7 pass on each netlist | passes on each netlist |
+| unit | netlists | RTL commit | `make test-netlist` | `make test-netlist-reset` |
+|---|---|---|---|---|
+| rim_ras | synthesized and routed | 723f856 | 8 of 8 pass on each netlist | passes on each netlist |
+| rim_link | synthesized | before 723f856 | 12 of 12 pass | passes |
+| rim_axi_in | synthesized | before 723f856 | 1 of 1 passes | passes |
+| rim_req | synthesized | before 723f856 | 1 of 1 passes | passes |
+| rim_atom | synthesized | before 723f856 | 1 of 1 passes | passes |
+| rim_snp | synthesized | before 723f856 | 1 of 1 passes | passes |
 
 The whole bridge is too large to lay out, so its netlist tests run on the
 synthesized Small `rim_top` that `make synth SYNTH_BUILDS=small
