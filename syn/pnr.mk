@@ -28,7 +28,7 @@ pnr:
 	for unit in $(PNR_UNITS); do \
 	  $(MAKE) --no-print-directory pnr-unit RIM_UNIT=$$unit || failed=1; \
 	done; \
-	python3 syn/pnr_summary.py $(PNR_DIR) $(PNR_UNITS) || failed=1; \
+	python3 syn/pnr_summary.py $(PNR_DIR) small $(PNR_UNITS) || failed=1; \
 	[ $$failed -eq 0 ]
 
 pnr-unit:

@@ -95,8 +95,8 @@ def unit_row(root, build, unit):
 
 def main():
     parser = argparse.ArgumentParser(description="Print the layout table of make pnr")
-    parser.add_argument("--build", default="small", help="build of the runs")
     parser.add_argument("root", type=Path, help="layout folder")
+    parser.add_argument("build", help="build of the runs (small, large or reduced)")
     parser.add_argument("units", nargs="+", help="unit names without the rim_ prefix")
     args = parser.parse_args()
     rows = []
