@@ -9,6 +9,15 @@ top=tb_rim_${unit}_reset
 build_dir=${NETLIST_BUILD_DIR:-build/netlist}/${unit}_reset
 cells=${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7/verilog/stdcell
 
+# Take the build from the flow's design name, rim_<build>_<unit>
+design=$(basename "$(dirname "${results}")")
+build=${design#rim_}
+build=${build%_"${unit}"}
+if [ "${design}" != "rim_${build}_${unit}" ] || [ ! -f "rtl/cfg/${build}/rim_cfg_pkg.sv" ]; then
+  echo "FAIL test-netlist-reset-${unit} (no build in the results folder ${results})"
+  exit 1
+fi
+
 if [ ! -f "dv/netlist/${top}.sv" ]; then
   echo "FAIL test-netlist-reset: no reset testbench for rim_${unit}"
   exit 1
@@ -29,7 +38,7 @@ for stage in 1_2_yosys 6_final; do
   # nets of their timing checks, so the specify blocks must be compiled in.
   echo "test-netlist-reset-${unit}: building ${top} on ${netlist}"
   if ! iverilog -g2012 -gspecify -o "${build_dir}/${stage}.vvp" -s "${top}" \
-      rtl/cfg/small/rim_cfg_pkg.sv rtl/common/rim_pkg.sv "${netlist}" \
+      "rtl/cfg/${build}/rim_cfg_pkg.sv" rtl/common/rim_pkg.sv "${netlist}" \
       "${cells}"/asap7sc7p5t_*RVT*.v "${cells}/empty.v" rtl/common/models/*.sv \
       "dv/netlist/${top}.sv" >"${build_dir}/${stage}_build.log" 2>&1; then
     grep -m 20 -i "error" "${build_dir}/${stage}_build.log"
