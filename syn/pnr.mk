@@ -5,8 +5,8 @@ PNR_CORES ?= 2
 PNR_DIR := $(BUILD_DIR)/pnr
 
 # Lower the utilization of a unit whose pins do not fit on the die edge. At
-# the shared 40% the die of rim_link holds 2,624 pin positions for its 3,344
-# pins, so its die is grown until the edge is long enough.
+# the shared 40% the die edge of rim_link is too short for its 3,402 pins, so
+# its die is grown until the edge is long enough.
 PNR_UTILIZATION_link := 22
 
 PNR_FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
