@@ -1606,9 +1606,12 @@ Netlist tests
 -------------
 
 The netlist tests run after ``make pnr`` on the units that it laid out, which
-``NETLIST_UNITS`` selects (default ``ras link``). Each one runs twice, on the
+``NETLIST_UNITS`` selects (default ``ras link``), in the build that
+``PNR_BUILD`` selects (default ``small``). Each one runs twice, on the
 synthesized netlist (``1_2_yosys.v``) and on the routed netlist
-(``6_final.v``) of the Small build, both taken from ``build/pnr``.
+(``6_final.v``), both taken from ``build/pnr``. The runners take the build's
+configuration package from the run's design name, for example
+``rim_reduced_lbuf_bank``.
 
 ``make test-netlist`` builds the unit's own testbench in Verilator around the
 netlist instead of the RTL and runs the unit's full test list, from random
@@ -1618,7 +1621,11 @@ the same build (for example ``test-ras-small``, or ``test-lbuf-small-1`` for a
 unit whose target selects the macro models), so the netlist always runs the
 list that ``make test-unit`` runs. The testbenches of rim_req, rim_snp,
 rim_axi_in and rim_atom run as one test each, with the seed of their unit
-run. The combinational cells use the stock ASAP7 models of
+run. A unit with no test target of that build has no netlist test, and the
+runner fails for it. This holds for rim_lbuf_bank, which is laid out on its
+own in the reduced build and has no testbench of its own. The rim_lbuf
+testbench flips stored bits through the hierarchy of the RAM wrapper, which a
+flat netlist does not keep, so it cannot build around a netlist either. The combinational cells use the stock ASAP7 models of
 the flow scripts, and the register-file macros their models in
 ``rtl/common/models``. The flip-flops use the models in
 ``dv/netlist/asap7_flops.v``, which update like the RTL's flops. Verilator
@@ -1634,8 +1641,9 @@ output sample. It holds the reset for eight cycles with every input at its
 idle value. For the 32 cycles after the release, every control output must be
 known. The control outputs are every valid, ready and credit, the link
 request, the interrupt, the link state and the valid bit of every message
-output. In rim_ras every output is checked. The testbenches are
-``dv/netlist/tb_rim_<unit>_reset.sv``.
+output. In rim_ras every output is checked. In rim_lbuf_bank the fill count
+and the error flags of the ECC result are checked as well. The testbenches
+are ``dv/netlist/tb_rim_<unit>_reset.sv``.
 
 Top-level netlist tests
 ~~~~~~~~~~~~~~~~~~~~~~~
