@@ -90,6 +90,7 @@ for stage in 1_2_yosys 6_final; do
       --top-module "${top}" -Mdir "${build_dir}" \
       "rtl/cfg/${build}/rim_cfg_pkg.sv" \
       rtl/common/rim_pkg.sv \
+      rtl/lbuf/rim_lbuf_pkg.sv \
       "${netlist}" \
       "${models[@]}" \
       dv/unit/common/rim_common_tb_pkg.sv \
