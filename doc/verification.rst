@@ -20,16 +20,20 @@ You run every check from the repository root.
      - What it runs
    * - ``make lint``
      - Verilator ``-Wall`` on the design alone and with its checkers, and
-       slang, on both builds
+       slang, on the three builds
    * - ``make test``
-     - the top-level tests of both builds and the unit tests, each built
-       with coverage. ``make -j4 test`` runs four targets side by side.
+     - the top-level tests of the Large and Small builds and the unit tests,
+       each built with coverage. ``make -j4 test`` runs four targets side by side.
    * - ``make test-unit``
      - the unit tests only
    * - ``make test-top-large``, ``make test-top-small``
      - the top-level test list of one build
+   * - ``make test-reduced``
+     - the reduced build's top-level list (``make test-top-reduced``), the
+       RAM wrapper test and the line buffer test with and without the macro
+       models, outside CI (see `Reduced build`_)
    * - ``make elab``
-     - Yosys with ``read_slang`` on both builds, which fails on any latch,
+     - Yosys with ``read_slang`` on the three builds, which fails on any latch,
        combinational loop, undriven or multiply driven net
    * - ``make coverage``
      - the coverage report of the data that the last ``make test`` left,
@@ -67,7 +71,8 @@ Unit testbenches
    * - ``test-common``
      - SECDED against an independent encoder (every single-bit error, all
        double-bit errors of a sample), FIFO, both arbiters, the reset
-       synchronizer, the RAM wrapper in both modes, the linked lists
+       synchronizer and the RAM wrapper in both modes with every macro it
+       maps
    * - ``test-axi_in``
      - burst splitting, strobe merge, protocol checks, held reads, and write,
        read and atomic bursts cut by a link reset, against a model of AXI
@@ -589,6 +594,59 @@ that AR, and an AR of stream 7 and ID 1 to the same line as the second is
 split at once. The third read must send its ReadOnce first and be answered
 before the held read sends its own, and both must return the line as it was.
 The test runs in both builds.
+
+Reduced build
+-------------
+
+The reduced build is checked outside CI by ``make test-reduced``, apart from
+its lint and elaboration, which run in ``make lint`` and ``make elab`` with
+the other two builds and add about 30 s and 50 s to them. The target runs
+three parts, which took 41 minutes on the shared machine, most of it in the
+Verilator build of the top-level testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Part
+     - Contents
+   * - ``make test-top-reduced``
+     - every test of ``dv/cases/top_tests.txt`` whose build column names
+       ``reduced``, at its Small seed
+   * - ``test-common-ram``
+     - the RAM wrapper test, whose 32-row arrays of 672, 46 and 45 bits go
+       through the ``fakeregfile_32x46`` models
+   * - ``test-lbuf-reduced-0``, ``test-lbuf-reduced-1``
+     - the line buffer testbench with the reduced package, without and with
+       the macro models, so that its ECC injections flip bits in the 46-bit
+       macro columns
+
+The top-level testbench takes its tracker, stream and record counts from the
+package, so most tests run unchanged. 21 tests of the Small list drive
+streams 8 to 15, which the reduced build refuses with SLVERR as it must, and
+they are therefore left out of its list, as the Large-only tests are left out
+of the Small list. test_read_latency reads on the upper half of the streams
+when a build has fewer than 16, so it runs in the reduced build too.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 20 35
+
+   * - Run
+     - Result
+     - Command
+   * - top-level tests of the reduced list
+     - 60 of 60 pass
+     - ``make test-top-reduced``
+   * - RAM wrapper, eight arrays
+     - passes
+     - ``make test-common-ram``
+   * - line buffer, reduced package, without and with the macro models
+     - both pass
+     - ``make test-lbuf-reduced-0 test-lbuf-reduced-1``
+   * - one stream of 4 KB ordered full-line writes (test_throughput_ordered)
+     - 0.214 lines per cycle, no target
+     - ``make test-top-reduced``
 
 Coverage
 --------
@@ -1387,8 +1445,7 @@ and the proof covers every value. The environment passes the tag value at most
 once between resets, and the harness follows that item from its entry to its
 exit with a small counter. A data path that never looks at its data is proved
 with one data bit, because the tagged item is then the only one that carries
-its value. The order proofs follow two tagged trackers, and the list proof two
-tagged nodes, which covers every pair.
+its value. The order proofs follow two tagged trackers, which covers every pair.
 
 The proofs decide wherever the engines allow. ``abc pdr`` finds its own
 invariants. The ``smtbmc`` k-induction proofs add invariants of their own, which
@@ -1420,13 +1477,6 @@ Results
        live flag following the kills, and no other entry holds the tag value
      - ``abc pdr``, proved
      - 1 s to 3 s
-   * - ``list_nodes4``
-     - ``rim_list``, 4 nodes, 2 lists
-     - a tagged node is listed exactly while the pushes, pops and removes say
-       so, its list is not empty, it is shown only at the head of its own list,
-       and a later node never reaches the head before an earlier one
-     - ``smtbmc yices``, k-induction, proved at depth 3
-     - 27 s
    * - ``trk_alloc``
      - ``rim_trk_alloc``, 4 trackers
      - no tracker is allocated while in service or parked, the read and write
@@ -1489,10 +1539,6 @@ Assumptions
    * - ``lbuf_queue_*``
      - a push into a full queue comes only in a cycle that pops it, as the line
        buffer guarantees
-   * - ``list_nodes4``
-     - none beyond the choice of two distinct tagged nodes. A push of a listed
-       node, a pop of an empty list and a remove of an unlisted node are left
-       free, because the list ignores them
    * - ``trk_alloc``
      - only a tracker in service asks to be freed, ``read_in`` gives the class
        of every tracker in service, and only a parked tracker is unparked
@@ -1538,10 +1584,6 @@ change with it.
    * - ``lbuf_queue_*``
      - every port of ``rim_lbuf_queue``
      - none
-   * - ``list_nodes4``
-     - every port of ``rim_list``
-     - ``list_valid_q``, ``list_head_q``, ``list_tail_q``, ``node_listed_q``,
-       ``node_next_q``, ``node_prev_q``
    * - ``trk_alloc``
      - every port of ``rim_trk_alloc``
      - none
@@ -1585,9 +1627,6 @@ a solver, so the checkers follow every item instead.
    * - ``rim_lbuf_queue_checker``
      - each occupied entry holds the item pushed into it, from a shadow of the
        queue
-   * - ``rim_list_checker``
-     - membership and lengths (already present), and no member of a list is
-       older than its head, from a sequence number per push
    * - ``rim_trk_checker``
      - allocation of free trackers only and the class limits (already
        present), free grants only on request and within ``NumTrackers``
