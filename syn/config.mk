@@ -55,3 +55,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan for a later layout run
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
+
+# Repair hold to 20 ps of slack after clock tree synthesis and global routing.
+# A repair to zero leaves register-file macro pins, whose models give every
+# input a 50 ps hold time, within a few ps of the limit. The global routes
+# that follow the repair then took 4 ps more from a rim_atom operand pin.
+export HOLD_SLACK_MARGIN = 20
