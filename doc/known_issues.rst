@@ -133,28 +133,37 @@ Missed or unmeasured targets
   input a fixed 50 ps hold time at both corners. A flat Small rim_top missed
   hold on such a path. The hold repair of ``make synth`` found no violation
   in any netlist measured since, so it has not been seen closing such a miss
-  on a full netlist, and no layout of a unit with a macro has been run.
+  on a full netlist. In the rim_atom layout a repair to zero slack left an
+  operand macro pin 3.7 ps short at the fast corner after global routing.
+  Layout now repairs hold to a 20 ps margin, which no routed run has used
+  yet.
 * The last full ``make coverage`` hit 166 of the 167 cover points. It missed
   ``logged_parked``, whose cover module watched the unit error ports while
   ``ERR_PARKED`` now comes from rim_ras itself. The point has moved to
   ``rim_ras_cover``, where ``make test-ras`` hits it, and the full figure has
   not been measured since.
-* ``make pnr`` closes rim_ras only. The port delays of the SDC are now
-  timed from the clock at a register of the unit, and rim_link,
-  which missed hold by 97 ps when they were timed from the clock port, now
-  meets hold after clock tree synthesis with no hold buffer. Its detailed
-  routing was stopped in the first pass, at the rate of about two hours per
-  pass on the loaded machine, so it has no routed figures.
-* rim_axi_in, rim_req, rim_atom and rim_snp (23,000 to 33,000 cells) have
-  been synthesized by ``make pnr`` but not placed and routed, so no
-  register-file macro has been laid out.
+* ``make pnr`` closes rim_ras only. The detailed routing of rim_link on
+  723f856 was killed by the out-of-memory killer in its second pass, when
+  the machine ran out of memory. It resumes at detailed routing with
+  ``make pnr PNR_UNITS=link``. After global routing it meets setup by
+  827.3 ps and hold by 25.1 ps.
+* rim_atom, the first unit with register-file macros to be placed, was in
+  detailed routing at the time of this list, with a hold slack of -3.7 ps
+  after global routing from the repair to zero slack described above. It has
+  not been run again with the 20 ps margin.
+* rim_axi_in, rim_req and rim_snp (23,000 to 33,000 cells) and the reduced
+  rim_order (31,417 cells) have been synthesized but not placed and routed.
 * rim_lbuf is too large to lay out whole in any build. In the reduced build
   it has 69,379 cells after synthesis, because its fill, write-back, snoop
   and W piece queues hold whole lines and keep their depths in every build.
   Its bank, rim_lbuf_bank, holds the register-file macros and has 40,667
   cells in the reduced build, above the 35,000 cells that one layout run
-  takes within its memory and time. Neither has been laid out yet. No unit
-  of the Large build has been laid out.
+  takes within its memory and time. Neither has been laid out yet. The
+  rim_lbuf testbench flips stored bits through the RAM wrapper's hierarchy,
+  which a flat netlist does not keep, so ``make test-netlist`` cannot build
+  it around a rim_lbuf netlist, and rim_lbuf_bank has no testbench of its
+  own. Only ``make test-netlist-reset`` runs on the line buffer netlists. No
+  unit of the Large build has been laid out.
 * The reduced build's top-level list leaves out the 21 tests of the Small
   list that drive streams 8 to 15, because the reduced build has 8 streams.
   Those behaviours are covered in the Small build only.

@@ -349,48 +349,46 @@ metrics. A run passes with every net routed, no DRC violation left by the
 detailed router, and no negative setup or hold slack at either corner. The
 script fails on a missing report, an unparsed line or a miss.
 
-| unit | size | RTL commit | cells | area (µm²) | utilization | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) | unrouted nets | DRC | make target |
+| unit | build | RTL commit | cells | area (µm²) | utilization | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) | unrouted nets | DRC | make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | rim_ras | Small | 723f856 | 2,812 | 318 | 48% | 994.6 | 51.9 | 1,358.6 | 38.7 | 0 | 0 | `make pnr PNR_UNITS=ras` |
-| rim_link | Small | 6cec47a | stopped in detailed routing | | | | | | | | | `make pnr PNR_UNITS=link` |
 
 `syn/pnr_summary.py` prints each row with the commit whose RTL the run read,
 which `make pnr` records. The cell count includes tap, tie, clock and repair
 buffer cells and leaves out the filler cells. rim_link is laid out at 22%
 core utilization, so that its 3,402 pins fit on the die edge, and every other
-unit at 40%.
+unit at 40%. The runs in these tables used three cores (`PNR_CORES=3`).
 
-On the RTL of 6cec47a, rim_link met hold after clock tree synthesis without
-a single hold buffer. Its clock tree has four buffer levels and reaches the registers of
-its worst setup path 195 and 228 ps after the port at the slow corner. The
-flow's global route report (`5_global_route.rpt` in `build/pnr/reports`)
-gives those delays and the slacks below, timed with the global routes'
-estimated parasitics. Detailed routing was stopped at a tenth of its first
-pass after 11 minutes, a rate at which the pass alone would take about two
-hours on the loaded machine.
+Hold is repaired to a margin of 20 ps after clock tree synthesis and after
+global routing (`HOLD_SLACK_MARGIN` in `syn/config.mk`). The fakeregfile
+models give every input pin a 50 ps hold time, and a repair to zero slack
+left a rim_atom operand pin 3.7 ps short at the fast corner once the global
+routes were laid again after the repair. The rim_ras and rim_atom runs
+predate the margin.
 
-| unit | stage | cells | area (µm²) | utilization | setup WC (ps) | hold WC (ps) | hold BC (ps) | hold buffers | make target |
-|---|---|---|---|---|---|---|---|---|---|
-| rim_link | after global routing | 15,397 | 1,953 | 25% | 871.5 | 63.6 | 23.7 | 0 | `make pnr PNR_UNITS=link` |
+The other runs have no routed figures yet. The table gives where each one
+stands and its figures after global routing, timed with the global routes'
+estimated parasitics and the propagated clock.
 
-The other units have not been laid out. rim_axi_in, rim_req, rim_atom and
-rim_snp are each under 35,000 cells at the Small size, and `make pnr` has
-synthesized them but not yet placed and routed them. rim_lbuf, rim_order,
-rim_trk and rim_rd are too large to lay out whole within the machine's memory
-at the Small size, so they are laid out in the reduced build
-(`make pnr PNR_BUILD=reduced PNR_UNITS=order`). rim_lbuf stays too large in
-every build, and its register-file macros are laid out with its bank
-(`PNR_UNITS=lbuf_bank`). The synthesis section gives the reduced sizes, the
-synthesis table above the Small sizes of rim_order, rim_trk and rim_rd, and
-the table below the others. No register-file macro has been laid out.
+| unit | build | RTL commit | cells after synthesis | register-file macros | setup WC after global routing (ps) | worst hold after global routing (ps) | where the run stands |
+|---|---|---|---|---|---|---|---|
+| rim_link | Small | 723f856 | 11,955 | 0 | 827.3 | 25.1 | detailed routing was killed by the out-of-memory killer in its second pass, when the machine ran out of memory |
+| rim_atom | Small | 8257d90, the RTL of 723f856 | 31,231 | 5 | 677.5 | -3.7 | in detailed routing |
+| rim_lbuf_bank | reduced | | 40,667 | 15 | | | not started |
+| rim_order | reduced | | 31,417 | 0 | | | not started |
+| rim_axi_in | Small | | 22,993 | 0 | | | not started |
+| rim_req | Small | | 31,147 | 0 | | | not started |
+| rim_snp | Small | | 32,922 | 0 | | | not started |
 
-| unit | cells after synthesis by `make pnr` | register-file macros |
-|---|---|---|
-| rim_axi_in | 22,993 | 0 |
-| rim_req | 31,147 | 0 |
-| rim_atom | 31,231 | 5 |
-| rim_snp | 32,922 | 0 |
-| rim_lbuf | 66,811 | 11 |
+`make pnr PNR_UNITS=link` resumes rim_link at detailed routing, because the
+flow keeps the results of the steps before it. Its detailed routing took 6.6
+GB and rim_atom's takes 10 GB, so a run needs that much memory free beside
+everything else on the machine. rim_lbuf, rim_order, rim_trk and rim_rd are
+too large to lay out whole at the Small size, so they are laid out in the
+reduced build (`make pnr PNR_BUILD=reduced PNR_UNITS=order`). rim_lbuf stays
+too large in every build, and its register-file macros are laid out with its
+bank (`PNR_UNITS=lbuf_bank`). The synthesis section gives the reduced sizes
+and the Small sizes of rim_order, rim_trk and rim_rd.
 
 The netlist tests run on the units that `make pnr` laid out, on both the
 synthesized netlist and the routed one, and a target fails when either
