@@ -147,10 +147,10 @@ Missed or unmeasured targets
   the machine ran out of memory. It resumes at detailed routing with
   ``make pnr PNR_UNITS=link``. After global routing it meets setup by
   827.3 ps and hold by 25.1 ps.
-* rim_atom, the first unit with register-file macros to be placed, was in
-  detailed routing at the time of this list, with a hold slack of -3.7 ps
-  after global routing from the repair to zero slack described above. It has
-  not been run again with the 20 ps margin.
+* rim_atom, the first unit with register-file macros to be placed, has no
+  routed figures yet. After global routing it had a hold slack of -3.7 ps,
+  from the repair to zero slack described above, and it has not been run
+  again with the 20 ps margin.
 * rim_axi_in, rim_req and rim_snp (23,000 to 33,000 cells) and the reduced
   rim_order (31,417 cells) have been synthesized but not placed and routed.
 * rim_lbuf is too large to lay out whole in any build. In the reduced build

@@ -373,7 +373,7 @@ estimated parasitics and the propagated clock.
 | unit | build | RTL commit | cells after synthesis | register-file macros | setup WC after global routing (ps) | worst hold after global routing (ps) | where the run stands |
 |---|---|---|---|---|---|---|---|
 | rim_link | Small | 723f856 | 11,955 | 0 | 827.3 | 25.1 | detailed routing was killed by the out-of-memory killer in its second pass, when the machine ran out of memory |
-| rim_atom | Small | 8257d90, the RTL of 723f856 | 31,231 | 5 | 677.5 | -3.7 | in detailed routing |
+| rim_atom | Small | 8257d90, the RTL of 723f856 | 31,231 | 5 | 677.5 | -3.7 | detailed routing not finished |
 | rim_lbuf_bank | reduced | | 40,667 | 15 | | | not started |
 | rim_order | reduced | | 31,417 | 0 | | | not started |
 | rim_axi_in | Small | | 22,993 | 0 | | | not started |
