@@ -116,42 +116,46 @@ Missed or unmeasured targets
   input a fixed 50 ps hold time at both corners. A flat Small rim_top missed
   hold on such a path. The hold repair of ``make synth`` found no violation
   in any netlist measured since, so it has not been seen closing such a miss
-  on a full netlist, and no layout of a unit with a macro has been run.
-* The last full ``make coverage`` hit 166 of the 167 cover points. It missed
-  ``logged_parked``, whose cover module watched the unit error ports while
-  ``ERR_PARKED`` now comes from rim_ras itself. The point has moved to
-  ``rim_ras_cover``, where ``make test-ras`` hits it, and the full figure has
-  not been measured since.
-* ``make pnr`` closes rim_ras only. The port delays of the SDC are now
-  timed from the clock at a register of the unit, and rim_link,
-  which missed hold by 97 ps when they were timed from the clock port, now
-  meets hold after clock tree synthesis with no hold buffer. Its detailed
-  routing was stopped in the first pass, at the rate of about two hours per
-  pass on the loaded machine, so it has no routed figures.
-* rim_axi_in, rim_req, rim_atom and rim_snp (23,000 to 33,000 cells) have
-  been synthesized by ``make pnr`` but not placed and routed, so no
-  register-file macro has been laid out.
-* Of the units that are too large at the Small size, only rim_order comes
-  below the 35,000 cells that one layout run takes within its memory and
-  time in the reduced build. rim_lbuf, rim_rd and rim_trk stay above it, and
-  the README gives their reduced sizes. rim_lbuf and rim_rd are held up by
-  line-wide queues and registers that keep their size in every build.
-  rim_trk is mostly per-tracker logic and shrinks with fewer trackers, but
-  the RAM wrapper maps no array of fewer than 32 rows to a macro, so no
-  build has fewer than 32 trackers. The
-  line buffer's macros are laid out with rim_lbuf_bank, at 40,667 cells.
-  None of the reduced units has been laid out yet. No unit of the Large
-  build has been laid out.
+  on a full netlist. In the rim_atom layout a repair to zero slack left an
+  operand macro pin 3.7 ps short at the fast corner after global routing.
+  Layout now repairs hold to a 20 ps margin, which no routed run has used
+  yet.
+* ``make pnr`` closes rim_ras only. The detailed routing of rim_link on
+  723f856 was killed by the out-of-memory killer in its second pass, when
+  the machine ran out of memory. It resumes at detailed routing with
+  ``make pnr PNR_UNITS=link``. After global routing it meets setup by
+  827.3 ps and hold by 25.1 ps.
+* rim_atom, the first unit with register-file macros to be placed, has no
+  routed figures yet. After global routing it had a hold slack of -3.7 ps,
+  from the repair to zero slack described above. Its detailed routing was
+  stopped in its fourth pass with 421 violations left, when the time for the
+  run was up, and it has not been run again with the 20 ps margin.
+* rim_axi_in, rim_req and rim_snp (23,000 to 33,000 cells) and the reduced
+  rim_order (31,417 cells) have been synthesized but not placed and routed.
+* rim_lbuf is too large to lay out whole in any build. In the reduced build
+  it has 69,379 cells after synthesis, because its fill, write-back, snoop
+  and W piece queues hold whole lines and keep their depths in every build.
+  Its bank, rim_lbuf_bank, holds the register-file macros and has 40,667
+  cells in the reduced build, above the 35,000 cells that one layout run
+  takes within its memory and time. Neither has been laid out yet. The
+  rim_lbuf testbench flips stored bits through the RAM wrapper's hierarchy,
+  which a flat netlist does not keep, so ``make test-netlist`` cannot build
+  it around a rim_lbuf netlist, and rim_lbuf_bank has no testbench of its
+  own. Only ``make test-netlist-reset`` runs on the line buffer netlists. No
+  unit of the Large build has been laid out.
+* rim_rd and rim_trk are too large to lay out in the reduced build too
+  (53,022 and 49,701 cells). rim_rd is held up by line-wide queues and
+  registers that keep their size in every build. rim_trk is mostly
+  per-tracker logic and shrinks with fewer trackers, but the RAM wrapper maps
+  no array of fewer than 32 rows to a macro, so no build has fewer than 32
+  trackers.
 * The reduced build's top-level list leaves out the 21 tests of the Small
   list that drive streams 8 to 15, because the reduced build has 8 streams.
   Those behaviours are covered in the Small build only.
 * The testbenches name the build Large or Small from ``IsLarge`` alone, so
   the logs of the reduced build call it the Small build.
 * ``make test-netlist`` and ``make test-netlist-reset`` fail for every unit
-  without a routed netlist, which is every unit but rim_ras. The rim_ras
-  layout and netlist runs read the RTL before the parked count registers, and
-  the netlist runner's copy of the rim_ras test list does not hold
-  test_ras_parked.
+  without a routed netlist, which is every unit but rim_ras.
 * The top-level netlist tests have run only on the synthesized Small
   rim_top. ``make test-netlist-top`` runs the four tests of its list, and
   the other Small tests have run once on the same build, with the four

@@ -6,8 +6,8 @@ PNR_CORES ?= 2
 PNR_DIR := $(BUILD_DIR)/pnr
 
 # Lower the utilization of a unit whose pins do not fit on the die edge. At
-# the shared 40% the die of rim_link holds 2,624 pin positions for its 3,344
-# pins, so its die is grown until the edge is long enough.
+# the shared 40% the die edge of rim_link is too short for its 3,402 pins, so
+# its die is grown until the edge is long enough.
 PNR_UTILIZATION_link := 22
 
 PNR_FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
@@ -34,7 +34,11 @@ pnr:
 
 pnr-unit:
 	@mkdir -p $(PNR_DIR) $(PNR_REPORTS)
-	@rm -f $(PNR_REPORTS)/pnr_*.txt
+	@rm -f $(PNR_REPORTS)/pnr_*.txt $(PNR_REPORTS)/rtl_commit.txt
+	@# Record the commit that was read, marked dirty when the RTL had local changes
+	@commit=$$(git rev-parse --short=7 HEAD 2>/dev/null || echo unknown); \
+	  git diff --quiet HEAD -- rtl 2>/dev/null || commit=$$commit-dirty; \
+	  echo $$commit > $(PNR_REPORTS)/rtl_commit.txt
 	@echo "pnr: rim_$(RIM_UNIT), $(PNR_BUILD) build, log in $(PNR_RUN).log"
 	@$(PNR_FLOW) finish > $(PNR_RUN).log 2>&1 || { echo "pnr: rim_$(RIM_UNIT) failed"; exit 1; }
 	@$(MAKE) --no-print-directory pnr-check RIM_UNIT=$(RIM_UNIT)
@@ -52,11 +56,11 @@ pnr-check:
 # Unit testbench against the synthesized and routed netlists in Verilator
 test-netlist:
 	@for unit in $(NETLIST_UNITS); do \
-	  dv/netlist/run_netlist.sh $$unit $(PNR_DIR)/results/asap7/rim_small_$$unit/base || exit 1; \
+	  dv/netlist/run_netlist.sh $$unit $(PNR_DIR)/results/asap7/rim_$(PNR_BUILD)_$$unit/base || exit 1; \
 	done
 
 # Reset from X in Icarus
 test-netlist-reset:
 	@for unit in $(NETLIST_UNITS); do \
-	  dv/netlist/run_reset.sh $$unit $(PNR_DIR)/results/asap7/rim_small_$$unit/base || exit 1; \
+	  dv/netlist/run_reset.sh $$unit $(PNR_DIR)/results/asap7/rim_$(PNR_BUILD)_$$unit/base || exit 1; \
 	done
