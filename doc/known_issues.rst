@@ -21,28 +21,11 @@ Failures at seeds outside the lists
 ``make regress`` ran test_random_stress at 60 bursts per seed on 200 Small
 and 121 Large seeds before the last fixes, with the figures given in
 :doc:`verification`. The design faults it found then, and what became of
-them, are listed there. These seeds still fail or were not run again.
+them, are listed there. The latest sweep, of test_random_stress_short on
+Small seeds 101 to 200 and Large seeds 341 to 400, found no design fault, and
+every one of its seeds passes with the testbench fixes it led to. These seeds
+still fail or were not run again.
 
-* On the landed RTL, Large seeds 106 to 200 (``+STRESS_TXNS=60``) gave 7
-  failures. Seeds 116 and 168 showed a testbench fault, a read passing a held
-  read of its line, and seeds 106, 121, 167, 183 and 192 showed four other
-  testbench faults. :doc:`verification` lists all five as fixed, and seeds
-  106, 121, 167, 183 and 192 pass with their fixes.
-* Large seeds 201 to 240 (``+STRESS_TXNS=60``) gave 2 failures. Seed 219
-  reported a snoop unanswered whose SNP flit carried the injected parity
-  error, the testbench fault of seeds 167 and 192, and passes now. In seed 210
-  a refused ID-ordered partial write of a fenced stream fails in its retry
-  wait, and an atomic of another stream on the same line is then granted.
-  The home model finishes the refused piece but still checks the atomic's
-  grant against the version of the line that includes the failed write. This
-  is most likely a testbench fault and is not yet fixed.
-* Run again as test_random_stress_short with this testbench, before the fix
-  of the held-read fault, Large seeds 32, 51, 56, 106, 116, 121, 167, 183
-  and 192 pass. Seed 32 was a testbench fault, the reference that kept
-  expecting a write that an NDERR had failed once a hardware reset abandoned
-  its burst. The snoop with bad parity of seeds 167, 192 and 219 is now left
-  unanswered by the home model. Seeds 25 and 168 failed on the held-read
-  fault, whose fix that run did not have.
 * A later sweep of Small seeds 1 to 100 and Large seeds 301 to 340
   (``+STRESS_TXNS=60``, see :doc:`verification`) found one design fault,
   now fixed. With the testbench before its credit starvation fix, Small seed
@@ -52,21 +35,31 @@ them, are listed there. These seeds still fail or were not run again.
   current testbench ends the starvation on time and the seed passes, so no
   test in the lists reaches that cycle.
 
-Tracker unit tests on other random streams
-------------------------------------------
+Failures on the synthesized netlist
+-----------------------------------
 
-With one more random draw for each WriteBackFull in the tracker testbench,
-which gives every test another stimulus as a new seed would, two tests of
-the Large build fail. Both fail the same way on the RTL before the stranded
-lines and the parked count were added, and neither is sorted.
+The build of ``make test-netlist-top`` on the Small rim_top of 723f856 also
+ran the 56 other tests of the Small list that flip no line buffer bits (see
+:doc:`verification`). Four of them fail on the netlist and pass on the RTL,
+all on the CompAck that answers a late grant. These tests are outside the
+target's own list, so ``make test-netlist-top`` still passes.
 
-* test_fail_snoop seed 1: at cycle 13155 line 15 at the home differs from
-  the writes the testbench counts as performed.
-* test_drain_supply_lost seed 1: at cycle 17465, long after the link reset,
-  the rim_snp checker finds five snoops held, more than the SNP credits.
+* test_write_grant_after_timeout seed 106: the netlist sends the CompAck of
+  the late grant (tag 0x3f) at cycle 931, as the RTL does, and then sends it
+  again in every cycle until the test ends at cycle 1124. The home model
+  reports each extra one as a CompAck without a grant.
+* test_write_timeout_ordered, test_write_timeout_relaxed and
+  test_write_timeout_id_ordered (seeds 80 to 82) fail the same way on tag
+  0x3e from cycle 1530.
 
-The testbench now draws that number only in test_write_back_drop, so the
-listed seeds keep the stimulus with which they pass.
+The RTL passes the four tests both with the RAM wrapper's array and with
+``UseMacros`` set and the same macro models, and the Liberty logic of the
+cells matches the stock models, so the difference lies between the RTL and
+the synthesized netlist. test_write_grant_after_timeout fails the same way
+with every flip-flop starting at zero, at one or at other random values, so
+no unreset flip-flop causes it. The repeated CompAck means that the
+generation mark of the timed-out tracker in rim_trk_array keeps its owed bit
+after the acknowledge selector has loaded it. It is not isolated further.
 
 Top-level ECC coverage
 ----------------------
@@ -78,26 +71,17 @@ SnpRespData, WriteBack data, the atomic ALU and R data (the eight
 the byte mask word and in the poison word, both kinds in two words found by
 one read, and an uncorrectable error found by WritePtl data in a word that
 the byte mask sends and in one that it does not (the tests of
-``dv/tests/rim_tb_tests_ecc_rows.svh``). test_random_stress adds single-bit
-flips in any live row and two-bit flips in waiting full-line writes. Every
-flip goes through a simulation-only hook into the RAM wrapper's array. These
-cases are not covered at the top level:
+``dv/tests/rim_tb_tests_ecc_rows.svh``). Both kinds are also tested in the
+byte mask word found by WritePtl data and in the poison word found by a fill
+(``dv/tests/rim_tb_tests_ecc_fields.svh``), and in errors found in one cycle
+by both banks of the Large build (``dv/tests/rim_tb_tests_ecc_banks.svh``).
+test_random_stress adds single-bit flips in any live row and two-bit flips in
+waiting full-line writes. Every flip goes through a simulation-only hook into
+the RAM wrapper's array. These cases are not covered at the top level:
 
-* Two errors found in one cycle by reads of the two banks of the Large
-  build. Only one read that finds errors in several words is tested.
-* An error in the byte mask word found by WritePtl data, or in the poison
-  word found by a fill.
-
-Open questions
---------------
-
-* Which fields of the first-error log apply to a line buffer error is not
-  specified. The design logs the row's tracker and an address of zero for
-  ``ERR_ECC_UNCORRECTED``, and the ECC tests check the tracker only.
-* Whether one row read that finds uncorrectable errors in several words makes
-  one log event or one per word, and so whether it sets
-  ``RegErrorOverflow``, is not specified. test_ecc_two_words_uncorrectable
-  leaves the overflow bit unchecked.
+* The two-bank tests bring together only a WriteBack data read and a fill
+  read, or two fill reads. Snoop, atomic and R data reads meeting a read of
+  the other bank are not forced.
 
 Missed or unmeasured targets
 ----------------------------
@@ -116,65 +100,82 @@ Missed or unmeasured targets
   hour on the Large rim_rd, so a Large rim_top run needs a machine with
   several free cores for some hours.
 * The Small rim_top is synthesized hierarchically, so no logic is optimized
-  across the kept unit boundaries. Its setup slack before placement is thin,
-  on a path from the rim_link state register through rim_order's stream
-  logic into a rim_trk response register, and wire delay in layout is likely
-  to take it. rim_link now drives ``link_reset`` from a register of its own,
-  which removes the state decode from the start of that path, but the run
-  read the RTL from before that change and before the later rim_lbuf and
-  rim_trk fixes, and has not been repeated. The Small rim_link, rim_ras and
-  rim_req rows also predate the latest changes to those units.
+  across the kept unit boundaries. Its setup slack before placement is
+  145 ps, on a path of 52 cells from a rim_order tracker register into a
+  rim_trk response register, and the whole bridge has not been laid out, so
+  the wire delay of the paths between units is not known. The Small rim_link,
+  rim_ras, rim_req and rim_lbuf rows predate the latest changes to those
+  units.
 * Hold before placement is thin wherever a register drives a fakeregfile
   macro pin with no logic between them, because the macro models give every
   input a fixed 50 ps hold time at both corners. A flat Small rim_top missed
   hold on such a path. The hold repair of ``make synth`` found no violation
   in any netlist measured since, so it has not been seen closing such a miss
-  on a full netlist, and no layout of a unit with a macro has been run.
-* The last full ``make coverage`` hit 166 of the 167 cover points. It missed
-  ``logged_parked``, whose cover module watched the unit error ports while
-  ``ERR_PARKED`` now comes from rim_ras itself. The point has moved to
-  ``rim_ras_cover``, where ``make test-ras`` hits it, and the full figure has
-  not been measured since.
-* ``make pnr`` closes rim_ras only. The port delays of the SDC are now
-  timed from the clock at a register of the unit, and rim_link,
-  which missed hold by 97 ps when they were timed from the clock port, now
-  meets hold after clock tree synthesis with no hold buffer. Its detailed
-  routing was stopped in the first pass, at the rate of about two hours per
-  pass on the loaded machine, so it has no routed figures.
-* rim_axi_in, rim_req, rim_atom and rim_snp (23,000 to 33,000 cells) have
-  been synthesized by ``make pnr`` but not placed and routed, so no
-  register-file macro has been laid out.
-* rim_lbuf (66,811 cells after synthesis by ``make pnr``), rim_order,
-  rim_trk and rim_rd are too large to lay out whole and have no reduced
-  configuration. A configuration with fewer trackers gives rim_lbuf fewer
-  rows than the 64 or 128 that the RAM wrapper maps to a register-file
-  macro, so the wrapper must first map a smaller macro. No unit of the Large
-  build has been laid out.
+  on a full netlist. In the rim_atom layout a repair to zero slack left an
+  operand macro pin 3.7 ps short at the fast corner after global routing.
+  Layout now repairs hold to a 20 ps margin, which no routed run has used
+  yet.
+* ``make pnr`` closes rim_ras only. The detailed routing of rim_link on
+  723f856 was killed by the out-of-memory killer in its second pass, when
+  the machine ran out of memory. It resumes at detailed routing with
+  ``make pnr PNR_UNITS=link``. After global routing it meets setup by
+  827.3 ps and hold by 25.1 ps.
+* rim_atom, the first unit with register-file macros to be placed, has no
+  routed figures yet. After global routing it had a hold slack of -3.7 ps,
+  from the repair to zero slack described above. Its detailed routing was
+  stopped in its fourth pass with 421 violations left, when the time for the
+  run was up, and it has not been run again with the 20 ps margin.
+* rim_axi_in, rim_req and rim_snp (23,000 to 33,000 cells) and the reduced
+  rim_order (31,417 cells) have been synthesized but not placed and routed.
+* rim_lbuf is too large to lay out whole in any build. In the reduced build
+  it has 69,379 cells after synthesis, because its fill, write-back, snoop
+  and W piece queues hold whole lines and keep their depths in every build.
+  Its bank, rim_lbuf_bank, holds the register-file macros and has 40,667
+  cells in the reduced build, above the 35,000 cells that one layout run
+  takes within its memory and time. Neither has been laid out yet. The
+  rim_lbuf testbench flips stored bits through the RAM wrapper's hierarchy,
+  which a flat netlist does not keep, so ``make test-netlist`` cannot build
+  it around a rim_lbuf netlist, and rim_lbuf_bank has no testbench of its
+  own. Only ``make test-netlist-reset`` runs on the line buffer netlists. No
+  unit of the Large build has been laid out.
+* rim_rd and rim_trk are too large to lay out in the reduced build too
+  (53,022 and 49,701 cells). rim_rd is held up by line-wide queues and
+  registers that keep their size in every build. rim_trk is mostly
+  per-tracker logic and shrinks with fewer trackers, but the RAM wrapper maps
+  no array of fewer than 32 rows to a macro, so no build has fewer than 32
+  trackers.
+* The reduced build's top-level list leaves out the 21 tests of the Small
+  list that drive streams 8 to 15, because the reduced build has 8 streams.
+  Those behaviours are covered in the Small build only.
+* The testbenches name the build Large or Small from ``IsLarge`` alone, so
+  the logs of the reduced build call it the Small build.
 * ``make test-netlist`` and ``make test-netlist-reset`` fail for every unit
-  without a routed netlist, which is every unit but rim_ras. The rim_ras
-  layout and netlist runs read the RTL before the parked count registers, and
-  the netlist runner's copy of the rim_ras test list does not hold
-  test_ras_parked.
-* ``make test-netlist-top`` has not run on the synthesized Small rim_top,
-  because its Verilator build did not finish in the time it was given (see
-  :doc:`verification`). So no top-level test has passed on a netlist yet.
-  ``make test-netlist-top-reset`` passes on the same netlist. The top-level
-  netlist tests leave out the bound checkers, the cover modules and the line
+  without a routed netlist, which is every unit but rim_ras.
+* The top-level netlist tests have run only on the synthesized Small
+  rim_top. ``make test-netlist-top`` runs the four tests of its list, and
+  the other Small tests have run once on the same build, with the four
+  failures given above. They leave out the bound checkers, the cover modules and the line
   buffer bit flips, so the ECC tests and test_random_stress cannot run on a
-  netlist. No top-level netlist test has run on the Large build or on a
-  routed netlist, since neither exists.
+  netlist. Verilator simulates each standard cell from its Liberty function,
+  checked against the stock cell models in Icarus before each build, because
+  it does not finish the netlist with the cell models themselves. No
+  top-level netlist test has run on the Large build or on a routed netlist,
+  since neither exists.
 * CI time: see the README. The 30-minute aim and the two-core figure are
   given there as measured.
 
 Design gaps
 -----------
 
+* rim_lbuf queues four uncorrectable events per bank and counts 15 waiting
+  corrected events, and sends one event per cycle. When both banks find
+  uncorrectable errors in most cycles for several cycles in a row, as a
+  failed macro could cause, uncorrectable events are lost with a bound
+  checker error, and corrected events beyond the count are lost silently.
 * A response dropped for bad parity, or a CompDBIDResp dropped for its
   response error, holds the link drain until the write-back or Evict wait
   times out. With ``RegTimeoutBase`` and ``drain_timeout`` both at zero such
   a drain does not end, as the errors chapter states.
-* ``rim_list`` in ``rtl/common`` is not instantiated by any unit. It has a
-  unit testbench and a formal proof, and is kept as a common piece.
 
 Formal proofs
 -------------
@@ -187,7 +188,7 @@ Formal proofs
 * The snoop bound proof covers the 5 cycles that ``rim_snp`` takes of the 16.
   The link register, the row read and the DAT flits of a SnpRespData are
   checked only by the top-level snoop-bound monitor.
-* The proofs of ``rim_list`` and ``rim_snp`` read internal registers for their
+* The proofs of ``rim_snp`` read internal registers for their
   induction invariants. A change to those registers breaks the harness, which
   then fails ``make formal`` until it is brought up to date.
 * Every proof runs at two or four trackers and two streams, not at a build's
@@ -212,6 +213,11 @@ Testbench weaknesses
   just at the timeout is also excused.
 * test_grant_errors in the tracker testbench runs without the snoop decision
   check, because its late grants leave lines recalled at the home.
+* The tracker testbench compares the lines at its home with the performed
+  writes only at the end of a test. A wrong write that a later full-line
+  write covers is not seen, which is why a WritePtl that the home model
+  performed in spite of its NDERR showed in only one of 30 Large seeds of
+  test_fail_snoop (see :doc:`verification`).
 * The stall watchdog of the top-level testbench counts CPU loads and stores
   as progress. The random tests (test_random_writes, test_random_mixed,
   test_reset_midtraffic, test_reset_atomics, test_link_parity,
@@ -233,6 +239,12 @@ Testbench weaknesses
   it open whether that piece was performed. A failed piece whose data
   reached its home before the reset looks performed to the reference, so
   that fault is not caught.
+* Once a write or atomic fails, at its SLVERR or at its home when it sends
+  Evict, gets a grant with an error or leaves its retry wait, the reference
+  model stops comparing its line for the rest of the run, because the line's
+  later versions still hold the failed bytes. Later writes to that line are
+  then checked only against the line that their home granted, and ReadOnce
+  data and CPU loads of that line are not compared with a version.
 * The home model serves the pieces of a line in arrival order and cannot
   tell which read's ReadOnce arrives when a read passes a held read of the
   same line. It takes the request as the held read's, and the reference

@@ -38,10 +38,42 @@ linear, they contribute nothing to the check bits and are put back as zeros
 before decoding. A row is 672 bits.
 
 The rows are held in the ASAP7 1R1W register-file macros behind the RAM
-wrapper. The Large build has two banks of 128 rows, and bit 0 of the tracker
-index selects the bank. The Small build has one bank of 64 rows. Each bank
-performs one read and one write per cycle. Read data is available in the cycle
-after the read.
+wrapper. The Large build has two banks, and bit 0 of the tracker index selects
+the bank. The Small and reduced builds have one bank. Each bank performs one
+read and one write per cycle. Read data is available in the cycle after the
+read.
+
+The RAM wrapper ``rim_ram_1r1w`` picks the macro by the depth of the array
+and places as many macros side by side as the width needs. The bits above
+the width in the last macro are never written and their read data is
+dropped. The same rule serves the arrays of rim_trk, rim_rd and rim_atom,
+whose depth also follows the build. An array of any other depth stops
+elaboration when macros are selected.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 28 20 20
+
+   * - Build
+     - Rows per bank
+     - Macro
+     - Macros per bank
+     - Unused bits per row
+   * - Large
+     - 128
+     - ``fakeregfile_128x64``
+     - 11
+     - 32
+   * - Small
+     - 64
+     - ``fakeregfile_64x64``
+     - 11
+     - 32
+   * - Reduced
+     - 32
+     - ``fakeregfile_32x46``
+     - 15
+     - 18
 
 Access priority
 ---------------
@@ -136,9 +168,55 @@ Every read decodes every word it uses.
    * - Uncorrectable error in a data word, read by the atomic ALU
      - Every result word that depends on the bad word is poisoned, and the
        original value returned on R carries the poison. Logged as above.
-   * - Uncorrectable error in the byte mask or poison word
+   * - Uncorrectable error in the poison word
      - Every W-poison bit and every line poison bit of the row is set. Logged
        as above.
+   * - Uncorrectable error in the byte mask word
+     - As for the poison word, and the read takes the byte mask as all ones.
+       WritePtl data goes out with a full byte mask, so every word of the line
+       is poisoned at the home. A fill keeps every byte of the row and writes
+       the full mask back.
+
+A byte mask with an uncorrectable error is replaced by a full mask because
+two flipped mask bits can hide every byte that the piece wrote in a word.
+WritePtl data with that mask would leave the word unpoisoned at the home,
+with the piece's bytes missing.
+
+Error events
+~~~~~~~~~~~~
+
+rim_lbuf reports one event for each row read that finds an error, whatever
+the number of words or fields in error. A read that finds both kinds reports
+one ``ERR_ECC_CORRECTED`` and one ``ERR_ECC_UNCORRECTED`` event. rim_lbuf
+sends at most one event per cycle to rim_ras. Events found in one cycle, by
+the reads of both banks of the Large build or by a read that finds both
+kinds, go out in later cycles, uncorrectable events first. When both banks
+find uncorrectable errors in one cycle, which of the two is sent first is
+free.
+
+Each event reaches rim_ras in a cycle of its own, so ``RegEccCorrected`` and
+``RegEccUncorrected`` count the row reads that found an error of their kind.
+The first uncorrectable event fills the first-error log, and every later one
+while the log is valid sets ``RegErrorOverflow``. A single read with
+uncorrectable errors in several words therefore logs once and sets no
+overflow, while uncorrectable errors found by both banks in one cycle always
+set it.
+
+An ``ERR_ECC_UNCORRECTED`` entry in the first-error log gives the row's
+tracker, and its stream and address read as zero. rim_lbuf knows a row only
+by its tracker index. The line address and stream of a tracker are kept in
+rim_snp and rim_trk, and the event reaches rim_ras some cycles after the
+read, when the tracker may already have been freed and given to another
+line, so a lookup by index at that point could log the wrong line. Carrying
+the line address and stream with every read would widen each read request
+port of rim_lbuf by about 48 bits. The poisoned data takes the error to its
+consumer, the home or the AXI manager, which knows the address.
+
+rim_lbuf queues up to four uncorrectable events per bank and counts up to 15
+corrected events that wait to be sent. An uncorrectable event is lost only
+when both banks find uncorrectable errors in most cycles for several cycles
+in a row, and a bound checker reports the loss. Corrected events beyond the
+count are dropped without a report.
 
 Poison
 ------

@@ -20,16 +20,20 @@ You run every check from the repository root.
      - What it runs
    * - ``make lint``
      - Verilator ``-Wall`` on the design alone and with its checkers, and
-       slang, on both builds
+       slang, on the three builds
    * - ``make test``
-     - the top-level tests of both builds and the unit tests, each built
-       with coverage. ``make -j4 test`` runs four targets side by side.
+     - the top-level tests of the Large and Small builds and the unit tests,
+       each built with coverage. ``make -j4 test`` runs four targets side by side.
    * - ``make test-unit``
      - the unit tests only
    * - ``make test-top-large``, ``make test-top-small``
      - the top-level test list of one build
+   * - ``make test-reduced``
+     - the reduced build's top-level list (``make test-top-reduced``), the
+       RAM wrapper test and the line buffer test with and without the macro
+       models, outside CI (see `Reduced build`_)
    * - ``make elab``
-     - Yosys with ``read_slang`` on both builds, which fails on any latch,
+     - Yosys with ``read_slang`` on the three builds, which fails on any latch,
        combinational loop, undriven or multiply driven net
    * - ``make coverage``
      - the coverage report of the data that the last ``make test`` left,
@@ -67,7 +71,8 @@ Unit testbenches
    * - ``test-common``
      - SECDED against an independent encoder (every single-bit error, all
        double-bit errors of a sample), FIFO, both arbiters, the reset
-       synchronizer, the RAM wrapper in both modes, the linked lists
+       synchronizer and the RAM wrapper in both modes with every macro it
+       maps
    * - ``test-axi_in``
      - burst splitting, strobe merge, protocol checks, held reads, and write,
        read and atomic bursts cut by a link reset, against a model of AXI
@@ -137,6 +142,54 @@ Late responses are discarded by rim_trk, not by rim_link, so
 ``test-trk_snp`` runs seed 1 of every test and seed 5 of test_drain_timeout.
 test_drain_timeout was also run once at seeds 2 to 12 in the Small build and
 6 to 12 in the Large build, outside the list, and every run passed.
+
+The home model of the tracker testbench draws the chance of a dropped
+CompDBIDResp for every WriteBackFull, also in the tests that never drop one.
+When that draw was added, it gave every test another stimulus and showed two
+testbench faults, which are now fixed.
+
+* The home model merged WritePtl data into its line before it drew the error
+  of the Comp, so a WritePtl that failed with NDERR still changed the line.
+  The tracker fails such a write, as the errors chapter gives, and the
+  response error table of the coherent-port chapter states that the home has
+  not performed it. The model now merges the data only when the Comp carries
+  no error.
+* The testbench counted an SNP credit that rim_snp returned in the link reset
+  cycle as a credit of the next link session. It could then send a fifth
+  snoop while four were held, which the rim_snp checker reported. The
+  coherent-port chapter voids every credit once the link is down, and rim_link
+  drops such a return at the top level, so the testbench now drops it too.
+
+test_fail_snoop and test_drain_supply_lost, the two tests that showed these
+faults, were run at seeds 1 to 30 in each build, outside the list.
+
+.. list-table:: Failing seeds of seeds 1 to 30
+   :header-rows: 1
+   :widths: 28 12 30 30
+
+   * - Test
+     - Build
+     - Earlier stimulus, before the fixes
+     - Current testbench
+   * - test_fail_snoop
+     - Large
+     - 24
+     - none
+   * - test_fail_snoop
+     - Small
+     - none
+     - none
+   * - test_drain_supply_lost
+     - Large
+     - 14, 17, 18, 20
+     - none
+   * - test_drain_supply_lost
+     - Small
+     - 25, 30
+     - none
+
+With the earlier stimulus and the two fixes, the five failing Large seeds
+pass.
 
 Every unit testbench has a cycle watchdog that fails a run which reaches its
 cycle limit without a verdict, with a ``FAIL watchdog`` line. The limit is a
@@ -232,8 +285,8 @@ them, and every other transaction must be answered with OKAY.
        find the uncorrectable error and set the word's W poison. A CPU load
        takes the uncommitted line and a clean second fill follows, and the
        word must still be poisoned in the WriteBack data, at the home and in
-       a read back. The error must be logged with the write's tracker and
-       counted once in ``RegEccUncorrected``.
+       a read back. The error must be logged with the write's tracker and a
+       zero stream and address, and counted once in ``RegEccUncorrected``.
    * - ``test_compdbidresp_error``
      - NDERR on the CompDBIDResp of a committed write-back starts the link
        drain. The dropped response leaves the line unwritten, so the drain
@@ -602,6 +655,59 @@ must be supplied with SnpRespData, every other line of the burst must be
 visible at its home before the start line, and B must be OKAY. The test runs
 in both builds.
 
+Reduced build
+-------------
+
+The reduced build is checked outside CI by ``make test-reduced``, apart from
+its lint and elaboration, which run in ``make lint`` and ``make elab`` with
+the other two builds and add about 30 s and 50 s to them. The target runs
+three parts, which took 41 minutes on the shared machine, most of it in the
+Verilator build of the top-level testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Part
+     - Contents
+   * - ``make test-top-reduced``
+     - every test of ``dv/cases/top_tests.txt`` whose build column names
+       ``reduced``, at its Small seed
+   * - ``test-common-ram``
+     - the RAM wrapper test, whose 32-row arrays of 672, 46 and 45 bits go
+       through the ``fakeregfile_32x46`` models
+   * - ``test-lbuf-reduced-0``, ``test-lbuf-reduced-1``
+     - the line buffer testbench with the reduced package, without and with
+       the macro models, so that its ECC injections flip bits in the 46-bit
+       macro columns
+
+The top-level testbench takes its tracker, stream and record counts from the
+package, so most tests run unchanged. 21 tests of the Small list drive
+streams 8 to 15, which the reduced build refuses with SLVERR as it must, and
+they are therefore left out of its list, as the Large-only tests are left out
+of the Small list. test_read_latency reads on the upper half of the streams
+when a build has fewer than 16, so it runs in the reduced build too.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 20 35
+
+   * - Run
+     - Result
+     - Command
+   * - top-level tests of the reduced list
+     - 61 of 61 pass
+     - ``make test-top-reduced``
+   * - RAM wrapper, eight arrays
+     - passes
+     - ``make test-common-ram``
+   * - line buffer, reduced package, without and with the macro models
+     - both pass
+     - ``make test-lbuf-reduced-0 test-lbuf-reduced-1``
+   * - one stream of 4 KB ordered full-line writes (test_throughput_ordered)
+     - 0.214 lines per cycle, no target
+     - ``make test-top-reduced``
+
 Coverage
 --------
 
@@ -850,9 +956,10 @@ test waits a fixed number of cycles. Each test then lets exactly one read of
 that row find the error. A corrected word must reach the mesh or R with its
 original data. An uncorrectable word must leave poisoned, and its data is not
 compared. The register reference (``rim_tb_ras_ref``) then gives
-``RegIrqStatus``, the first-error log with the row's tracker,
-``RegErrorOverflow`` and both ECC counters, which the test reads over APB. Both
-counters count cycles with an event, so errors that one read finds count once.
+``RegIrqStatus``, the first-error log with the row's tracker and a zero
+stream and address, ``RegErrorOverflow`` and both ECC counters, which the test
+reads over APB. One row read makes one event of each kind it finds, so errors
+that one read finds count once and log once.
 
 The first eight tests flip one data bit, or two, of word 3.
 
@@ -916,9 +1023,8 @@ over AXI to check its poison at the home.
        ``RegEccCorrected`` reads one.
    * - ``test_ecc_two_words_uncorrectable``
      - Two bits in each of words 1 and 5 and one bit in word 6, found by the
-       WriteBack data read. Words 1 and 5 are poisoned, and both counters
-       read one. ``RegErrorOverflow`` is not checked, because whether one
-       read makes one log event or one per word is not specified.
+       WriteBack data read. Words 1 and 5 are poisoned, both counters read
+       one, and ``RegErrorOverflow`` reads zero.
    * - ``test_ecc_write_ptl_uncorrectable``
      - Two bits of word 1 of a partial write after its fourth loss, before
        its WritePtl. The byte mask sends part of word 1, so the WritePtl data
@@ -926,6 +1032,48 @@ over AXI to check its poison at the home.
    * - ``test_ecc_write_ptl_unsent_word``
      - As above in word 5, which the byte mask does not send. The error is
        logged, and the WritePtl data carries the W poison alone.
+
+The tests in ``dv/tests/rim_tb_tests_ecc_fields.svh`` flip the byte mask word
+under WritePtl data and the poison word under a fill. The partial write
+covers words 0 and 1 and half of word 2, with W poison in word 1. Every one
+runs in both builds and reads the line back.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Flip and what must follow
+   * - ``test_ecc_write_ptl_mask_corrected``
+     - One bit of the byte mask word after the fourth loss, before the
+       WritePtl. The WritePtl data must carry the piece's byte mask and W
+       poison, and ``RegEccCorrected`` reads one.
+   * - ``test_ecc_write_ptl_mask_uncorrectable``
+     - Two bits of the byte mask word at the same point. The WritePtl data
+       must carry a full byte mask and poison in every word, and the error is
+       logged.
+   * - ``test_ecc_fill_poison_corrected``
+     - The W-poison bit of word 1, before the fill. The fill must restore it,
+       so word 1 alone is poisoned at the home.
+   * - ``test_ecc_fill_poison_uncorrectable``
+     - The W-poison bit of word 1 and the line poison bit of word 6, before
+       the fill. The WriteBack data carries poison in every word, and its data
+       is compared.
+
+test_ecc_two_banks_corrected and test_ecc_two_banks_uncorrectable
+(``dv/tests/rim_tb_tests_ecc_banks.svh``) run in the Large build only. Three
+full-line writes and then twelve partial writes, all relaxed, take
+consecutive trackers. The home grants the partial writes together, so their
+fills read the two banks in turn, one row per cycle. Every row gets one
+flipped word before its grant. The full-line writes are granted early
+enough that their WriteBack data reads come while the fills are reading.
+Each such read either meets the other bank's fill or delays a fill of its
+own bank into the cycle of the next one. The testbench copies each bank's ECC result out of rim_lbuf every
+cycle, and the test fails unless both banks found an error in at least one
+cycle and fifteen reads found errors in all. Both counters must count fifteen
+reads. The uncorrectable test also expects the log to hold one of the
+fifteen trackers with a zero stream and address, ``RegErrorOverflow`` set,
+and the flipped word poisoned at the home and in a read back of every line.
 
 Random stress
 ~~~~~~~~~~~~~
@@ -1032,14 +1180,22 @@ of 0 to 3 cycles per seed.
 
 ``make regress SEEDS=<n>`` builds each build once and runs the seeds 1 to
 *n* on it, ``JOBS`` at a time (two unless you give it). ``FIRST_SEED`` moves
-the range, and ``BUILDS`` selects the builds. It prints one line per seed with
-the verdict and the first error, then the count of passes and failures, and
-fails if any seed failed.
+the range, ``BUILDS`` selects the builds, and ``TEST`` runs another test in
+place of test_random_stress, such as test_random_stress_short, which
+generates 60 bursts unless ``STRESS_TXNS`` says otherwise. It prints one line
+per seed with the verdict and the first error, then the count of passes and
+failures, and fails if any seed failed.
 
 .. code-block:: sh
 
    make regress SEEDS=200 JOBS=2
    make regress SEEDS=20 FIRST_SEED=500 BUILDS=small PLUSARGS=+STRESS_TXNS=300
+   make regress SEEDS=60 FIRST_SEED=341 BUILDS=large TEST=test_random_stress_short
+
+To follow a failing seed, you run it again with ``+VERBOSE`` in
+``RIM_TOP_PLUSARGS``. The log then also gives every request that reaches a
+home with the piece it is matched to, every RetryAck, every tag that the
+homes finish, and every piece that the reference model finishes or fails.
 
 Stress results
 ^^^^^^^^^^^^^^
@@ -1100,8 +1256,8 @@ pass on the landed RTL, and Large seed 26 passes with the fixes.
 
 With the fix for a read that passes a held read, ``make regress`` ran Large
 seeds 201 to 240 with ``+STRESS_TXNS=60`` on a testbench built without
-coverage. 38 passed and 2 failed, seeds 210 and 219, which
-:doc:`known_issues` describes.
+coverage. 38 passed and 2 failed, seeds 210 and 219. Both were testbench
+faults, listed below, and both seeds pass with their fixes.
 
 A later sweep ran Small seeds 1 to 100 and Large seeds 301 to 340 with
 ``+STRESS_TXNS=60``, on the RTL of the main branch and the testbench before
@@ -1116,12 +1272,48 @@ NDERR failed a write whose burst a hardware reset then abandoned before its
 B, and the reference still expected the write at its home. In seed 334 the
 flit with the injected parity error was a snoop, as in Small seed 6.
 
+The latest sweep ran test_random_stress_short, which generates the same 60
+bursts per seed, on Small seeds 101 to 200 and Large seeds 341 to 400. It
+used the RTL of the main branch and testbenches built without coverage, two
+simulations at a time. The Small seeds ran first on a testbench without the
+last two fixes below, and then again with them. The Large seeds ran once,
+with every fix. No design fault was found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 14 26 20 10 18
+
+   * - Build
+     - Seeds
+     - Testbench
+     - Cycles
+     - Passed
+     - Failed
+   * - Small
+     - 101 to 200
+     - without the last two fixes
+     - 557,686 in the 99 seeds that passed
+     - 99
+     - 1, seed 135, a testbench fault
+   * - Small
+     - 101 to 200
+     - with every fix
+     - 561,434
+     - 100
+     - 0
+   * - Large
+     - 341 to 400
+     - with every fix
+     - 305,356
+     - 60
+     - 0
+
 With the reference model ordering the start line of a wrapping write last,
 test_random_stress_short ran Large seeds 401 to 460 and Small seeds 401 to
 500, two simulations at a time, on testbenches built with coverage. Small
 passed all 100 seeds in 548,030 cycles. Large passed 59 seeds in 261,938
-cycles and failed seed 450 on a testbench fault listed below, which passes
-with its fix. Large seed 26 passes as well.
+cycles and failed seed 450 on the testbench fault of Small seed 135 listed
+below, whose fix that testbench did not have. Large seed 26 passes as well.
 
 These testbench faults were found by the stress runs and fixed. The seeds that
 showed them pass with the fix.
@@ -1181,7 +1373,7 @@ showed them pass with the fix.
   time during a link error as well.
 * The mesh model counted a snoop whose SNP flit carried the injected parity
   error as arrived, and expected its answer before the link went down (Large
-  seeds 167, 192 and 334, Small seed 6). The bridge drops such a flit, as the
+  seeds 167, 192, 219 and 334, Small seed 6). The bridge drops such a flit, as the
   coherent-port chapter states under parity, so the model now owes it no
   answer.
 * A drain that its timeout ends does not wait for a snoop that has just
@@ -1205,6 +1397,23 @@ showed them pass with the fix.
   random draws of Small seed 92 shifted by one after its first credit
   starvation, which no kept test repeats. The home model now finishes a failed
   piece at that SnpResp.
+* A write or atomic that failed after its request reached its home kept its
+  bytes in the reference model until its B. An ID-ordered partial write of a
+  stream that a link drain had fenced failed at its pair head while its
+  ReadUnique waited at the home, took its grant and released the line with
+  Evict, and the atomic of another stream behind it on the line was then
+  granted a line without the write's bytes (Large seed 210). The home
+  reported that grant as coming before the earlier writes were in memory. The
+  trackers chapter sends an Evict, ends a grant with an error, and lets a
+  piece leave its retry wait only for a failed piece. At each of the three the
+  reference model now marks the piece failed, stops comparing its line and
+  requires SLVERR for its burst.
+* A read that fails at its stream head before its ReadOnce frees its tracker
+  once its SLVERR beats are sent, so the next piece on its line can request
+  the line before the last beat of the burst. The home model still held the
+  read at the head of the line and reported the request as not matching it
+  (Small seed 135). It now finishes such a read at that request, provided an
+  R beat of its line came back with SLVERR.
 * A WRAP write burst that starts inside a line comes back to that line with
   its last beats, and the bridge lists the piece of that line after every
   other piece of the burst, as the ordering chapter states under splitting and
@@ -1214,13 +1423,6 @@ showed them pass with the fix.
   its grant (Large seed 26 of test_random_stress_short). The reference now
   orders the start line of such a burst last, and test_wrap_start_line_last
   covers the case.
-* A read of a fenced stream fails at its stream head without a ReadOnce, as
-  the errors chapter states, and the next piece on its line may then request
-  the line long before the read's SLVERR R beats reach the testbench. The home
-  model still held the read at the head of its line and matched the
-  ReadUnique of a later relaxed write of that line against it (Large seed 450
-  of test_random_stress_short). It now finishes such a read when a request
-  other than a ReadOnce arrives for its line.
 
 The runs also found these design faults. The ones still open are listed in
 :doc:`known_issues` with their seeds.
@@ -1422,8 +1624,7 @@ and the proof covers every value. The environment passes the tag value at most
 once between resets, and the harness follows that item from its entry to its
 exit with a small counter. A data path that never looks at its data is proved
 with one data bit, because the tagged item is then the only one that carries
-its value. The order proofs follow two tagged trackers, and the list proof two
-tagged nodes, which covers every pair.
+its value. The order proofs follow two tagged trackers, which covers every pair.
 
 The proofs decide wherever the engines allow. ``abc pdr`` finds its own
 invariants. The ``smtbmc`` k-induction proofs add invariants of their own, which
@@ -1455,13 +1656,6 @@ Results
        live flag following the kills, and no other entry holds the tag value
      - ``abc pdr``, proved
      - 1 s to 3 s
-   * - ``list_nodes4``
-     - ``rim_list``, 4 nodes, 2 lists
-     - a tagged node is listed exactly while the pushes, pops and removes say
-       so, its list is not empty, it is shown only at the head of its own list,
-       and a later node never reaches the head before an earlier one
-     - ``smtbmc yices``, k-induction, proved at depth 3
-     - 27 s
    * - ``trk_alloc``
      - ``rim_trk_alloc``, 4 trackers
      - no tracker is allocated while in service or parked, the read and write
@@ -1524,10 +1718,6 @@ Assumptions
    * - ``lbuf_queue_*``
      - a push into a full queue comes only in a cycle that pops it, as the line
        buffer guarantees
-   * - ``list_nodes4``
-     - none beyond the choice of two distinct tagged nodes. A push of a listed
-       node, a pop of an empty list and a remove of an unlisted node are left
-       free, because the list ignores them
    * - ``trk_alloc``
      - only a tracker in service asks to be freed, ``read_in`` gives the class
        of every tracker in service, and only a parked tracker is unparked
@@ -1573,10 +1763,6 @@ change with it.
    * - ``lbuf_queue_*``
      - every port of ``rim_lbuf_queue``
      - none
-   * - ``list_nodes4``
-     - every port of ``rim_list``
-     - ``list_valid_q``, ``list_head_q``, ``list_tail_q``, ``node_listed_q``,
-       ``node_next_q``, ``node_prev_q``
    * - ``trk_alloc``
      - every port of ``rim_trk_alloc``
      - none
@@ -1620,9 +1806,6 @@ a solver, so the checkers follow every item instead.
    * - ``rim_lbuf_queue_checker``
      - each occupied entry holds the item pushed into it, from a shadow of the
        queue
-   * - ``rim_list_checker``
-     - membership and lengths (already present), and no member of a list is
-       older than its head, from a sequence number per push
    * - ``rim_trk_checker``
      - allocation of free trackers only and the class limits (already
        present), free grants only on request and within ``NumTrackers``
@@ -1641,14 +1824,26 @@ Netlist tests
 -------------
 
 The netlist tests run after ``make pnr`` on the units that it laid out, which
-``NETLIST_UNITS`` selects (default ``ras link``). Each one runs twice, on the
+``NETLIST_UNITS`` selects (default ``ras link``), in the build that
+``PNR_BUILD`` selects (default ``small``). Each one runs twice, on the
 synthesized netlist (``1_2_yosys.v``) and on the routed netlist
-(``6_final.v``) of the Small build, both taken from ``build/pnr``.
+(``6_final.v``), both taken from ``build/pnr``. The runners take the build's
+configuration package from the run's design name, for example
+``rim_reduced_lbuf_bank``.
 
 ``make test-netlist`` builds the unit's own testbench in Verilator around the
 netlist instead of the RTL and runs the unit's full test list, from random
-initial flop values. The testbenches of rim_req, rim_snp, rim_axi_in and
-rim_atom run as one test each, with the seed of their unit run. The combinational cells use the stock ASAP7 models of
+initial flop values. The runner reads the testbench, the test list, the run
+arguments and the pass line from the recipe of the unit's own test target of
+the same build (for example ``test-ras-small``, or ``test-lbuf-small-1`` for a
+unit whose target selects the macro models), so the netlist always runs the
+list that ``make test-unit`` runs. The testbenches of rim_req, rim_snp,
+rim_axi_in and rim_atom run as one test each, with the seed of their unit
+run. A unit with no test target of that build has no netlist test, and the
+runner fails for it. This holds for rim_lbuf_bank, which is laid out on its
+own in the reduced build and has no testbench of its own. The rim_lbuf
+testbench flips stored bits through the hierarchy of the RAM wrapper, which a
+flat netlist does not keep, so it cannot build around a netlist either. The combinational cells use the stock ASAP7 models of
 the flow scripts, and the register-file macros their models in
 ``rtl/common/models``. The flip-flops use the models in
 ``dv/netlist/asap7_flops.v``, which update like the RTL's flops. Verilator
@@ -1664,8 +1859,9 @@ output sample. It holds the reset for eight cycles with every input at its
 idle value. For the 32 cycles after the release, every control output must be
 known. The control outputs are every valid, ready and credit, the link
 request, the interrupt, the link state and the valid bit of every message
-output. In rim_ras every output is checked. The testbenches are
-``dv/netlist/tb_rim_<unit>_reset.sv``.
+output. In rim_ras every output is checked. In rim_lbuf_bank the fill count
+and the error flags of the ECC result are checked as well. The testbenches
+are ``dv/netlist/tb_rim_<unit>_reset.sv``.
 
 Top-level netlist tests
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1679,9 +1875,8 @@ names another netlist file. Both targets fail when the netlist is missing,
 and neither runs in CI.
 
 ``make test-netlist-top`` builds the top-level testbench in Verilator around
-the netlist, with the cell and macro models of ``make test-netlist``, and runs
-each test from random initial flop values at its seed of the default list.
-``NETLIST_TOP_TESTS`` replaces the list, for example
+the netlist and runs each test from random initial flop values at its seed of
+the default list. ``NETLIST_TOP_TESTS`` replaces the list, for example
 ``NETLIST_TOP_TESTS="test_escalation:18"``. A test passes with a clean exit
 and its ``RESULT PASS`` line, so the reference model, the scoreboard and the
 testbench monitors judge the netlist as they judge the RTL.
@@ -1700,6 +1895,42 @@ testbench monitors judge the netlist as they judge the RTL.
      - 2
    * - ``test_atomics``
      - 20
+
+Verilator does not finish the netlist when every cell is an instance of a
+cell model, as in ``make test-netlist``. It inlines each instance into the
+module that holds it, in a time that grows roughly with the square of the
+number of cells in that module. A netlist module of 10,368 cells took 3 s in
+that step and one of 32,924 cells 33 s, and the largest module of the Small
+``rim_top``, ``rim_trk_array``, holds 85,350 cells. A build of the whole
+netlist with the cell models was still in that step after 20 minutes. The
+runner therefore writes a copy of the netlist,
+``build/netlist/top/rim_top_cells.v``, in which
+``dv/netlist/top_cell_models.py`` replaces every standard cell by the function
+that its Liberty file gives, on the same nets. A gate becomes one assignment
+and a flip-flop one always block with its clock and its asynchronous control.
+Writing only the gates this way was not enough. Inlining the remaining
+flip-flop instances into the units had not finished after 4 minutes, when the
+build was stopped. The register-file macros stay instances of their models in
+``rtl/common/models``, and every netlist module stays a module of its own
+(a ``no_inline`` line per module), so Verilator never builds one flat
+``rim_top``.
+
+Before the build, the runner checks the Liberty logic of every cell that the
+netlist uses against the stock cell models in Icarus. A gate gets every input
+combination, and a flip-flop 400 random steps in which the clock moves apart
+from its other inputs. The stock flip-flops are compiled without their timing
+checks, as in the reset test below. A step counts once both outputs are known,
+and the build stops on any difference. The netlist ties the set or reset pin of
+every flip-flop that has both (``DFFASRHQNx1``) to a tie-high cell, and the
+generator refuses a flip-flop with both driven, because an edge-triggered
+model follows the Liberty function only for one asynchronous control.
+
+Verilator runs on its own first and the C++ is compiled after it, so the two
+never hold memory at the same time. The model is about 170 MB of C++. At
+``-O1`` its two largest parts were still compiling after 15 minutes, so it is
+compiled without optimization, and the tests run at about 700 cycles per
+second. ``NETLIST_OPT`` sets the optimization, for example
+``NETLIST_OPT=-O1``.
 
 The netlist build defines ``RIM_NETLIST`` and leaves out everything that
 reaches inside the RTL.
@@ -1741,8 +1972,10 @@ so the runner copies the stock flop models with each pin wired straight to
 its UDP and compiles every cell without timing. The UDPs, and so the handling
 of unknown values, are those of the stock models.
 
-The netlist of the last run read the RTL of 6cec47a. The figures were taken
-on the eight-core machine while other builds shared it.
+The netlist of the last run read the RTL of 723f856, and its tests ran with
+the testbench of the same commit. The netlist holds 414,686 gates, 56,096
+flip-flops and 20 register-file macros. The figures were taken on the
+eight-core machine while other builds shared it.
 
 .. list-table::
    :header-rows: 1
@@ -1752,15 +1985,47 @@ on the eight-core machine while other builds shared it.
      - Result
      - Build and run
    * - ``make test-netlist-top``
-     - not run. Verilator had not finished reading and optimizing the
-       469,182 cells of the netlist after 60 minutes, so the build was
-       stopped.
-     - Verilator held 4.5 GB for those 60 minutes
+     - 4 of 4 pass. test_read_latency measures 4 cycles from AR to the
+       ReadOnce flit and 4 from CompData to the first R beat, as on the RTL.
+     - Verilator 562 s at 3.6 GB, C++ 1,762 s with two jobs of 0.9 GB each,
+       each test 1 to 22 s
    * - ``make test-netlist-top-reset``
      - passes. Every control output is low through the reset and the
        synchronizer cycles and known for the 32 cycles after them.
-     - built in 221 to 1,022 s, depending on the machine's load, and run in
-       107 s, at most 5.0 GB
+     - built in 518 s and run in 121 s. The memory was not measured in this
+       run. It was 5.0 GB on the netlist of 6cec47a.
+
+The same build then ran the other 56 tests of the Small list that flip no
+line buffer bits, each at its seed of the list, by calling the model directly.
+52 pass, among them test_throughput_ordered at 0.424 lines per cycle and
+test_fence_target, as on the RTL. Four fail on the netlist and pass on the
+RTL, all on the CompAck that answers a late grant.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Test and seed
+     - Expected, as on the RTL
+     - Seen on the netlist
+   * - test_write_grant_after_timeout 106
+     - a write answered with SLVERR at its timeout, its late Comp at cycle
+       926, one CompAck for tag 0x3f at 931
+     - that CompAck, then another for tag 0x3f in every cycle to the end at
+       1124
+   * - test_write_timeout_ordered 80, test_write_timeout_relaxed 81,
+       test_write_timeout_id_ordered 82
+     - one CompAck for the late grant of tag 0x3e
+     - a CompAck for tag 0x3e in every cycle from 1530
+
+The RTL passes these four with ``UseMacros`` set as well, so the macro models
+are not the cause, and the netlist fails test_write_grant_after_timeout with
+any initial flip-flop values, so an unreset flip-flop is not the cause either. :doc:`known_issues` holds them until they are isolated.
+
+To show that the Verilator test can fail, test_smoke_write was also run on a
+copy of the netlist of 723f856 in which the reset input of rim_link was tied
+high. It fails, because the testbench sees ``rim_mesh_link_req`` high in the
+cycles of the reset.
 
 To show that the reset test can fail, it was also run on a copy of the netlist
 in which the reset input of rim_link was tied high. It fails, because

@@ -37,9 +37,16 @@ class rim_tb_piece;
   // An injected error may end the piece's wait for a CreditGrant unseen
   bit retry_may_end;
 
+  // An R beat of this read's line came back with SLVERR
+  bit error_beat;
+
   // Words a line buffer error left poisoned, and those whose data is lost
   rim_pkg::line_poison_t ecc_poison;
   rim_pkg::line_poison_t ecc_unknown;
+
+  // A line buffer error made the byte mask unknown, so WritePtl data goes out
+  // with a full mask
+  bit ecc_mask_lost;
 
   // Read data given by the home, and whether an R beat of this piece took it
   bit read_data_valid;
@@ -54,6 +61,7 @@ class rim_tb_piece;
     uid = next_uid++;
     ecc_poison = '0;
     ecc_unknown = '0;
+    ecc_mask_lost = 1'b0;
     retry_may_end = 1'b0;
   endfunction
 
