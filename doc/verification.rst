@@ -1313,7 +1313,8 @@ test_random_stress_short ran Large seeds 401 to 460 and Small seeds 401 to
 500, two simulations at a time, on testbenches built with coverage. Small
 passed all 100 seeds in 548,030 cycles. Large passed 59 seeds in 261,938
 cycles and failed seed 450 on the testbench fault of Small seed 135 listed
-below, whose fix that testbench did not have. Large seed 26 passes as well.
+below, whose fix that testbench did not have. Seed 450 passes with it, and
+Large seed 26 passes as well.
 
 These testbench faults were found by the stress runs and fixed. The seeds that
 showed them pass with the fix.
