@@ -21,19 +21,18 @@ Failures at seeds outside the lists
 ``make regress`` ran test_random_stress at 60 bursts per seed on 200 Small
 and 121 Large seeds before the last fixes, with the figures given in
 :doc:`verification`. The design faults it found then, and what became of
-them, are listed there. The latest sweep, of test_random_stress_short on
-Small seeds 101 to 200 and Large seeds 341 to 400, found no design fault, and
-every one of its seeds passes with the testbench fixes it led to. These seeds
-still fail or were not run again.
+them, are listed there. The later sweeps of test_random_stress_short, on
+Small seeds 1 to 200 and 401 to 500 and Large seeds 201 to 240 and 301 to
+460, found one more design fault, now fixed, and testbench faults, all fixed.
+Each seed that failed in them passes on the landed RTL and testbench. The
+seeds that passed were not all run again on the landed state.
 
-* A later sweep of Small seeds 1 to 100 and Large seeds 301 to 340
-  (``+STRESS_TXNS=60``, see :doc:`verification`) found one design fault,
-  now fixed. With the testbench before its credit starvation fix, Small seed
-  65 stopped on the rim_order assertion "record counts more pieces than it
-  waits for" in the cycle after the link reset, because rim_trk picked a
-  done report in the reset cycle for a piece that the reset answered. The
-  current testbench ends the starvation on time and the seed passes, so no
-  test in the lists reaches that cycle.
+* With the testbench before its credit starvation fix, Small seed 65 stopped
+  on the rim_order assertion "record counts more pieces than it waits for"
+  in the cycle after the link reset, because rim_trk picked a done report in
+  the reset cycle for a piece that the reset answered. rim_trk now holds
+  order reports off in that cycle. The current testbench ends the starvation
+  on time and the seed passes, so no test in the lists reaches that cycle.
 
 Failures on the synthesized netlist
 -----------------------------------
@@ -60,6 +59,8 @@ with every flip-flop starting at zero, at one or at other random values, so
 no unreset flip-flop causes it. The repeated CompAck means that the
 generation mark of the timed-out tracker in rim_trk_array keeps its owed bit
 after the acknowledge selector has loaded it. It is not isolated further.
+A bridge that repeats a CompAck without end breaks the coherent port
+protocol, so this blocks release 1.0 until it is explained.
 
 Top-level ECC coverage
 ----------------------

@@ -65,6 +65,11 @@ simulation models of the ASAP7 register-file macros.
   M32 among them, were run again on the landed rim_trk, and the rows of the
   other units come from the last full run.
 - The two rumur protocol models pass (`make model`, outside CI).
+- The synthesized Small `rim_top` passes the four tests of
+  `make test-netlist-top` and the reset test of `make test-netlist-top-reset`
+  (outside CI). Four other tests fail on that netlist and pass on the RTL, as
+  the known-issues list gives. rim_ras passes `make pnr`, and the other units
+  are not yet laid out (see Layout).
 
 The bridge is not yet at release. What does not work yet, every failing test
 and every missed target is in the known-issues list in
