@@ -21,24 +21,18 @@ Failures at seeds outside the lists
 ``make regress`` ran test_random_stress at 60 bursts per seed on 200 Small
 and 121 Large seeds before the last fixes, with the figures given in
 :doc:`verification`. The design faults it found then, and what became of
-them, are listed there. The latest sweep, of test_random_stress_short on
-Small seeds 101 to 200 and Large seeds 341 to 400, found no design fault, and
-every one of its seeds passes with the testbench fixes it led to. These seeds
-still fail or were not run again.
+them, are listed there. The later sweeps of test_random_stress_short, on
+Small seeds 1 to 200 and 401 to 500 and Large seeds 201 to 240 and 301 to
+460, found one more design fault, now fixed, and testbench faults, all fixed.
+Each seed that failed in them passes on the landed RTL and testbench. The
+seeds that passed were not all run again on the landed state.
 
-* Large seed 26 of test_random_stress_short runs past its old failure and
-  then supplies a later ordered write of a stream to a snoop with
-  SnpRespData while an earlier ordered write of that stream is still
-  requesting its line, which breaks the stream's commit order. It is not
-  isolated.
-* A later sweep of Small seeds 1 to 100 and Large seeds 301 to 340
-  (``+STRESS_TXNS=60``, see :doc:`verification`) found one design fault,
-  now fixed. With the testbench before its credit starvation fix, Small seed
-  65 stopped on the rim_order assertion "record counts more pieces than it
-  waits for" in the cycle after the link reset, because rim_trk picked a
-  done report in the reset cycle for a piece that the reset answered. The
-  current testbench ends the starvation on time and the seed passes, so no
-  test in the lists reaches that cycle.
+* With the testbench before its credit starvation fix, Small seed 65 stopped
+  on the rim_order assertion "record counts more pieces than it waits for"
+  in the cycle after the link reset, because rim_trk picked a done report in
+  the reset cycle for a piece that the reset answered. rim_trk now holds
+  order reports off in that cycle. The current testbench ends the starvation
+  on time and the seed passes, so no test in the lists reaches that cycle.
 
 Failures on the synthesized netlist
 -----------------------------------
@@ -87,7 +81,9 @@ no make target runs it.
        CompAck.
 
 The four tests have not yet been run on a netlist of rim_top synthesized from
-the fixed RTL, so they stay here until that run.
+the fixed RTL, so they stay here until that run. A bridge that repeats a
+CompAck without end breaks the coherent port protocol, so this blocks release
+1.0 until that netlist passes them.
 
 Before the fix the RTL itself also passed a load of the current CompAck or
 the current write-back or WritePtl data on to the marks. A tracker that owed
@@ -139,55 +135,57 @@ Missed or unmeasured targets
   hour on the Large rim_rd, so a Large rim_top run needs a machine with
   several free cores for some hours.
 * The Small rim_top is synthesized hierarchically, so no logic is optimized
-  across the kept unit boundaries. Its setup slack before placement is thin,
-  on a path from the rim_link state register through rim_order's stream
-  logic into a rim_trk response register, and wire delay in layout is likely
-  to take it. rim_link now drives ``link_reset`` from a register of its own,
-  which removes the state decode from the start of that path, but the run
-  read the RTL from before that change and before the later rim_lbuf and
-  rim_trk fixes, and has not been repeated. The Small rim_link, rim_ras and
-  rim_req rows also predate the latest changes to those units.
+  across the kept unit boundaries. Its setup slack before placement is
+  145 ps, on a path of 52 cells from a rim_order tracker register into a
+  rim_trk response register, and the whole bridge has not been laid out, so
+  the wire delay of the paths between units is not known. The Small rim_link,
+  rim_ras, rim_req and rim_lbuf rows predate the latest changes to those
+  units.
 * Hold before placement is thin wherever a register drives a fakeregfile
   macro pin with no logic between them, because the macro models give every
   input a fixed 50 ps hold time at both corners. A flat Small rim_top missed
   hold on such a path. The hold repair of ``make synth`` found no violation
   in any netlist measured since, so it has not been seen closing such a miss
-  on a full netlist, and no layout of a unit with a macro has been run.
-* The last full ``make coverage`` hit 166 of the 167 cover points. It missed
-  ``logged_parked``, whose cover module watched the unit error ports while
-  ``ERR_PARKED`` now comes from rim_ras itself. The point has moved to
-  ``rim_ras_cover``, where ``make test-ras`` hits it, and the full figure has
-  not been measured since.
-* ``make pnr`` closes rim_ras only. The port delays of the SDC are now
-  timed from the clock at a register of the unit, and rim_link,
-  which missed hold by 97 ps when they were timed from the clock port, now
-  meets hold after clock tree synthesis with no hold buffer. Its detailed
-  routing was stopped in the first pass, at the rate of about two hours per
-  pass on the loaded machine, so it has no routed figures.
-* rim_axi_in, rim_req, rim_atom and rim_snp (23,000 to 33,000 cells) have
-  been synthesized by ``make pnr`` but not placed and routed, so no
-  register-file macro has been laid out.
-* Of the units that are too large at the Small size, only rim_order comes
-  below the 35,000 cells that one layout run takes within its memory and
-  time in the reduced build. rim_lbuf, rim_rd and rim_trk stay above it, and
-  the README gives their reduced sizes. rim_lbuf and rim_rd are held up by
-  line-wide queues and registers that keep their size in every build.
-  rim_trk is mostly per-tracker logic and shrinks with fewer trackers, but
-  the RAM wrapper maps no array of fewer than 32 rows to a macro, so no
-  build has fewer than 32 trackers. The
-  line buffer's macros are laid out with rim_lbuf_bank, at 40,667 cells.
-  None of the reduced units has been laid out yet. No unit of the Large
-  build has been laid out.
+  on a full netlist. In the rim_atom layout a repair to zero slack left an
+  operand macro pin 3.7 ps short at the fast corner after global routing.
+  Layout now repairs hold to a 20 ps margin, which no routed run has used
+  yet.
+* ``make pnr`` closes rim_ras only. The detailed routing of rim_link on
+  723f856 was killed by the out-of-memory killer in its second pass, when
+  the machine ran out of memory. It resumes at detailed routing with
+  ``make pnr PNR_UNITS=link``. After global routing it meets setup by
+  827.3 ps and hold by 25.1 ps.
+* rim_atom, the first unit with register-file macros to be placed, has no
+  routed figures yet. After global routing it had a hold slack of -3.7 ps,
+  from the repair to zero slack described above. Its detailed routing was
+  stopped in its fourth pass with 421 violations left, when the time for the
+  run was up, and it has not been run again with the 20 ps margin.
+* rim_axi_in, rim_req and rim_snp (23,000 to 33,000 cells) and the reduced
+  rim_order (31,417 cells) have been synthesized but not placed and routed.
+* rim_lbuf is too large to lay out whole in any build. In the reduced build
+  it has 69,379 cells after synthesis, because its fill, write-back, snoop
+  and W piece queues hold whole lines and keep their depths in every build.
+  Its bank, rim_lbuf_bank, holds the register-file macros and has 40,667
+  cells in the reduced build, above the 35,000 cells that one layout run
+  takes within its memory and time. Neither has been laid out yet. The
+  rim_lbuf testbench flips stored bits through the RAM wrapper's hierarchy,
+  which a flat netlist does not keep, so ``make test-netlist`` cannot build
+  it around a rim_lbuf netlist, and rim_lbuf_bank has no testbench of its
+  own. Only ``make test-netlist-reset`` runs on the line buffer netlists. No
+  unit of the Large build has been laid out.
+* rim_rd and rim_trk are too large to lay out in the reduced build too
+  (53,022 and 49,701 cells). rim_rd is held up by line-wide queues and
+  registers that keep their size in every build. rim_trk is mostly
+  per-tracker logic and shrinks with fewer trackers, but the RAM wrapper maps
+  no array of fewer than 32 rows to a macro, so no build has fewer than 32
+  trackers.
 * The reduced build's top-level list leaves out the 21 tests of the Small
   list that drive streams 8 to 15, because the reduced build has 8 streams.
   Those behaviours are covered in the Small build only.
 * The testbenches name the build Large or Small from ``IsLarge`` alone, so
   the logs of the reduced build call it the Small build.
 * ``make test-netlist`` and ``make test-netlist-reset`` fail for every unit
-  without a routed netlist, which is every unit but rim_ras. The rim_ras
-  layout and netlist runs read the RTL before the parked count registers, and
-  the netlist runner's copy of the rim_ras test list does not hold
-  test_ras_parked.
+  without a routed netlist, which is every unit but rim_ras.
 * The top-level netlist tests have run only on the synthesized Small
   rim_top. ``make test-netlist-top`` runs the four tests of its list, and
   the other Small tests have run once on the same build, with the four

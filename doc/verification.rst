@@ -643,6 +643,18 @@ split at once. The third read must send its ReadOnce first and be answered
 before the held read sends its own, and both must return the line as it was.
 The test runs in both builds.
 
+Wrapping write test
+~~~~~~~~~~~~~~~~~~~
+
+``test_wrap_start_line_last`` in ``dv/tests/rim_tb_tests_wrap.svh`` shows the
+list order of a WRAP burst that starts inside a line. Sixteen 32-byte beats
+cover an aligned block of eight lines, starting in the upper half of the
+block's second line. The home holds back the grant of that start line for 400
+cycles and snoops the next line 5 cycles after its CompAck. The snooped line
+must be supplied with SnpRespData, every other line of the burst must be
+visible at its home before the start line, and B must be OKAY. The test runs
+in both builds.
+
 Reduced build
 -------------
 
@@ -1296,6 +1308,14 @@ with every fix. No design fault was found.
      - 60
      - 0
 
+With the reference model ordering the start line of a wrapping write last,
+test_random_stress_short ran Large seeds 401 to 460 and Small seeds 401 to
+500, two simulations at a time, on testbenches built with coverage. Small
+passed all 100 seeds in 548,030 cycles. Large passed 59 seeds in 261,938
+cycles and failed seed 450 on the testbench fault of Small seed 135 listed
+below, whose fix that testbench did not have. Seed 450 passes with it, and
+Large seed 26 passes as well.
+
 These testbench faults were found by the stress runs and fixed. The seeds that
 showed them pass with the fix.
 
@@ -1395,6 +1415,15 @@ showed them pass with the fix.
   read at the head of the line and reported the request as not matching it
   (Small seed 135). It now finishes such a read at that request, provided an
   R beat of its line came back with SLVERR.
+* A WRAP write burst that starts inside a line comes back to that line with
+  its last beats, and the bridge lists the piece of that line after every
+  other piece of the burst, as the ordering chapter states under splitting and
+  held reads. The reference model ordered the pieces of a burst by the first
+  beat in each line, so it expected the start line first and reported a later
+  line of the burst that a snoop took while the start line still waited for
+  its grant (Large seed 26 of test_random_stress_short). The reference now
+  orders the start line of such a burst last, and test_wrap_start_line_last
+  covers the case.
 
 The runs also found these design faults. The ones still open are listed in
 :doc:`known_issues` with their seeds.
@@ -1796,14 +1825,26 @@ Netlist tests
 -------------
 
 The netlist tests run after ``make pnr`` on the units that it laid out, which
-``NETLIST_UNITS`` selects (default ``ras link``). Each one runs twice, on the
+``NETLIST_UNITS`` selects (default ``ras link``), in the build that
+``PNR_BUILD`` selects (default ``small``). Each one runs twice, on the
 synthesized netlist (``1_2_yosys.v``) and on the routed netlist
-(``6_final.v``) of the Small build, both taken from ``build/pnr``.
+(``6_final.v``), both taken from ``build/pnr``. The runners take the build's
+configuration package from the run's design name, for example
+``rim_reduced_lbuf_bank``.
 
 ``make test-netlist`` builds the unit's own testbench in Verilator around the
 netlist instead of the RTL and runs the unit's full test list, from random
-initial flop values. The testbenches of rim_req, rim_snp, rim_axi_in and
-rim_atom run as one test each, with the seed of their unit run. The combinational cells use the stock ASAP7 models of
+initial flop values. The runner reads the testbench, the test list, the run
+arguments and the pass line from the recipe of the unit's own test target of
+the same build (for example ``test-ras-small``, or ``test-lbuf-small-1`` for a
+unit whose target selects the macro models), so the netlist always runs the
+list that ``make test-unit`` runs. The testbenches of rim_req, rim_snp,
+rim_axi_in and rim_atom run as one test each, with the seed of their unit
+run. A unit with no test target of that build has no netlist test, and the
+runner fails for it. This holds for rim_lbuf_bank, which is laid out on its
+own in the reduced build and has no testbench of its own. The rim_lbuf
+testbench flips stored bits through the hierarchy of the RAM wrapper, which a
+flat netlist does not keep, so it cannot build around a netlist either. The combinational cells use the stock ASAP7 models of
 the flow scripts, and the register-file macros their models in
 ``rtl/common/models``. The flip-flops use the models in
 ``dv/netlist/asap7_flops.v``, which update like the RTL's flops. Verilator
@@ -1819,8 +1860,9 @@ output sample. It holds the reset for eight cycles with every input at its
 idle value. For the 32 cycles after the release, every control output must be
 known. The control outputs are every valid, ready and credit, the link
 request, the interrupt, the link state and the valid bit of every message
-output. In rim_ras every output is checked. The testbenches are
-``dv/netlist/tb_rim_<unit>_reset.sv``.
+output. In rim_ras every output is checked. In rim_lbuf_bank the fill count
+and the error flags of the ECC result are checked as well. The testbenches
+are ``dv/netlist/tb_rim_<unit>_reset.sv``.
 
 Top-level netlist tests
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -65,6 +65,11 @@ simulation models of the ASAP7 register-file macros.
   M32 among them, were run again on the landed rim_trk, and the rows of the
   other units come from the last full run.
 - The two rumur protocol models pass (`make model`, outside CI).
+- The synthesized Small `rim_top` passes the four tests of
+  `make test-netlist-top` and the reset test of `make test-netlist-top-reset`
+  (outside CI). Four other tests fail on that netlist and pass on the RTL, as
+  the known-issues list gives. rim_ras passes `make pnr`, and the other units
+  are not yet laid out (see Layout).
 
 The bridge is not yet at release. What does not work yet, every failing test
 and every missed target is in the known-issues list in
@@ -173,16 +178,17 @@ comes from a hierarchical run.
 
 | Small rim_top | flat | hierarchical |
 |---|---|---|
-| RTL commit | 14a38f8 | 6cec47a |
-| Yosys and ABC time | 2 h 6 min | 58 min |
+| RTL commit | 14a38f8 | 723f856 |
+| Yosys and ABC time | 2 h 6 min | 1 h 35 min, on one core of a loaded machine |
 | Yosys peak memory | 2 GB | 1.6 GB |
-| `make synth` time, with timing and hold repair | not recorded | 66 min |
-| peak memory of the whole run | not recorded | 2.8 GB, in the hold repair |
 
-The flat run gave 429,747 cells, 60,063 µm², a setup slack of 600 ps and a
-hold slack of -2 ps. The hierarchical run is the `rim_top` row of the table
-below. It has 9% more cells and a much smaller setup slack, but the two runs
-also read different RTL, so only the run time and memory compare directly.
+An earlier hierarchical run of 6cec47a on a quieter machine took 58 minutes
+in Yosys and ABC and 66 minutes for the whole `make synth`, with a peak of
+2.8 GB in the hold repair. The flat run gave 429,747 cells, 60,063 µm², a
+setup slack of 600 ps and a hold slack of -2 ps. The hierarchical run of
+723f856 is the `rim_top` row of the table below. It has 10% more cells and a
+smaller setup slack, but the two runs also read different RTL, so only the
+run time and memory compare directly.
 
 ### Timing and hold repair
 
@@ -219,7 +225,7 @@ whose RTL each run read, and fails on a missing report or an unparsed line.
 
 | unit | build | RTL commit | cells | area (µm²) | worst setup slack (ps) | worst hold slack (ps) | hold slack after hold repair (ps) |
 |---|---|---|---|---|---|---|---|
-| rim_top | Small | 6cec47a | 469,182 | 64,486 | 34.0 | 2.6 | 2.6, 0 buffers |
+| rim_top | Small | 723f856 | 470,802 | 64,549 | 145.0 | 2.6 | 2.6, 0 buffers |
 | rim_ras | Small | 4a26940 | 2,000 | 266 | 1,271 | 34.9 | 34.9, 0 buffers |
 | rim_link | Small | 4a26940 | 11,888 | 1,698 | 1,239 | 34.9 | 34.9, 0 buffers |
 | rim_snp | Small | 4a26940 | 32,922 | 4,225 | 1,084 | 40.4 | 40.4, 0 buffers |
@@ -241,9 +247,12 @@ whose RTL each run read, and fails on a missing report or an unparsed line.
 The area includes the register-file macros. Each Small row names the commit
 that was checked out for its run. 4a26940 carries the RTL of 6cec47a, 9dab6fc
 adds the rim_lbuf fix of b01c4cd, and a858369 changes no RTL.
-Later commits have changed rim_trk, rim_link, rim_ras and rim_req and added
-declarations to the common package, so the rim_link, rim_ras, rim_req and
-`rim_top` rows read older RTL of their units than the landed one.
+Later commits have changed rim_trk, rim_link, rim_ras, rim_req and rim_lbuf
+and added declarations to the common package, so the unit rows of rim_link,
+rim_ras, rim_req and rim_lbuf read older RTL than the landed one. The
+`rim_top` row reads 723f856, which differs from the landed RTL only in the
+rim_lbuf handling of an uncorrectable byte mask, the RAM wrapper's 32-row
+mapping, which the Small build does not use, and the removed rim_list.
 
 The Large rows predate the hold repair step. The Large rows of d98b7d8 hold
 for the landed rim_atom, rim_axi_in and rim_snp, whose RTL has not
@@ -268,10 +277,10 @@ rim_trk and `rim_top` runs used hierarchical synthesis.
 | `rim_top` | 1 h 33 min | 5.8 GB | stopped after 17 min of elaboration and 1 h 16 min of synthesis, in the optimization after the generic techmap and before any cell mapping, with its memory still growing |
 
 The `rim_top` row times every path between units. Its worst setup path runs
-over 51 cells from rim_link's state register through rim_order's stream logic
-and the rim_trk entries into a rim_trk response register. Its worst hold path
-runs from a rim_trk select register through one inverter into the read
-address of a rim_trk information macro. `make synth-arrays` finds no inferred
+over 52 cells from a rim_order tracker register (`read_q`) into a rim_trk
+response register (`trk_req_retry`). Its worst hold path runs from a rim_trk
+select register straight into the read address of a rim_trk information
+macro. `make synth-arrays` finds no inferred
 array over the limit in any unit of either build. On the Large build the
 longest check is rim_trk's, at about ten minutes.
 
@@ -357,66 +366,64 @@ metrics. A run passes with every net routed, no DRC violation left by the
 detailed router, and no negative setup or hold slack at either corner. The
 script fails on a missing report, an unparsed line or a miss.
 
-| unit | size | cells | area (µm²) | utilization | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) | unrouted nets | DRC | make target |
-|---|---|---|---|---|---|---|---|---|---|---|---|
-| rim_link | Small | stopped in detailed routing | | | | | | | | | `make pnr PNR_UNITS=link` |
-| rim_ras | Small | 2,814 | 312 | 47% | 1,007.4 | 55.5 | 1,365.6 | 35.3 | 0 | 0 | `make pnr PNR_UNITS=ras` |
+| unit | build | RTL commit | cells | area (µm²) | utilization | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) | unrouted nets | DRC | make target |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| rim_ras | Small | 723f856 | 2,812 | 318 | 48% | 994.6 | 51.9 | 1,358.6 | 38.7 | 0 | 0 | `make pnr PNR_UNITS=ras` |
 
-Both runs read the RTL of 6cec47a, which for rim_link is before it drove
-`link_reset` from a register of its own. The cell count includes tap, tie, clock and repair buffer cells and leaves out the
-filler cells. rim_link is laid out at 22% core utilization, so that its
-3,402 pins fit on the die edge, and every other unit at 40%.
+`syn/pnr_summary.py` prints each row with the commit whose RTL the run read,
+which `make pnr` records. The cell count includes tap, tie, clock and repair
+buffer cells and leaves out the filler cells. rim_link is laid out at 22%
+core utilization, so that its 3,402 pins fit on the die edge, and every other
+unit at 40%. The runs in these tables used three cores (`PNR_CORES=3`).
 
-rim_link now meets hold after clock tree synthesis without a single hold
-buffer. Its clock tree has four buffer levels and reaches the registers of
-its worst setup path 195 and 228 ps after the port at the slow corner. The
-flow's global route report (`5_global_route.rpt` in `build/pnr/reports`)
-gives those delays and the slacks below, timed with the global routes'
-estimated parasitics. Detailed routing was stopped at a tenth of its first
-pass after 11 minutes, a rate at which the pass alone would take about two
-hours on the loaded machine.
+Hold is repaired to a margin of 20 ps after clock tree synthesis and after
+global routing (`HOLD_SLACK_MARGIN` in `syn/config.mk`). The fakeregfile
+models give every input pin a 50 ps hold time, and a repair to zero slack
+left a rim_atom operand pin 3.7 ps short at the fast corner once the global
+routes were laid again after the repair. The rim_ras and rim_atom runs
+predate the margin.
 
-| unit | stage | cells | area (µm²) | utilization | setup WC (ps) | hold WC (ps) | hold BC (ps) | hold buffers | make target |
-|---|---|---|---|---|---|---|---|---|---|
-| rim_link | after global routing | 15,397 | 1,953 | 25% | 871.5 | 63.6 | 23.7 | 0 | `make pnr PNR_UNITS=link` |
+The other runs have no routed figures yet. The table gives where each one
+stands and its figures after global routing, timed with the global routes'
+estimated parasitics and the propagated clock.
 
-The other units have not been laid out. rim_axi_in, rim_req, rim_atom and
-rim_snp are each under 35,000 cells at the Small size, and `make pnr` has
-synthesized them but not yet placed and routed them. rim_lbuf, rim_order,
-rim_trk and rim_rd are too large to lay out whole within the machine's memory
-at the Small size. In the reduced build rim_order fits
-(`make pnr PNR_BUILD=reduced PNR_UNITS=order`), and the line buffer's
-register-file macros are laid out with its bank
-(`make pnr PNR_BUILD=reduced PNR_UNITS=lbuf_bank`). rim_lbuf, rim_trk and
-rim_rd stay too large. The synthesis section gives the reduced sizes, the
-synthesis table above the Small sizes of rim_order, rim_trk and rim_rd, and
-the table below the others. No register-file macro has been laid out.
+| unit | build | RTL commit | cells after synthesis | register-file macros | setup WC after global routing (ps) | worst hold after global routing (ps) | where the run stands |
+|---|---|---|---|---|---|---|---|
+| rim_link | Small | 723f856 | 11,955 | 0 | 827.3 | 25.1 | detailed routing was killed by the out-of-memory killer in its second pass, when the machine ran out of memory |
+| rim_atom | Small | 8257d90, the RTL of 723f856 | 31,231 | 5 | 677.5 | -3.7 | detailed routing was stopped in its fourth pass, with 421 violations left, when the time for the run was up |
+| rim_lbuf_bank | reduced | | 40,667 | 15 | | | not started |
+| rim_order | reduced | | 31,417 | 0 | | | not started |
+| rim_axi_in | Small | | 22,993 | 0 | | | not started |
+| rim_req | Small | | 31,147 | 0 | | | not started |
+| rim_snp | Small | | 32,922 | 0 | | | not started |
 
-| unit | cells after synthesis by `make pnr` | register-file macros |
-|---|---|---|
-| rim_axi_in | 22,993 | 0 |
-| rim_req | 31,147 | 0 |
-| rim_atom | 31,231 | 5 |
-| rim_snp | 32,922 | 0 |
-| rim_lbuf | 66,811 | 11 |
+`make pnr PNR_UNITS=link` resumes rim_link at detailed routing, because the
+flow keeps the results of the steps before it. Its detailed routing took 6.6
+GB and rim_atom's takes 10 GB, so a run needs that much memory free beside
+everything else on the machine. rim_lbuf, rim_order, rim_trk and rim_rd are
+too large to lay out whole at the Small size, so they are laid out in the
+reduced build (`make pnr PNR_BUILD=reduced PNR_UNITS=order`). rim_lbuf stays
+too large in every build, and its register-file macros are laid out with its
+bank (`PNR_UNITS=lbuf_bank`). The synthesis section gives the reduced sizes
+and the Small sizes of rim_order, rim_trk and rim_rd.
 
 The netlist tests run on the units that `make pnr` laid out, on both the
-synthesized netlist and the routed one. A target fails when either netlist is
-missing, so both targets fail for every unit below but rim_ras, and for
-those the table gives the results on the synthesized netlist. `make test-netlist` runs the unit's own
-testbench and test list in Verilator, with the ASAP7 cell models and the
-macro models in `rtl/common/models`. `make test-netlist-reset` starts from
-unknown flops in Icarus and checks that every control output is known after
-the reset.
+synthesized netlist and the routed one, and a target fails when either
+netlist is missing. `make test-netlist` runs the unit's own testbench in
+Verilator with the test list of the unit's own test target, with the ASAP7
+cell models and the macro models in `rtl/common/models`.
+`make test-netlist-reset` starts from unknown flops in Icarus and checks that
+every control output is known after the reset. The rows without a routed
+netlist come from earlier runs on the synthesized netlist alone.
 
-| unit | `make test-netlist` | `make test-netlist-reset` |
-|---|---|---|
-| rim_link | 12 of 12 pass | passes |
-| rim_axi_in | 1 of 1 passes | passes |
-| rim_req | 1 of 1 passes | passes |
-| rim_atom | 1 of 1 passes | passes |
-| rim_snp | 1 of 1 passes | passes |
-| rim_ras | 7 of 7 pass on each netlist | passes on each netlist |
+| unit | netlists | RTL commit | `make test-netlist` | `make test-netlist-reset` |
+|---|---|---|---|---|
+| rim_ras | synthesized and routed | 723f856 | 8 of 8 pass on each netlist | passes on each netlist |
+| rim_link | synthesized | before 723f856 | 12 of 12 pass | passes |
+| rim_axi_in | synthesized | before 723f856 | 1 of 1 passes | passes |
+| rim_req | synthesized | before 723f856 | 1 of 1 passes | passes |
+| rim_atom | synthesized | before 723f856 | 1 of 1 passes | passes |
+| rim_snp | synthesized | before 723f856 | 1 of 1 passes | passes |
 
 The whole bridge is too large to lay out, so its netlist tests run on the
 synthesized Small `rim_top` that `make synth SYNTH_BUILDS=small
