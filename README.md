@@ -67,8 +67,10 @@ simulation models of the ASAP7 register-file macros.
 - The two rumur protocol models pass (`make model`, outside CI).
 - The synthesized Small `rim_top` passes the four tests of
   `make test-netlist-top` and the reset test of `make test-netlist-top-reset`
-  (outside CI). Four other tests fail on that netlist and pass on the RTL, as
-  the known-issues list gives. rim_ras passes `make pnr`, and the other units
+  (outside CI). Four other tests failed on that netlist and passed on the
+  RTL. Their cause, a field of the rim_trk tracker view that the RTL read
+  before writing it, is fixed, and a netlist of the fixed RTL has not yet
+  been tested, as the known-issues list gives. rim_ras passes `make pnr`, and the other units
   are not yet laid out (see Layout).
 
 The bridge is not yet at release. What does not work yet, every failing test
