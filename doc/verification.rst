@@ -854,14 +854,14 @@ of ``make test`` on this branch, 192 data files from 32 targets.
      - 159 of 159
      - 100.0
    * - common
-     - 166 of 166
+     - 84 of 84
      - 100.0
-     - 66 of 66
+     - 30 of 30
      - 100.0
    * - lbuf
-     - 317 of 317
+     - 318 of 318
      - 100.0
-     - 116 of 116
+     - 118 of 118
      - 100.0
    * - link
      - 308 of 310
@@ -894,35 +894,33 @@ of ``make test`` on this branch, 192 data files from 32 targets.
      - 80 of 80
      - 100.0
    * - trk
-     - 706 of 706
-     - 100.0
-     - 204 of 205
-     - 99.5
-   * - total
-     - 3,620 of 3,622
-     - 99.9
-     - 1,329 of 1,333
+     - 704 of 706
      - 99.7
+     - 203 of 205
+     - 99.0
+   * - total
+     - 3,537 of 3,541
+     - 99.9
+     - 1,294 of 1,299
+     - 99.6
 
-The two missed lines are in rim_link: no home sends enough RetryAcks to
-fill rim_link's refusal count of a home. The four missed branches are that
-one and single arms of ``?:`` in rim_link, rim_req and rim_trk_select.
-``build/coverage/missed.txt`` names each of them.
+The four missed lines are two in rim_link, where no home sends enough
+RetryAcks to fill rim_link's refusal count of a home, and two in
+rim_trk_array, where no read was refused by a RetryAck during a link drain in
+this run. The five missed branches are the two ``if`` branches of those lines and single arms of ``?:`` in
+rim_link, rim_req and rim_trk_select. ``build/coverage/missed.txt`` names
+each of them.
 
 The line figure is high partly because Verilator counts whole blocks, so a
 line is hit as soon as its block runs, whatever values it sees. The branch
 figure is the better guide. The lcov data counts every instance apart and
-gives 98.8% of 12,157 branch points, and the report prints that figure too.
+gives 98.8% of 11,845 branch points, and the report prints that figure too.
 
-166 of the 167 cover points were hit in the last full run of ``make ci``.
-The four snoops that meet a tracker in ``TRK_FILL``, ``TRK_READ_DATA``,
+All 167 cover points were hit in the last full run of ``make ci``. The four
+snoops that meet a tracker in ``TRK_FILL``, ``TRK_READ_DATA``,
 ``TRK_WRITE_PTL`` or ``TRK_RETRY_WAIT``, which a home that keeps the protocol
 never sends, are hit by test_stray_snoops in ``make test-trk_snp``, whose
-counts the table gives. The one point that run missed, ``logged_parked``,
-watched the unit error ports in ``rim_top_cover`` while ``ERR_PARKED`` now
-comes from rim_ras itself. It has moved to ``rim_ras_cover``, where
-test_ras_parked of ``make test-ras`` hits it, and ``make coverage`` has not
-run over a full ``make test`` since the move.
+counts the table gives.
 
 .. list-table::
    :header-rows: 1

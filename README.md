@@ -107,9 +107,9 @@ says what a line and a branch are and gives the figures per unit.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| lines of the design | 90% | 99.9% (3,620 of 3,622) | `make coverage` |
-| branches of the design | 90% | 99.7% (1,329 of 1,333) | `make coverage` |
-| cover points of the test plan | all | 166 of 167 in the last full run, the other one since moved to rim_ras_cover and hit by `make test-ras` | `make coverage` |
+| lines of the design | 90% | 99.9% (3,537 of 3,541) | `make coverage` |
+| branches of the design | 90% | 99.6% (1,294 of 1,299) | `make coverage` |
+| cover points of the test plan | all | 167 of 167 | `make coverage` |
 
 ## CI time
 
@@ -119,10 +119,10 @@ at low priority used part of it. It ran `make ci` with four make jobs, each
 Verilator build with two. The longest steps were the Large top-level
 testbench build (605 s) and its test list (892 s).
 
-The last full run, from a clean clone of dc1b1a0 on the same machine with
-nothing else running, took 1,288 s (21.5 minutes). Every step passed except
-`make coverage`, on the one cover point that has since moved, as the coverage
-section gives.
+The last full run, from a clean clone of c156126 on the same machine with
+nothing else running, passed in 1,246 s (20.8 minutes). It now also lints
+and elaborates the reduced build. The Large top-level list of 94 tests took
+929 s after a build of 586 s.
 
 Limited to two cores with `taskset -c 0,1`, `.ci/run` from a clean clone of
 6cec47a with an empty HOME passed in 4,172 s (69.5 minutes), within the
