@@ -393,7 +393,8 @@ not listed read as zero and ignore writes.
      - events (13:1)
      - W1C
      - 0
-     - bit *n* is set by every error event of code *n* (``err_code_e``).
+     - bit *n* is set by every error event of code *n* (``err_code_e``), and
+       bits 7 and 8 by the line buffer's ECC counts (see `Error logging`_).
        Bits 0, 14 and 15 are never set.
    * - ``RegIrqEnable``
      - 0x01C
@@ -464,20 +465,22 @@ not listed read as zero and ignore writes.
      - overflow (0)
      - W1C
      - 0
-     - an error was logged while the first-error log was valid, or several
-       were logged in one cycle
+     - an error was logged while the first-error log was valid, several were
+       logged in one cycle, or a line buffer log event was dropped
    * - ``RegEccCorrected``
      - 0x040
      - count (31:0)
      - WC
      - 0
-     - cycles with an ``ERR_ECC_CORRECTED`` event, saturating
+     - row reads of the line buffer that found a correctable error,
+       saturating at 0xFFFF_FFFF
    * - ``RegEccUncorrected``
      - 0x044
      - count (31:0)
      - WC
      - 0
-     - cycles with an ``ERR_ECC_UNCORRECTED`` event, saturating
+     - row reads of the line buffer that found an uncorrectable error,
+       logged or not, saturating at 0xFFFF_FFFF
    * - ``RegLateResponses``
      - 0x048
      - count (31:0)
@@ -514,23 +517,42 @@ Error logging
 ~~~~~~~~~~~~~
 
 Every error event sets its bit in ``RegIrqStatus``, and ``rim_irq`` follows
-one cycle after a status bit and its enable are both set. Events of codes
-``ERR_ECC_CORRECTED`` and ``ERR_LATE_RESPONSE`` are only counted. Every other
-event is logged. It fills the first-error log (``RegFirstError`` and its
-address registers) if the log is not valid, and otherwise sets
-``RegErrorOverflow``. Events of code ``ERR_ECC_UNCORRECTED`` are also counted.
-Fields that do not apply to an event, such as the tracker of an AXI protocol
-violation, the stream and address of a line buffer error or every field of
-``ERR_PARKED``, are logged as zero. The line buffer sends one event per row
-read that finds an error, one per cycle, as given under error events in
-:doc:`spec_line_buffer`. When several
-events arrive in one cycle, the log takes the first of them in the order
-rim_link parity, rim_link protocol, rim_trk, rim_lbuf, rim_axi_in, the parked
-count, and ``RegErrorOverflow`` is set. An event of
-code ``ERR_NONE`` or of a code that ``err_code_e`` does not define (14 or 15)
-sets no status bit. No unit sends one, but rim_ras still logs an event of
-code 14 or 15 so that it is not lost. A clear of a status bit or of the
-log in the same cycle as a new event leaves the new event recorded.
+one cycle after a status bit and its enable are both set. Events of code
+``ERR_LATE_RESPONSE`` are only counted. Every other event is logged. It fills
+the first-error log (``RegFirstError`` and its address registers) if the log
+is not valid, and otherwise sets ``RegErrorOverflow``. Fields that do not
+apply to an event, such as the tracker of an AXI protocol violation, the
+stream and address of a line buffer error or every field of ``ERR_PARKED``,
+are logged as zero. When several events arrive in one cycle, the log takes
+the first of them in the order rim_link parity, rim_link protocol, rim_trk,
+rim_lbuf, rim_axi_in, the parked count, and ``RegErrorOverflow`` is set. An
+event of code ``ERR_NONE`` or of a code that ``err_code_e`` does not define
+(14 or 15) sets no status bit. No unit sends one, but rim_ras still logs an
+event of code 14 or 15 so that it is not lost. A clear of a status bit or of
+the log in the same cycle as a new event leaves the new event recorded.
+
+Line buffer ECC errors reach rim_ras as counts of row reads, as given under
+error events in :doc:`spec_line_buffer`. In every cycle rim_lbuf gives the
+number of row reads that found a correctable error and the number that found
+an uncorrectable error, each from 0 to ``NumBanks``. A read that finds both
+kinds counts once in each.
+
+* ``RegEccCorrected`` and ``RegEccUncorrected`` add the numbers of each cycle
+  and stop at 0xFFFF_FFFF.
+* A write to one of them in a cycle whose number is above zero leaves that
+  number in the counter, so the count of that cycle is not lost.
+* The ``ERR_ECC_CORRECTED`` status bit is set in every cycle in which the
+  corrected number is above zero, and the ``ERR_ECC_UNCORRECTED`` bit in
+  every cycle in which the uncorrectable number is above zero, dropped log
+  events included. These counts are the only thing that sets the two bits.
+* Each uncorrectable read also sends an ``ERR_ECC_UNCORRECTED`` event to the
+  log, one per cycle at most and some cycles after its count. The event is
+  logged like any other and sets no status bit of its own.
+* A log event that rim_lbuf drops because its queue is full sets
+  ``RegErrorOverflow`` in the cycle of its count, also when a clear of
+  ``RegErrorOverflow`` comes in that cycle.
+* Corrected errors send no log event. An event of code ``ERR_ECC_CORRECTED``
+  is neither logged nor counted, and no unit sends one.
 
 Where requests meet
 -------------------
@@ -661,6 +683,7 @@ cycle.
      - The order given under error logging.
    * - Uncorrectable errors found in one cycle by reads of both line buffer
        banks
-     - Two events, sent to the log in later cycles and in either order. The
-       first fills the log if it is empty, and the second sets
-       ``RegErrorOverflow``.
+     - Both reads are counted in ``RegEccUncorrected`` in one cycle. Two log
+       events are sent in later cycles and in either order, unless a bank's
+       queue is full. The first fills the log if it is empty, and the second,
+       or a dropped event, sets ``RegErrorOverflow``.

@@ -5,13 +5,15 @@ Errors are contained per stream wherever the cause allows it. A fabric error
 on one stream fences that stream, and other streams go on. Errors of the link
 itself drain and reset the link without a chip reset. Every error event goes to
 rim_ras as ``err_event_t``, where it sets its interrupt status bit and is
-logged or counted as given in :doc:`interface`.
+logged or counted as given in :doc:`interface`. Line buffer ECC errors are
+counted per row read instead, and only the uncorrectable ones also send a log
+event, as given under error events in :doc:`spec_line_buffer`.
 
-No error event is dropped, apart from the line buffer's limit given under
-error events in :doc:`spec_line_buffer`. rim_link sends at most one event of
-each code per cycle on two ports, one for ``ERR_LINK_PARITY`` and one for
-``ERR_LINK_PROTOCOL``, so a protocol violation found in the cycle of a parity
-error is reported beside it. Several flits with bad parity found in one cycle
+No error event is dropped, apart from line buffer log events that find their
+queue full, which set ``RegErrorOverflow`` and are still counted. rim_link
+sends at most one event of each code per cycle on two ports, one for
+``ERR_LINK_PARITY`` and one for ``ERR_LINK_PROTOCOL``, so a protocol violation
+found in the cycle of a parity error is reported beside it. Several flits with bad parity found in one cycle
 make one parity event, and several violations found in one cycle make one
 protocol event. rim_ras takes every event of a cycle. Each sets its status
 bit, and when more than one is logged in a cycle, the log takes the first and
@@ -64,11 +66,12 @@ Error cases
    * - Correctable ECC error
      - Corrected on the read path.
      - none
-     - ``ERR_ECC_CORRECTED``, counted
+     - counted in ``RegEccCorrected`` and sets the ``ERR_ECC_CORRECTED``
+       status bit, not logged
    * - Uncorrectable ECC error
      - The word is poisoned (see :doc:`spec_line_buffer`).
      - poison
-     - ``ERR_ECC_UNCORRECTED``, logged and counted
+     - ``ERR_ECC_UNCORRECTED``, counted in ``RegEccUncorrected`` and logged
    * - Parity error on a received flit
      - The flit is dropped and the link drain starts.
      - SLVERR for what cannot finish

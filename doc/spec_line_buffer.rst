@@ -185,19 +185,55 @@ with the piece's bytes missing.
 Error events
 ~~~~~~~~~~~~
 
-rim_lbuf reports one event for each row read that finds an error, whatever
-the number of words or fields in error. A read that finds both kinds reports
-one ``ERR_ECC_CORRECTED`` and one ``ERR_ECC_UNCORRECTED`` event. rim_lbuf
-sends at most one event per cycle to rim_ras. Events found in one cycle, by
-the reads of both banks of the Large build or by a read that finds both
-kinds, go out in later cycles, uncorrectable events first. When both banks
-find uncorrectable errors in one cycle, which of the two is sent first is
-free.
+rim_lbuf counts the ECC results of its row reads for rim_ras and logs the
+uncorrectable ones. A row read counts once for each kind of error that it
+finds, whatever the number of words or fields in error, so a read that finds
+both kinds counts once as corrected and once as uncorrectable. Corrected
+errors are only counted and send no log event.
 
-Each event reaches rim_ras in a cycle of its own, so ``RegEccCorrected`` and
-``RegEccUncorrected`` count the row reads that found an error of their kind.
-The first uncorrectable event fills the first-error log, and every later one
-while the log is valid sets ``RegErrorOverflow``. A single read with
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Signal to rim_ras
+     - Meaning
+   * - ``lbuf_ras_ecc_counts.corrected``
+     - number of this cycle's row reads that found a correctable error, 0 to
+       ``NumBanks``
+   * - ``lbuf_ras_ecc_counts.uncorrected``
+     - number of this cycle's row reads that found an uncorrectable error, 0
+       to ``NumBanks``
+   * - ``lbuf_ras_ecc_counts.dropped``
+     - number of those uncorrectable reads whose log event was not queued, 0
+       to ``NumBanks``
+   * - ``lbuf_ras_error``
+     - at most one log event of code ``ERR_ECC_UNCORRECTED`` per cycle
+
+The counts of the reads of one cycle, from both banks of the Large build,
+reach rim_ras together two cycles after the banks read the rows. rim_ras
+adds them to ``RegEccCorrected`` and ``RegEccUncorrected``, so those registers
+count row reads, and sets the status bits as given under error logging in
+:doc:`interface`.
+
+Each row read with an uncorrectable error also queues a log event with its
+tracker index in its bank's queue, which holds four events. rim_lbuf sends at
+most one log event per cycle to rim_ras, no earlier than one cycle after the
+counts of its read. When both banks find uncorrectable errors in one cycle,
+which of the two is logged first is free. Every queued event reaches rim_ras.
+
+An event finds its queue full when the queue holds four events at the start
+of the cycle, also when one of them leaves in that cycle. Such an event is not
+logged. It is counted in ``dropped``, which sets ``RegErrorOverflow``, and its
+read is still counted in ``RegEccUncorrected``. A bound checker asserts that
+every uncorrectable read is either queued or counted as dropped. The Small
+build has one bank, whose queue never fills, because one event leaves in
+every cycle in which one is queued. In the Large build a burst of
+uncorrectable errors from both banks, as a failed macro can cause, fills the
+queues and drops events. The hardware reset empties the queues, and the link
+reset leaves them as they are.
+
+The first logged event fills the first-error log if it is empty, and every
+later one while the log is valid sets ``RegErrorOverflow``. A single read with
 uncorrectable errors in several words therefore logs once and sets no
 overflow, while uncorrectable errors found by both banks in one cycle always
 set it.
@@ -211,12 +247,6 @@ line, so a lookup by index at that point could log the wrong line. Carrying
 the line address and stream with every read would widen each read request
 port of rim_lbuf by about 48 bits. The poisoned data takes the error to its
 consumer, the home or the AXI manager, which knows the address.
-
-rim_lbuf queues up to four uncorrectable events per bank and counts up to 15
-corrected events that wait to be sent. An uncorrectable event is lost only
-when both banks find uncorrectable errors in most cycles for several cycles
-in a row, and a bound checker reports the loss. Corrected events beyond the
-count are dropped without a report.
 
 Poison
 ------
