@@ -518,18 +518,20 @@ Error logging
 
 Every error event sets its bit in ``RegIrqStatus``, and ``rim_irq`` follows
 one cycle after a status bit and its enable are both set. Events of code
-``ERR_LATE_RESPONSE`` are only counted. Every other event is logged. It fills
-the first-error log (``RegFirstError`` and its address registers) if the log
-is not valid, and otherwise sets ``RegErrorOverflow``. Fields that do not
-apply to an event, such as the tracker of an AXI protocol violation, the
-stream and address of a line buffer error or every field of ``ERR_PARKED``,
-are logged as zero. When several events arrive in one cycle, the log takes
-the first of them in the order rim_link parity, rim_link protocol, rim_trk,
-rim_lbuf, rim_axi_in, the parked count, and ``RegErrorOverflow`` is set. An
-event of code ``ERR_NONE`` or of a code that ``err_code_e`` does not define
-(14 or 15) sets no status bit. No unit sends one, but rim_ras still logs an
-event of code 14 or 15 so that it is not lost. A clear of a status bit or of
-the log in the same cycle as a new event leaves the new event recorded.
+``ERR_LATE_RESPONSE`` are only counted, once per cycle in which one arrives,
+and a write to ``RegLateResponses`` in such a cycle leaves the counter at one.
+Every other event is logged. It fills the first-error log (``RegFirstError``
+and its address registers) if the log is not valid, and otherwise sets
+``RegErrorOverflow``. Fields that do not apply to an event, such as the
+tracker of an AXI protocol violation, the stream and address of a line buffer
+error or every field of ``ERR_PARKED``, are logged as zero. When several
+events arrive in one cycle, the log takes the first of them in the order
+rim_link parity, rim_link protocol, rim_trk, rim_lbuf, rim_axi_in, the parked
+count, and ``RegErrorOverflow`` is set. An event of code ``ERR_NONE`` or of a
+code that ``err_code_e`` does not define (14 or 15) sets no status bit. No
+unit sends one, but rim_ras still logs an event of code 14 or 15 so that it
+is not lost. A clear of a status bit or of the log in the same cycle as a new
+event leaves the new event recorded.
 
 Line buffer ECC errors reach rim_ras as counts of row reads, as given under
 error events in :doc:`spec_line_buffer`. In every cycle rim_lbuf gives the
