@@ -22,11 +22,12 @@ module rim_top_cover
     input snoop_decision_t trk_snp_decision,
 
     // Error events
-    input err_event_t axi_ras_error,
-    input err_event_t trk_ras_error,
-    input err_event_t lbuf_ras_error,
-    input err_event_t link_ras_parity_error,
-    input err_event_t link_ras_protocol_error
+    input err_event_t  axi_ras_error,
+    input err_event_t  trk_ras_error,
+    input err_event_t  lbuf_ras_error,
+    input ecc_counts_t lbuf_ras_ecc_counts,
+    input err_event_t  link_ras_parity_error,
+    input err_event_t  link_ras_protocol_error
 );
 
   localparam int unsigned NumErrCodes = 16;
@@ -197,8 +198,10 @@ module rim_top_cover
   cover property (@(posedge clk) disable iff (!rst_n) code_logged[ERR_READ_TIMEOUT]);
   logged_wb_timeout :
   cover property (@(posedge clk) disable iff (!rst_n) code_logged[ERR_WB_TIMEOUT]);
-  logged_ecc_corrected :
-  cover property (@(posedge clk) disable iff (!rst_n) code_logged[ERR_ECC_CORRECTED]);
+  counted_ecc_corrected :
+  cover property (@(posedge clk) disable iff (!rst_n) lbuf_ras_ecc_counts.corrected != '0);
+  counted_ecc_uncorrected :
+  cover property (@(posedge clk) disable iff (!rst_n) lbuf_ras_ecc_counts.uncorrected != '0);
   logged_ecc_uncorrected :
   cover property (@(posedge clk) disable iff (!rst_n) code_logged[ERR_ECC_UNCORRECTED]);
   logged_link_parity :
@@ -226,6 +229,7 @@ bind rim_top rim_top_cover u_rim_top_cover (
     .axi_ras_error          (axi_ras_error),
     .trk_ras_error          (trk_ras_error),
     .lbuf_ras_error         (lbuf_ras_error),
+    .lbuf_ras_ecc_counts    (lbuf_ras_ecc_counts),
     .link_ras_parity_error  (link_ras_parity_error),
     .link_ras_protocol_error(link_ras_protocol_error)
 );

@@ -8,7 +8,7 @@ module tb_rim_lbuf_reset;
 
   localparam int ResetCycles = 8;
   localparam int CheckCycles = 32;
-  localparam int ControlWidth = 2 * NumBanks + 12;
+  localparam int ControlWidth = 2 * NumBanks + 12 + 3 * EccCountWidth;
 
   logic clk;
   logic rst_n;
@@ -47,6 +47,7 @@ module tb_rim_lbuf_reset;
   wire lbuf_rd_data_valid;
   trk_idx_t lbuf_rd_data_idx;
   line_word_t lbuf_rd_data;
+  ecc_counts_t lbuf_ras_ecc_counts;
   err_event_t lbuf_ras_error;
 
   // The netlist carries the macro choice of its synthesis run
@@ -84,6 +85,7 @@ module tb_rim_lbuf_reset;
       .lbuf_rd_data_idx     (lbuf_rd_data_idx),
       .lbuf_rd_data         (lbuf_rd_data),
       .link_reset           (link_reset),
+      .lbuf_ras_ecc_counts  (lbuf_ras_ecc_counts),
       .lbuf_ras_error       (lbuf_ras_error)
   );
 
@@ -112,6 +114,7 @@ module tb_rim_lbuf_reset;
     lbuf_link_dat_pending,
     lbuf_rd_read_ready,
     lbuf_rd_data_valid,
+    lbuf_ras_ecc_counts,
     lbuf_ras_error.valid
   };
 

@@ -23,6 +23,7 @@ module tb_rim_ras_reset;
   err_event_t           axi_ras_error;
   err_event_t           trk_ras_error;
   err_event_t           lbuf_ras_error;
+  ecc_counts_t          lbuf_ras_ecc_counts;
   err_event_t           link_ras_parity_error;
   err_event_t           link_ras_protocol_error;
   link_state_e          link_ras_state;
@@ -56,6 +57,7 @@ module tb_rim_ras_reset;
       .axi_ras_error          (axi_ras_error),
       .trk_ras_error          (trk_ras_error),
       .lbuf_ras_error         (lbuf_ras_error),
+      .lbuf_ras_ecc_counts    (lbuf_ras_ecc_counts),
       .link_ras_parity_error  (link_ras_parity_error),
       .link_ras_protocol_error(link_ras_protocol_error),
       .ras_link_control       (ras_link_control),
@@ -96,6 +98,7 @@ module tb_rim_ras_reset;
     axi_ras_error = '0;
     trk_ras_error = '0;
     lbuf_ras_error = '0;
+    lbuf_ras_ecc_counts = '0;
     link_ras_parity_error = '0;
     link_ras_protocol_error = '0;
     link_ras_state = LINK_DOWN;

@@ -538,6 +538,17 @@ package rim_pkg;
     line_addr_t line_addr;
   } err_event_t;
 
+  // Line buffer ECC counts of one cycle
+  localparam int unsigned EccCountWidth = $clog2(NumBanks + 1);
+
+  typedef logic [EccCountWidth-1:0] ecc_count_t;
+
+  typedef struct packed {
+    ecc_count_t corrected;
+    ecc_count_t uncorrected;
+    ecc_count_t dropped;
+  } ecc_counts_t;
+
   // Link state
   typedef enum logic [2:0] {
     LINK_DOWN       = 3'd0,

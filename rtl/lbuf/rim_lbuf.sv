@@ -57,17 +57,16 @@ module rim_lbuf
     input logic link_reset,
 
     // Errors
-    output err_event_t lbuf_ras_error
+    output ecc_counts_t lbuf_ras_ecc_counts,
+    output err_event_t  lbuf_ras_error
 );
 
   localparam int unsigned WriteBackCountWidth = $clog2(WriteBackQueueDepth + 1);
   localparam int unsigned SnoopCountWidth = $clog2(SnoopQueueDepth + 1);
   localparam int unsigned UncorrectableCountWidth = $clog2(UncorrectableQueueDepth + 1);
   localparam int unsigned FillCountWidth = $clog2(FillQueueDepth + 1);
-  localparam logic [CorrectedCountWidth-1:0] CorrectedCountMax = '1;
 
   typedef logic [WriteBackCountWidth-1:0] wb_count_t;
-  typedef logic [CorrectedCountWidth-1:0] corrected_count_t;
 
   // Bank ports
   logic         [NumBanks-1:0]                     bank_piece_push;
@@ -554,24 +553,23 @@ module rim_lbuf
   end
 
   //--------------------------------------------------------------------------
-  // ECC events
+  // ECC counts and log events
   //--------------------------------------------------------------------------
 
-  logic             [         NumBanks-1:0]                              ue_push_ready;
-  logic             [         NumBanks-1:0]                              ue_valid;
-  logic             [         NumBanks-1:0]                              ue_pop;
-  trk_idx_t         [         NumBanks-1:0]                              ue_idx;
-  logic             [         NumBanks-1:0][UncorrectableCountWidth-1:0] ue_count;
-  corrected_count_t                                                      corrected_pending_q;
-  corrected_count_t                                                      corrected_pending_next;
-  trk_idx_t                                                              corrected_idx_q;
-  logic                                                                  ue_any;
-  trk_idx_t                                                              ue_head_idx;
-  logic             [CorrectedCountWidth:0]                              corrected_sum;
+  logic        [NumBanks-1:0]                              ue_push_ready;
+  logic        [NumBanks-1:0]                              ue_dropped;
+  logic        [NumBanks-1:0]                              ue_valid;
+  logic        [NumBanks-1:0]                              ue_pop;
+  trk_idx_t    [NumBanks-1:0]                              ue_idx;
+  logic        [NumBanks-1:0][UncorrectableCountWidth-1:0] ue_count;
+  logic                                                    ue_any;
+  trk_idx_t                                                ue_head_idx;
+  ecc_counts_t                                             ecc_counts;
 
   // Queue uncorrectable errors per bank
-  // They are logged with their tracker, so each keeps its index. Corrected
-  // errors are only counted and need no more than a count.
+  // They are logged with their tracker, so each keeps its index. A full queue
+  // takes no push even in a cycle that pops, and the event is then dropped
+  // and reported with the counts.
   for (genvar bank = 0; bank < NumBanks; bank++) begin : gen_ue
     rim_fifo #(
         .T    (trk_idx_t),
@@ -587,6 +585,26 @@ module rim_lbuf
         .pop_data_out  (ue_idx[bank]),
         .count_out     (ue_count[bank])
     );
+
+    assign ue_dropped[bank] = bank_ecc[bank].uncorrectable && !ue_push_ready[bank];
+  end
+
+  // Count this cycle's row reads by kind
+  always_comb begin
+    ecc_counts = '0;
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      ecc_counts.corrected = ecc_counts.corrected + ecc_count_t'(bank_ecc[bank].corrected);
+      ecc_counts.uncorrected = ecc_counts.uncorrected + ecc_count_t'(bank_ecc[bank].uncorrectable);
+      ecc_counts.dropped = ecc_counts.dropped + ecc_count_t'(ue_dropped[bank]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lbuf_ras_ecc_counts <= '0;
+    end else begin
+      lbuf_ras_ecc_counts <= ecc_counts;
+    end
   end
 
   // Take the banks' uncorrectable errors in turn
@@ -615,36 +633,7 @@ module rim_lbuf
     end
   end
 
-  // Count corrected errors, saturating
-  always_comb begin
-    corrected_sum = {1'b0, corrected_pending_q};
-    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-      corrected_sum = corrected_sum + (CorrectedCountWidth + 1)'(bank_ecc[bank].corrected);
-    end
-    if (!ue_any && (corrected_pending_q != '0)) begin
-      corrected_sum = corrected_sum - 1'b1;
-    end
-    corrected_pending_next = corrected_sum[CorrectedCountWidth] ? CorrectedCountMax :
-        corrected_sum[CorrectedCountWidth-1:0];
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      corrected_pending_q <= '0;
-    end else begin
-      corrected_pending_q <= corrected_pending_next;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-      if (bank_ecc[bank].corrected) begin
-        corrected_idx_q <= bank_ecc[bank].idx;
-      end
-    end
-  end
-
-  // Send one event per cycle, uncorrectable first
+  // Send one log event per cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lbuf_ras_error <= '0;
@@ -654,14 +643,6 @@ module rim_lbuf
           code: ERR_ECC_UNCORRECTED,
           stream: '0,
           idx: ue_head_idx,
-          line_addr: '0
-      };
-    end else if (corrected_pending_q != '0) begin
-      lbuf_ras_error <= '{
-          valid: 1'b1,
-          code: ERR_ECC_CORRECTED,
-          stream: '0,
-          idx: corrected_idx_q,
           line_addr: '0
       };
     end else begin
@@ -689,7 +670,6 @@ module rim_lbuf
           wb_count,
           wb_live,
           wb_occupied[WriteBackQueueDepth-1:1],
-          ue_push_ready,
           ue_count,
           bank_snoop_hazard,
           bank_result

@@ -5,56 +5,60 @@ module rim_lbuf_checker
   import rim_lbuf_pkg::*;
 #(
     localparam int unsigned WriteBackCountWidth = $clog2(WriteBackQueueDepth + 1),
-    localparam int unsigned SnoopCountWidth = $clog2(SnoopQueueDepth + 1)
+    localparam int unsigned SnoopCountWidth = $clog2(SnoopQueueDepth + 1),
+    localparam int unsigned UncorrectableCountWidth = $clog2(UncorrectableQueueDepth + 1)
 ) (
-    input logic                                     clk,
-    input logic                                     rst_n,
-    input logic                                     lbuf_trk_wpiece_ready,
-    input logic                                     trk_lbuf_wpiece_valid,
-    input logic                                     link_rx_dat_valid,
-    input logic                                     link_reset,
-    input logic           [             NumBanks:0] lbuf_link_dat_free,
-    input logic                                     trk_lbuf_fill_valid,
-    input fill_mode_e                               trk_lbuf_fill_mode,
-    input lbuf_read_t                               atom_lbuf_read,
-    input logic                                     lbuf_atom_read_ready,
-    input logic                                     lbuf_atom_data_valid,
-    input trk_idx_t                                 lbuf_atom_data_idx,
-    input lbuf_write_t                              atom_lbuf_write,
-    input logic                                     lbuf_atom_write_ready,
-    input logic                                     snp_lbuf_read_valid,
-    input logic                                     lbuf_link_snp_valid,
-    input dat_line_t                                lbuf_link_snp_dat,
-    input logic                                     link_lbuf_snp_ready,
-    input lbuf_dat_read_t                           trk_lbuf_wb,
-    input logic                                     lbuf_trk_wb_ready,
-    input logic                                     lbuf_link_wb_valid,
-    input dat_line_t                                lbuf_link_wb_dat,
-    input logic                                     link_lbuf_wb_ready,
-    input lbuf_read_t                               rd_lbuf_read,
-    input logic                                     lbuf_rd_read_ready,
-    input logic                                     lbuf_rd_data_valid,
-    input trk_idx_t                                 lbuf_rd_data_idx,
-    input logic                                     lbuf_ras_error_valid,
-    input err_code_e                                lbuf_ras_error_code,
-    input logic                                     snoop_s1_valid_q,
-    input logic                                     snoop_push_ready,
-    input logic           [    SnoopCountWidth-1:0] snoop_count,
-    input logic                                     wb_hold_valid_q,
-    input logic                                     wb_s1_valid_q,
-    input logic                                     wb_push_ready,
-    input logic           [WriteBackCountWidth-1:0] wb_count,
-    input logic           [WriteBackCountWidth-1:0] wb_used_q,
-    input logic           [           NumBanks-1:0] ue_push_ready,
-    input ecc_result_t    [           NumBanks-1:0] bank_ecc,
-    input read_result_t   [           NumBanks-1:0] bank_result,
-    input bank_t                                    snoop_s1_bank_q,
-    input bank_t                                    wb_s1_bank_q,
-    input logic                                     wb_s1_cancel_q,
-    input logic                                     atom_s1_valid_q,
-    input bank_t                                    atom_s1_bank_q,
-    input logic                                     data_s1_valid_q,
-    input bank_t                                    data_s1_bank_q
+    input logic clk,
+    input logic rst_n,
+    input logic lbuf_trk_wpiece_ready,
+    input logic trk_lbuf_wpiece_valid,
+    input logic link_rx_dat_valid,
+    input logic link_reset,
+    input logic [NumBanks:0] lbuf_link_dat_free,
+    input logic trk_lbuf_fill_valid,
+    input fill_mode_e trk_lbuf_fill_mode,
+    input lbuf_read_t atom_lbuf_read,
+    input logic lbuf_atom_read_ready,
+    input logic lbuf_atom_data_valid,
+    input trk_idx_t lbuf_atom_data_idx,
+    input lbuf_write_t atom_lbuf_write,
+    input logic lbuf_atom_write_ready,
+    input logic snp_lbuf_read_valid,
+    input logic lbuf_link_snp_valid,
+    input dat_line_t lbuf_link_snp_dat,
+    input logic link_lbuf_snp_ready,
+    input lbuf_dat_read_t trk_lbuf_wb,
+    input logic lbuf_trk_wb_ready,
+    input logic lbuf_link_wb_valid,
+    input dat_line_t lbuf_link_wb_dat,
+    input logic link_lbuf_wb_ready,
+    input lbuf_read_t rd_lbuf_read,
+    input logic lbuf_rd_read_ready,
+    input logic lbuf_rd_data_valid,
+    input trk_idx_t lbuf_rd_data_idx,
+    input ecc_counts_t lbuf_ras_ecc_counts,
+    input logic lbuf_ras_error_valid,
+    input err_code_e lbuf_ras_error_code,
+    input logic snoop_s1_valid_q,
+    input logic snoop_push_ready,
+    input logic [SnoopCountWidth-1:0] snoop_count,
+    input logic wb_hold_valid_q,
+    input logic wb_s1_valid_q,
+    input logic wb_push_ready,
+    input logic [WriteBackCountWidth-1:0] wb_count,
+    input logic [WriteBackCountWidth-1:0] wb_used_q,
+    input logic [NumBanks-1:0] ue_push_ready,
+    input logic [NumBanks-1:0] ue_valid,
+    input logic [NumBanks-1:0][UncorrectableCountWidth-1:0] ue_count,
+    input ecc_result_t [NumBanks-1:0] bank_ecc,
+    input read_result_t [NumBanks-1:0] bank_result,
+    input bank_t snoop_s1_bank_q,
+    input bank_t wb_s1_bank_q,
+    input logic wb_s1_cancel_q,
+    input logic atom_s1_valid_q,
+    input bank_t atom_s1_bank_q,
+    input logic data_s1_valid_q,
+    input bank_t data_s1_bank_q
 );
 
   logic wb_accept;
@@ -97,6 +101,7 @@ module rim_lbuf_checker
         lbuf_link_wb_valid,
         lbuf_rd_read_ready,
         lbuf_rd_data_valid,
+        lbuf_ras_ecc_counts,
         lbuf_ras_error_valid
       }
   ))
@@ -222,16 +227,100 @@ module rim_lbuf_checker
       data_s1_valid_q |-> bank_result[data_s1_bank_q].kind == READ_DATA)
   else $error("rim_lbuf: R data taken from the wrong read");
 
-  // ECC events
-  assert property (@(posedge clk) disable iff (!rst_n) lbuf_ras_error_valid |->
-      lbuf_ras_error_code inside {ERR_ECC_CORRECTED, ERR_ECC_UNCORRECTED})
-  else $error("rim_lbuf: error event with a foreign code");
+  // ECC counts
+  int unsigned corrected_found;
+  int unsigned uncorrected_found;
+  int unsigned uncorrected_dropped;
+  int unsigned uncorrected_queued;
 
-  for (genvar bank = 0; bank < NumBanks; bank++) begin : gen_bank
-    assert property (@(posedge clk) disable iff (!rst_n)
-        bank_ecc[bank].uncorrectable |-> ue_push_ready[bank])
-    else $error("rim_lbuf: uncorrectable error event dropped in bank %0d", bank);
+  always_comb begin
+    corrected_found = 0;
+    uncorrected_found = 0;
+    uncorrected_dropped = 0;
+    uncorrected_queued = 0;
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      corrected_found += 32'(bank_ecc[bank].corrected);
+      uncorrected_found += 32'(bank_ecc[bank].uncorrectable);
+      uncorrected_dropped += 32'(bank_ecc[bank].uncorrectable && !ue_push_ready[bank]);
+      uncorrected_queued += 32'(ue_count[bank]);
+    end
   end
+
+  // A one-bank build's counts are one bit wide and cannot pass the bound, so
+  // the comparison is constant there.
+  /* verilator lint_off CMPCONST */
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(lbuf_ras_ecc_counts.corrected) <= NumBanks &&
+      32'(lbuf_ras_ecc_counts.uncorrected) <= NumBanks &&
+      lbuf_ras_ecc_counts.dropped <= lbuf_ras_ecc_counts.uncorrected)
+  else $error("rim_lbuf: ECC count above the number of banks or dropped above uncorrected");
+  /* verilator lint_on CMPCONST */
+
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=>
+      32'(lbuf_ras_ecc_counts.corrected) == $past(
+      corrected_found
+  ))
+  else $error("rim_lbuf: corrected count differs from the reads that found one");
+
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=>
+      32'(lbuf_ras_ecc_counts.uncorrected) == $past(
+      uncorrected_found
+  ))
+  else $error("rim_lbuf: uncorrected count differs from the reads that found one");
+
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=>
+      32'(lbuf_ras_ecc_counts.dropped) == $past(
+      uncorrected_dropped
+  ))
+  else $error("rim_lbuf: dropped count differs from the events that found a full queue");
+
+  // Uncorrectable log events
+  assert property (@(posedge clk) disable iff (!rst_n) lbuf_ras_error_valid |->
+      lbuf_ras_error_code == ERR_ECC_UNCORRECTED)
+  else $error("rim_lbuf: log event with a code other than ERR_ECC_UNCORRECTED");
+
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> lbuf_ras_error_valid == $past(
+      |ue_valid
+  ))
+  else $error("rim_lbuf: a queued uncorrectable event was not sent in its turn");
+
+  // Nothing lost
+  // Every uncorrectable read counted so far is queued, sent or reported as
+  // dropped. Counts and the queues change at the same edge, and an event
+  // leaves the queue one edge before it reaches rim_ras.
+  longint unsigned uncorrected_counted_q;
+  longint unsigned dropped_counted_q;
+  longint unsigned events_sent_q;
+  longint unsigned uncorrected_counted;
+  longint unsigned dropped_counted;
+  longint unsigned events_sent;
+
+  assign uncorrected_counted = uncorrected_counted_q + 64'(lbuf_ras_ecc_counts.uncorrected);
+  assign dropped_counted = dropped_counted_q + 64'(lbuf_ras_ecc_counts.dropped);
+  assign events_sent = events_sent_q + 64'(lbuf_ras_error_valid);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      uncorrected_counted_q <= 0;
+      dropped_counted_q <= 0;
+      events_sent_q <= 0;
+    end else begin
+      uncorrected_counted_q <= uncorrected_counted;
+      dropped_counted_q <= dropped_counted;
+      events_sent_q <= events_sent;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      uncorrected_counted == dropped_counted + events_sent + 64'(uncorrected_queued))
+  else
+    $error(
+        "rim_lbuf: uncorrectable event lost, %0d counted, %0d dropped, %0d sent, %0d queued",
+        uncorrected_counted,
+        dropped_counted,
+        events_sent,
+        uncorrected_queued
+    );
 
   // Link reset
   // The reset empties both output queues, and fills queued across it free
@@ -286,8 +375,10 @@ module rim_lbuf_checker
   cover property (@(posedge clk) disable iff (!rst_n) atom_lbuf_read.valid && !lbuf_atom_read_ready);
   cover property (@(posedge clk) disable iff (!rst_n) rd_lbuf_read.valid && !lbuf_rd_read_ready);
   cover property (@(posedge clk) disable iff (!rst_n) !lbuf_trk_wpiece_ready);
+  cover property (@(posedge clk) disable iff (!rst_n) lbuf_ras_error_valid);
   cover property (@(posedge clk) disable iff (!rst_n)
-      lbuf_ras_error_valid && lbuf_ras_error_code == ERR_ECC_UNCORRECTED);
+      lbuf_ras_ecc_counts.corrected != '0 && lbuf_ras_ecc_counts.uncorrected != '0);
+  cover property (@(posedge clk) disable iff (!rst_n) lbuf_ras_ecc_counts.dropped != '0);
 
   /* verilator lint_on SYNCASYNCNET */
 
@@ -322,6 +413,7 @@ bind rim_lbuf rim_lbuf_checker u_rim_lbuf_checker (
     .lbuf_rd_read_ready   (lbuf_rd_read_ready),
     .lbuf_rd_data_valid   (lbuf_rd_data_valid),
     .lbuf_rd_data_idx     (lbuf_rd_data_idx),
+    .lbuf_ras_ecc_counts  (lbuf_ras_ecc_counts),
     .lbuf_ras_error_valid (lbuf_ras_error.valid),
     .lbuf_ras_error_code  (lbuf_ras_error.code),
     .snoop_s1_valid_q     (snoop_s1_valid_q),
@@ -333,6 +425,8 @@ bind rim_lbuf rim_lbuf_checker u_rim_lbuf_checker (
     .wb_count             (wb_count),
     .wb_used_q            (wb_used_q),
     .ue_push_ready        (ue_push_ready),
+    .ue_valid             (ue_valid),
+    .ue_count             (ue_count),
     .bank_ecc             (bank_ecc),
     .bank_result          (bank_result),
     .snoop_s1_bank_q      (snoop_s1_bank_q),

@@ -16,7 +16,6 @@ package rim_lbuf_pkg;
   localparam int unsigned FillCrowdedCount = 2;
   localparam int unsigned WriteBackQueueDepth = 4;
   localparam int unsigned UncorrectableQueueDepth = 4;
-  localparam int unsigned CorrectedCountWidth = 4;
 
   typedef logic [BankSelectWidth-1:0] bank_t;
   typedef logic [RowAddrWidth-1:0] row_addr_t;

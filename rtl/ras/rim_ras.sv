@@ -22,11 +22,12 @@ module rim_ras
     output logic rim_irq,
 
     // Error events
-    input err_event_t axi_ras_error,
-    input err_event_t trk_ras_error,
-    input err_event_t lbuf_ras_error,
-    input err_event_t link_ras_parity_error,
-    input err_event_t link_ras_protocol_error,
+    input err_event_t  axi_ras_error,
+    input err_event_t  trk_ras_error,
+    input err_event_t  lbuf_ras_error,
+    input ecc_counts_t lbuf_ras_ecc_counts,
+    input err_event_t  link_ras_parity_error,
+    input err_event_t  link_ras_protocol_error,
 
     // Link control and state
     output link_control_t ras_link_control,
@@ -50,6 +51,10 @@ module rim_ras
   localparam logic [NumCodes-1:0] DefinedCodes =
       NumCodes'((1 << (int'(ERR_LOST_LINE) + 1)) - (1 << int'(ERR_AXI_PROTOCOL)));
 
+  // Status bits that only the line buffer's ECC counts set
+  localparam logic [NumCodes-1:0] EccCodes =
+      NumCodes'((1 << int'(ERR_ECC_CORRECTED)) | (1 << int'(ERR_ECC_UNCORRECTED)));
+
   typedef logic [CounterWidth-1:0] counter_t;
 
   // Error sources, most severe first
@@ -66,15 +71,11 @@ module rim_ras
   // Classify this cycle's events
   logic [NumSources-1:0] source_logged;
   logic [  NumCodes-1:0] code_seen;
-  logic                  corrected_seen;
-  logic                  uncorrected_seen;
   logic                  late_seen;
 
   always_comb begin
-    code_seen        = '0;
-    corrected_seen   = 1'b0;
-    uncorrected_seen = 1'b0;
-    late_seen        = 1'b0;
+    code_seen = '0;
+    late_seen = 1'b0;
     for (int s = 0; s < NumSources; s++) begin
       source_logged[s] = source_error[s].valid &&
                          (source_error[s].code != ERR_NONE) &&
@@ -82,12 +83,19 @@ module rim_ras
                          (source_error[s].code != ERR_LATE_RESPONSE);
       if (source_error[s].valid) begin
         code_seen[source_error[s].code] = 1'b1;
-        corrected_seen = corrected_seen || (source_error[s].code == ERR_ECC_CORRECTED);
-        uncorrected_seen = uncorrected_seen || (source_error[s].code == ERR_ECC_UNCORRECTED);
         late_seen = late_seen || (source_error[s].code == ERR_LATE_RESPONSE);
       end
     end
   end
+
+  // Line buffer ECC counts
+  logic ecc_corrected_seen;
+  logic ecc_uncorrected_seen;
+  logic ecc_dropped_seen;
+
+  assign ecc_corrected_seen   = (lbuf_ras_ecc_counts.corrected != '0);
+  assign ecc_uncorrected_seen = (lbuf_ras_ecc_counts.uncorrected != '0);
+  assign ecc_dropped_seen     = (lbuf_ras_ecc_counts.dropped != '0);
 
   // Pick the event to log
   logic       log_valid;
@@ -271,7 +279,13 @@ module rim_ras
   logic [NumCodes-1:0] status_set;
 
   // Drop codes without a status bit
-  assign status_set = code_seen & DefinedCodes;
+  // The two ECC bits follow the counts, so the uncorrectable log event, which
+  // comes some cycles after its count, sets nothing of its own.
+  always_comb begin
+    status_set = code_seen & DefinedCodes & ~EccCodes;
+    status_set[ERR_ECC_CORRECTED] = ecc_corrected_seen;
+    status_set[ERR_ECC_UNCORRECTED] = ecc_uncorrected_seen;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -334,46 +348,50 @@ module rim_ras
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       overflow_q <= 1'b0;
-    end else if (log_valid && ((first_valid_q && !first_clear) || log_several)) begin
+    end else if ((log_valid && ((first_valid_q && !first_clear) || log_several)) ||
+                 ecc_dropped_seen) begin
       overflow_q <= 1'b1;
     end else if (overflow_clear) begin
       overflow_q <= 1'b0;
     end
   end
 
-  // Saturating event counters, cleared by any write
+  // Saturating counters, cleared by any write
   counter_t corrected_count_q;
   counter_t uncorrected_count_q;
   counter_t late_count_q;
 
   rim_ras_counter #(
-      .Width(CounterWidth)
+      .Width      (CounterWidth),
+      .AmountWidth(EccCountWidth)
   ) u_corrected_count (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .clear_in    (apb_write && (apb_paddr == RegEccCorrected)),
-      .increment_in(corrected_seen),
-      .count_out   (corrected_count_q)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear_in (apb_write && (apb_paddr == RegEccCorrected)),
+      .amount_in(lbuf_ras_ecc_counts.corrected),
+      .count_out(corrected_count_q)
   );
 
   rim_ras_counter #(
-      .Width(CounterWidth)
+      .Width      (CounterWidth),
+      .AmountWidth(EccCountWidth)
   ) u_uncorrected_count (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .clear_in    (apb_write && (apb_paddr == RegEccUncorrected)),
-      .increment_in(uncorrected_seen),
-      .count_out   (uncorrected_count_q)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear_in (apb_write && (apb_paddr == RegEccUncorrected)),
+      .amount_in(lbuf_ras_ecc_counts.uncorrected),
+      .count_out(uncorrected_count_q)
   );
 
   rim_ras_counter #(
-      .Width(CounterWidth)
+      .Width      (CounterWidth),
+      .AmountWidth(1)
   ) u_late_count (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .clear_in    (apb_write && (apb_paddr == RegLateResponses)),
-      .increment_in(late_seen),
-      .count_out   (late_count_q)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear_in (apb_write && (apb_paddr == RegLateResponses)),
+      .amount_in(late_seen),
+      .count_out(late_count_q)
   );
 
   // Fence clears

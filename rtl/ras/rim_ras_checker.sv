@@ -12,6 +12,11 @@ module rim_ras_checker
     input logic               first_valid_q,
     input logic               overflow_q,
     input logic               log_valid,
+    input ecc_counts_t        lbuf_ras_ecc_counts,
+    input logic               ecc_clear_corrected,
+    input logic               ecc_clear_uncorrected,
+    input logic        [31:0] corrected_count_q,
+    input logic        [31:0] uncorrected_count_q,
     input logic               rim_irq,
     input logic        [15:0] irq_status_q,
     input logic        [15:0] irq_enable_q,
@@ -42,8 +47,40 @@ module rim_ras_checker
   // Logs
   a_log_first :
   assert property (log_valid |=> first_valid_q);
+
+  logic ecc_dropped;
+
+  assign ecc_dropped = (lbuf_ras_ecc_counts.dropped != '0);
+
   a_overflow_needs_log :
-  assert property ($rose(overflow_q) |-> $past(log_valid));
+  assert property ($rose(overflow_q) |-> $past(log_valid || ecc_dropped));
+
+  // Line buffer ECC counts
+  a_ecc_dropped_overflow :
+  assert property (ecc_dropped |=> overflow_q);
+  a_ecc_corrected_status :
+  assert property (lbuf_ras_ecc_counts.corrected != '0 |=> irq_status_q[ERR_ECC_CORRECTED]);
+  a_ecc_uncorrected_status :
+  assert property (lbuf_ras_ecc_counts.uncorrected != '0 |=> irq_status_q[ERR_ECC_UNCORRECTED]);
+
+  // Add a count, saturating, or restart from it on a clear
+  function automatic logic [31:0] next_count(logic [31:0] count, ecc_count_t amount, logic clear);
+    logic [32:0] sum;
+    sum = {1'b0, count} + 33'(amount);
+    if (clear) begin
+      return 32'(amount);
+    end
+    return sum[32] ? '1 : sum[31:0];
+  endfunction
+
+  a_corrected_count :
+  assert property (1'b1 |=> corrected_count_q == $past(
+      next_count(corrected_count_q, lbuf_ras_ecc_counts.corrected, ecc_clear_corrected)
+  ));
+  a_uncorrected_count :
+  assert property (1'b1 |=> uncorrected_count_q == $past(
+      next_count(uncorrected_count_q, lbuf_ras_ecc_counts.uncorrected, ecc_clear_uncorrected)
+  ));
 
   // Logged fields read zero from reset until the first log
   logic first_logged_q;
@@ -93,6 +130,11 @@ bind rim_ras rim_ras_checker u_rim_ras_checker (
     .first_valid_q        (first_valid_q),
     .overflow_q           (overflow_q),
     .log_valid            (log_valid),
+    .lbuf_ras_ecc_counts  (lbuf_ras_ecc_counts),
+    .ecc_clear_corrected  (apb_write && (apb_paddr == RegEccCorrected)),
+    .ecc_clear_uncorrected(apb_write && (apb_paddr == RegEccUncorrected)),
+    .corrected_count_q    (corrected_count_q),
+    .uncorrected_count_q  (uncorrected_count_q),
     .rim_irq              (rim_irq),
     .irq_status_q         (irq_status_q),
     .irq_enable_q         (irq_enable_q),

@@ -203,6 +203,7 @@ module rim_top
   logic                              lbuf_rd_data_valid;
   trk_idx_t                          lbuf_rd_data_idx;
   line_word_t                        lbuf_rd_data;
+  ecc_counts_t                       lbuf_ras_ecc_counts;
   err_event_t                        lbuf_ras_error;
 
   // Requests and link
@@ -427,6 +428,7 @@ module rim_top
       .lbuf_rd_data_valid   (lbuf_rd_data_valid),
       .lbuf_rd_data_idx     (lbuf_rd_data_idx),
       .lbuf_rd_data         (lbuf_rd_data),
+      .lbuf_ras_ecc_counts  (lbuf_ras_ecc_counts),
       .lbuf_ras_error       (lbuf_ras_error)
   );
 
@@ -620,6 +622,7 @@ module rim_top
       .axi_ras_error          (axi_ras_error),
       .trk_ras_error          (trk_ras_error),
       .lbuf_ras_error         (lbuf_ras_error),
+      .lbuf_ras_ecc_counts    (lbuf_ras_ecc_counts),
       .link_ras_parity_error  (link_ras_parity_error),
       .link_ras_protocol_error(link_ras_protocol_error),
       .ras_link_control       (ras_link_control),

@@ -112,6 +112,7 @@ module tb_rim_lbuf;
   logic                          lbuf_rd_data_valid;
   trk_idx_t                      lbuf_rd_data_idx;
   line_word_t                    lbuf_rd_data;
+  ecc_counts_t                   lbuf_ras_ecc_counts;
   err_event_t                    lbuf_ras_error;
 
   rim_lbuf #(
@@ -150,6 +151,7 @@ module tb_rim_lbuf;
       .lbuf_rd_data_idx     (lbuf_rd_data_idx),
       .lbuf_rd_data         (lbuf_rd_data),
       .link_reset           (link_reset),
+      .lbuf_ras_ecc_counts  (lbuf_ras_ecc_counts),
       .lbuf_ras_error       (lbuf_ras_error)
   );
 
@@ -182,16 +184,28 @@ module tb_rim_lbuf;
   int unsigned    fills_unreported    [NumRows];
 
   // Expected outputs and events
+  // A row read is counted once for each kind of error it finds. Rows with
+  // an uncorrectable read keep the number of log events still expected, and
+  // the log events that the design drops are matched in total only, because
+  // which of two banks is logged first is free.
   expected_line_t snoop_expect        [      $];
   expected_line_t wb_expect           [      $];
   expected_word_t atom_expect         [      $];
   expected_word_t data_expect         [      $];
   int unsigned    ue_expect           [NumRows];
+  int unsigned    ue_expect_total;
   int unsigned    ce_expect;
   int unsigned    dat_credits;
   int unsigned    stat_credit_lines;
-  int unsigned    ce_seen;
+  int unsigned    ce_counted;
+  int unsigned    ue_counted;
+  int unsigned    ue_dropped;
   int unsigned    ue_seen;
+
+  // Counts due in a given cycle, for reads of fixed latency
+  bit             ecc_exact;
+  int unsigned    ce_due              [longint];
+  int unsigned    ue_due              [longint];
 
   // Statistics
   int unsigned    stat_pieces;
@@ -262,10 +276,11 @@ module tb_rim_lbuf;
     return p;
   endfunction
 
-  // Expect the ECC event of a read
+  // Expect the ECC counts and log event of a read
   function automatic void expect_ecc(trk_idx_t idx, prediction_t p);
     if (p.uncorrectable) begin
       ue_expect[idx]++;
+      ue_expect_total++;
     end
     if (p.corrected) begin
       ce_expect++;
@@ -390,6 +405,12 @@ module tb_rim_lbuf;
     e.skip_words = p.word_bad;
     e.due = cycle + 2;
     e.seq = write_seq[idx];
+
+    // The counts leave with the data
+    if (ecc_exact) begin
+      ce_due[e.due] = (ce_due.exists(e.due) ? ce_due[e.due] : 0) + 32'(p.corrected);
+      ue_due[e.due] = (ue_due.exists(e.due) ? ue_due[e.due] : 0) + 32'(p.uncorrectable);
+    end
     return e;
   endfunction
 
@@ -579,8 +600,8 @@ module tb_rim_lbuf;
           "a ready is high in reset");
       rim_check::check(
           !lbuf_link_snp_valid && !lbuf_link_wb_valid && !lbuf_atom_data_valid &&
-                       !lbuf_rd_data_valid && !lbuf_ras_error.valid,
-          "an output valid is high in reset");
+                       !lbuf_rd_data_valid && !lbuf_ras_error.valid && lbuf_ras_ecc_counts == '0,
+          "an output valid or ECC count is high in reset");
     end else begin
       cycle++;
 
@@ -712,22 +733,47 @@ module tb_rim_lbuf;
             "%0d DAT credits returned, more than the %0d of the buffer", dat_credits, DatRxDepth));
       end
 
-      // ECC events
+      // ECC counts
+      rim_check::check(
+          32'(lbuf_ras_ecc_counts.corrected) <= NumBanks &&
+          32'(lbuf_ras_ecc_counts.uncorrected) <= NumBanks &&
+          lbuf_ras_ecc_counts.dropped <= lbuf_ras_ecc_counts.uncorrected,
+          $sformatf("ECC counts out of range: %p", lbuf_ras_ecc_counts));
+      ce_counted += 32'(lbuf_ras_ecc_counts.corrected);
+      ue_counted += 32'(lbuf_ras_ecc_counts.uncorrected);
+      ue_dropped += 32'(lbuf_ras_ecc_counts.dropped);
+      if (ecc_exact) begin
+        int unsigned ce_now;
+        int unsigned ue_now;
+        ce_now = ce_due.exists(cycle) ? ce_due[cycle] : 0;
+        ue_now = ue_due.exists(cycle) ? ue_due[cycle] : 0;
+        rim_check::check(
+            32'(lbuf_ras_ecc_counts.corrected) == ce_now &&
+            32'(lbuf_ras_ecc_counts.uncorrected) == ue_now,
+            $sformatf(
+            "cycle %0d: ECC counts %0d corrected and %0d uncorrected, expected %0d and %0d",
+            cycle,
+            lbuf_ras_ecc_counts.corrected,
+            lbuf_ras_ecc_counts.uncorrected,
+            ce_now,
+            ue_now
+            ));
+        ce_due.delete(cycle);
+        ue_due.delete(cycle);
+      end
+
+      // Uncorrectable log events
       if (lbuf_ras_error.valid) begin
-        if (lbuf_ras_error.code == ERR_ECC_UNCORRECTED) begin
-          rim_check::check(ue_expect[lbuf_ras_error.idx] > 0, $sformatf(
-                           "unexpected uncorrectable error event for row %0d", lbuf_ras_error.idx));
-          if (ue_expect[lbuf_ras_error.idx] > 0) begin
-            ue_expect[lbuf_ras_error.idx]--;
-          end
-          ue_seen++;
-        end else begin
-          rim_check::check(lbuf_ras_error.code == ERR_ECC_CORRECTED, $sformatf(
-                           "error event with code %0d", lbuf_ras_error.code));
-          ce_seen++;
+        rim_check::check(lbuf_ras_error.code == ERR_ECC_UNCORRECTED, $sformatf(
+                         "log event with code %0d", lbuf_ras_error.code));
+        rim_check::check(ue_expect[lbuf_ras_error.idx] > 0, $sformatf(
+                         "unexpected uncorrectable log event for row %0d", lbuf_ras_error.idx));
+        if (ue_expect[lbuf_ras_error.idx] > 0) begin
+          ue_expect[lbuf_ras_error.idx]--;
         end
+        ue_seen++;
         rim_check::check(lbuf_ras_error.stream == '0 && lbuf_ras_error.line_addr == '0,
-                         "error event carries a stream or line");
+                         "log event carries a stream or line");
       end
     end
   end
@@ -1102,19 +1148,33 @@ module tb_rim_lbuf;
                      "read data missing after drain");
   endtask
 
-  // Compare the ECC events
+  // Compare the ECC counts and log events
+  // Every uncorrectable read is either logged or reported as dropped, so the
+  // rows still waiting for a log event are exactly the dropped ones.
   task automatic check_events(string when);
     int unsigned missing;
     missing = 0;
     for (int unsigned row = 0; row < NumRows; row++) begin
       missing += ue_expect[row];
     end
-    rim_check::check(missing == 0, $sformatf("%s: %0d uncorrectable events missing", when, missing
+    rim_check::check(ce_counted == ce_expect, $sformatf(
+                     "%s: %0d corrected reads counted, expected %0d", when, ce_counted, ce_expect));
+    rim_check::check(
+        ue_counted == ue_expect_total, $sformatf(
+        "%s: %0d uncorrectable reads counted, expected %0d", when, ue_counted, ue_expect_total));
+    rim_check::check(
+        missing == ue_dropped, $sformatf(
+        "%s: %0d uncorrectable log events missing, %0d reported dropped", when, missing, ue_dropped
+        ));
+    rim_check::check(ue_seen + ue_dropped == ue_expect_total, $sformatf(
+                     "%s: %0d logged and %0d dropped of %0d uncorrectable reads",
+                     when,
+                     ue_seen,
+                     ue_dropped,
+                     ue_expect_total
                      ));
-    rim_check::check(ce_seen == ce_expect, $sformatf(
-                     "%s: %0d corrected events, expected %0d", when, ce_seen, ce_expect));
-    $display("%s: %s: %0d uncorrectable and %0d corrected events matched", TestName, when, ue_seen,
-             ce_seen);
+    $display("%s: %s: %0d corrected and %0d uncorrectable reads counted, %0d logged, %0d dropped",
+             TestName, when, ce_counted, ue_counted, ue_seen, ue_dropped);
   endtask
 
   //--------------------------------------------------------------------------
@@ -1610,6 +1670,126 @@ module tb_rim_lbuf;
     drain();
   endtask
 
+  // Read one row of every bank in each cycle of a burst
+  // The atomic read port takes bank 0 and the R read port the last bank, so
+  // both banks of the Large build read in every cycle. The counts of every
+  // read are checked in their own cycle.
+  task automatic read_burst(trk_idx_t rows[NumBanks], int unsigned cycles);
+    int unsigned stalls;
+    stalls = 0;
+    @(negedge clk);
+    ecc_exact = 1'b1;
+    for (int unsigned step = 0; step < cycles; step++) begin
+      rd_lbuf_read = '{valid: 1'b1, idx: rows[NumBanks-1]};
+      if (NumBanks > 1) begin
+        atom_lbuf_read = '{valid: 1'b1, idx: rows[0]};
+      end
+      @(negedge clk);
+      if (!data_read_taken || ((NumBanks > 1) && !atom_read_taken)) begin
+        stalls++;
+      end
+    end
+    rd_lbuf_read   = '0;
+    atom_lbuf_read = '0;
+    repeat (4 * UncorrectableQueueDepth) @(negedge clk);
+    ecc_exact = 1'b0;
+    rim_check::check(stalls == 0, $sformatf("%0d cycles of a read burst stalled", stalls));
+  endtask
+
+  // Write clean rows, one per bank, and inject errors into them
+  task automatic prepare_burst_rows(trk_idx_t rows[NumBanks], int unsigned double_word,
+                                    int unsigned single_word);
+    line_word_t word;
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      do_piece(rows[bank], '1, '0, random_line());
+      do_data_read(rows[bank], word);
+    end
+    drain();
+    @(negedge clk);
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      if (double_word < WordsPerLine) begin
+        inject(rows[bank], double_word, 2);
+      end
+      if (single_word < WordsPerLine) begin
+        inject(rows[bank], single_word, 1);
+      end
+    end
+  endtask
+
+  // Bursts of ECC errors from every bank
+  task automatic directed_ecc_counts();
+    trk_idx_t    rows           [NumBanks];
+    int unsigned ce_before;
+    int unsigned ue_before;
+    int unsigned dropped_before;
+    int unsigned seen_before;
+    int unsigned logged;
+    int unsigned dropped;
+
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      rows[bank] = trk_idx_t'(8 * NumBanks + bank);
+    end
+
+    $display("%s: directed uncorrectable errors from every bank for 64 cycles", TestName);
+    drain();
+    prepare_burst_rows(rows, 0, WordsPerLine);
+    ce_before = ce_counted;
+    ue_before = ue_counted;
+    dropped_before = ue_dropped;
+    seen_before = ue_seen;
+    read_burst(rows, 64);
+    drain();
+    logged  = ue_seen - seen_before;
+    dropped = ue_dropped - dropped_before;
+    rim_check::check(ue_counted - ue_before == 64 * NumBanks, $sformatf(
+                     "uncorrectable burst: %0d reads counted, expected %0d",
+                     ue_counted - ue_before,
+                     64 * NumBanks
+                     ));
+    rim_check::check(ce_counted == ce_before, "uncorrectable burst: a corrected read counted");
+    rim_check::check(
+        logged + dropped == 64 * NumBanks, $sformatf(
+        "uncorrectable burst: %0d logged and %0d dropped of %0d", logged, dropped, 64 * NumBanks));
+    rim_check::check((NumBanks > 1) ? (dropped > 0) : (dropped == 0), $sformatf(
+                     "uncorrectable burst: %0d log events dropped with %0d banks", dropped, NumBanks
+                     ));
+    $display("%s: uncorrectable burst: %0d reads counted, %0d logged, %0d dropped", TestName,
+             ue_counted - ue_before, logged, dropped);
+    check_events("after the uncorrectable burst");
+
+    $display("%s: directed corrected errors from every bank for 100 cycles", TestName);
+    prepare_burst_rows(rows, WordsPerLine, 3);
+    ce_before   = ce_counted;
+    ue_before   = ue_counted;
+    seen_before = ue_seen;
+    read_burst(rows, 100);
+    drain();
+    rim_check::check(
+        ce_counted - ce_before == 100 * NumBanks, $sformatf(
+        "corrected burst: %0d reads counted, expected %0d", ce_counted - ce_before, 100 * NumBanks
+        ));
+    rim_check::check(ue_counted == ue_before && ue_seen == seen_before,
+                     "corrected burst: an uncorrectable read counted or logged");
+    $display("%s: corrected burst: %0d reads counted", TestName, ce_counted - ce_before);
+
+    $display("%s: directed read with both kinds of error", TestName);
+    prepare_burst_rows(rows, 0, 1);
+    ce_before   = ce_counted;
+    ue_before   = ue_counted;
+    seen_before = ue_seen;
+    read_burst(rows, 1);
+    drain();
+    rim_check::check(ce_counted - ce_before == NumBanks && ue_counted - ue_before == NumBanks,
+                     $sformatf(
+                     "both kinds: %0d corrected and %0d uncorrectable reads counted",
+                     ce_counted - ce_before,
+                     ue_counted - ue_before
+                     ));
+    rim_check::check(ue_seen - seen_before == NumBanks, $sformatf(
+                     "both kinds: %0d log events, expected %0d", ue_seen - seen_before, NumBanks));
+    check_events("after the directed ECC reads");
+  endtask
+
   //--------------------------------------------------------------------------
   // Reset
   //--------------------------------------------------------------------------
@@ -1635,8 +1815,14 @@ module tb_rim_lbuf;
       end
     end
     ce_expect = 0;
-    ce_seen = 0;
+    ue_expect_total = 0;
+    ce_counted = 0;
+    ue_counted = 0;
+    ue_dropped = 0;
     ue_seen = 0;
+    ecc_exact = 1'b0;
+    ce_due.delete();
+    ue_due.delete();
     snoops_in_flight = 0;
     atom_write_overtaken = 1'b0;
     dat_credits = DatRxDepth;
@@ -1818,6 +2004,7 @@ module tb_rim_lbuf;
     directed_write_ptl_poison();
     directed_fill_report();
     directed_atomic_overtaken();
+    directed_ecc_counts();
     drain();
     directed_link_reset();
     check_events("after directed sequences");

@@ -88,6 +88,7 @@ module tb_rim_ras;
 
   // Error sources, in the order of the log priority
   err_event_t           source_event          [NumSources];
+  ecc_counts_t          ecc_counts;
   link_control_t        ras_link_control;
   link_state_e          link_state;
   logic          [15:0] ras_trk_timeout_base;
@@ -112,6 +113,7 @@ module tb_rim_ras;
       .axi_ras_error          (source_event[4]),
       .trk_ras_error          (source_event[2]),
       .lbuf_ras_error         (source_event[3]),
+      .lbuf_ras_ecc_counts    (ecc_counts),
       .link_ras_parity_error  (source_event[0]),
       .link_ras_protocol_error(source_event[1]),
       .ras_link_control       (ras_link_control),
@@ -148,7 +150,6 @@ module tb_rim_ras;
   logic        [47:0] m_first_addr;
   logic               m_overflow;
   logic        [31:0] m_count            [3];
-  logic               m_count_either     [3];
   stream_vec_t        m_clear_pending;
   logic               m_out_of_reset;
   bit                 check_first_fields;
@@ -164,6 +165,7 @@ module tb_rim_ras;
   int                 irq_rises;
   int                 clears_seen;
   int                 parked_events;
+  longint             ecc_cycles;
 
   function automatic bit is_known(logic [11:0] offset);
     foreach (Offsets[i]) if (Offsets[i] == offset) return 1'b1;
@@ -232,7 +234,6 @@ module tb_rim_ras;
     m_overflow = 1'b0;
     foreach (m_count[i]) begin
       m_count[i] = '0;
-      m_count_either[i] = 1'b0;
     end
     m_clear_pending = '0;
     m_out_of_reset  = 1'b0;
@@ -243,16 +244,16 @@ module tb_rim_ras;
     if (!rst_n) begin
       model_reset();
     end else begin
-      logic              access;
-      logic              write;
-      logic       [31:0] ones;
-      logic       [31:0] expected;
-      logic       [15:0] seen;
-      int                logged;
-      int                first_source;
-      bit                count_event  [3];
-      logic              parked_above;
-      err_event_t        first_event;
+      logic               access;
+      logic               write;
+      logic        [31:0] ones;
+      logic        [31:0] expected;
+      logic        [15:0] seen;
+      int                 logged;
+      int                 first_source;
+      int unsigned        count_amount [3];
+      logic               parked_above;
+      err_event_t         first_event;
 
       cycle++;
       access = apb_psel && apb_penable && apb_pready;
@@ -288,12 +289,6 @@ module tb_rim_ras;
               !m_first_valid && !check_first_fields) begin
             expected = apb_prdata;
           end
-          if (apb_paddr == OffsetEccCorrected && m_count_either[0] && apb_prdata == 32'd1)
-            expected = 32'd1;
-          if (apb_paddr == OffsetEccUncorrected && m_count_either[1] && apb_prdata == 32'd1)
-            expected = 32'd1;
-          if (apb_paddr == OffsetLateResponses && m_count_either[2] && apb_prdata == 32'd1)
-            expected = 32'd1;
           rim_check::check(
               apb_prdata == expected, $sformatf(
               "cycle %0d: read of %h gave %h, expected %h", cycle, apb_paddr, apb_prdata, expected
@@ -308,22 +303,28 @@ module tb_rim_ras;
       seen = '0;
       logged = 0;
       first_source = -1;
-      count_event = '{default: 1'b0};
+      count_amount = '{default: 0};
       for (int s = 0; s < NumSources; s++) begin
         if (source_event[s].valid) begin
           int code;
           code = int'(source_event[s].code);
-          seen[code] = 1'b1;
-          if (code == CodeCorrected) count_event[0] = 1'b1;
-          if (code == CodeUncorrected) count_event[1] = 1'b1;
-          if (code == CodeLate) count_event[2] = 1'b1;
+          // The ECC status bits follow the counts alone
+          if (code != CodeCorrected && code != CodeUncorrected) seen[code] = 1'b1;
+          if (code == CodeLate) count_amount[2] = 1;
           if (code != CodeCorrected && code != CodeLate && code != 0) begin
             logged++;
             if (first_source < 0) first_source = s;
           end
         end
       end
-      first_event  = (first_source >= 0) ? source_event[first_source] : '0;
+      first_event = (first_source >= 0) ? source_event[first_source] : '0;
+
+      // Line buffer ECC counts of row reads
+      count_amount[0] = int'(ecc_counts.corrected);
+      count_amount[1] = int'(ecc_counts.uncorrected);
+      if (ecc_counts.corrected != '0) seen[CodeCorrected] = 1'b1;
+      if (ecc_counts.uncorrected != '0) seen[CodeUncorrected] = 1'b1;
+      if ((ecc_counts.corrected != '0) || (ecc_counts.uncorrected != '0)) ecc_cycles++;
 
       // Parked count rising above the threshold, logged after every source
       parked_above = (16'(parked_count) > m_parked_threshold);
@@ -368,6 +369,7 @@ module tb_rim_ras;
         overflow_clear = write && apb_paddr == OffsetOverflow && ones[0];
         if (overflow_clear) m_overflow = 1'b0;
         if (logged > 1 || (logged > 0 && m_first_valid && !first_clear)) m_overflow = 1'b1;
+        if (ecc_counts.dropped != '0) m_overflow = 1'b1;
         if (first_clear) m_first_valid = 1'b0;
         if (logged > 0 && !m_first_valid) begin
           m_first_valid  = 1'b1;
@@ -379,19 +381,17 @@ module tb_rim_ras;
       end
 
       // Counters, cleared by any write
+      // A write keeps the amount of its own cycle, and the sum stops at all ones.
       for (int i = 0; i < 3; i++) begin
         logic [11:0] offset;
         offset = (i == 0) ? OffsetEccCorrected : ((i == 1) ? OffsetEccUncorrected :
                                                               OffsetLateResponses);
         if (write && apb_paddr == offset) begin
-          // A clear in the cycle of an event may keep or drop that event
-          m_count_either[i] = count_event[i];
-          m_count[i] = '0;
-        end else if (count_event[i]) begin
-          if (m_count_either[i]) begin
-            m_count_either[i] = 1'b0;
-          end
-          if (m_count[i] != '1) m_count[i] = m_count[i] + 1;
+          m_count[i] = 32'(count_amount[i]);
+        end else begin
+          longint unsigned sum;
+          sum = longint'(m_count[i]) + longint'(count_amount[i]);
+          m_count[i] = (sum > 64'hFFFF_FFFF) ? 32'hFFFF_FFFF : 32'(sum);
         end
       end
 
@@ -433,6 +433,7 @@ module tb_rim_ras;
     apb_psel = 1'b0;
     apb_penable = 1'b0;
     foreach (source_event[s]) source_event[s] = '0;
+    ecc_counts = '0;
     repeat (cycles) @(negedge clk);
     rst_n = 1'b1;
   endtask
@@ -513,7 +514,25 @@ module tb_rim_ras;
     send_events(events);
   endtask
 
-  // Random background: events, fences and link states
+  // Drive the line buffer's ECC counts for one cycle
+  task automatic send_counts(int corrected, int uncorrected, int dropped = 0);
+    @(negedge clk);
+    ecc_counts.corrected = ecc_count_t'(corrected);
+    ecc_counts.uncorrected = ecc_count_t'(uncorrected);
+    ecc_counts.dropped = ecc_count_t'(dropped);
+    @(negedge clk);
+    ecc_counts = '0;
+  endtask
+
+  function automatic ecc_counts_t random_counts();
+    ecc_counts_t counts;
+    counts.corrected = ecc_count_t'(random.below(NumBanks + 1));
+    counts.uncorrected = ecc_count_t'(random.below(NumBanks + 1));
+    counts.dropped = ecc_count_t'(random.below(int'(counts.uncorrected) + 1));
+    return counts;
+  endfunction
+
+  // Random background: events, counts, fences and link states
   bit background_on;
 
   always @(negedge clk) begin
@@ -527,6 +546,7 @@ module tb_rim_ras;
           source_event[s].code = err_code_e'(random.below(16));
         end
       end
+      ecc_counts = random.chance(25) ? random_counts() : '0;
       if (random.chance(5)) order_ras_fenced = stream_vec_t'(random.next64());
       if (random.chance(5)) parked_count = trk_count_t'(random.below(NumTrackers + 1));
       if (random.chance(3)) link_state = link_state_e'(random.below(6));
@@ -571,6 +591,7 @@ module tb_rim_ras;
     background_on = 1'b1;
     repeat (50) @(negedge clk);
     background_on = 1'b0;
+    ecc_counts = '0;
     apb_write(OffsetTimeoutBase, 32'h1234);
     $display("[%0d] reset_values: reset in mid traffic", cycle);
     order_ras_fenced = '0;
@@ -694,14 +715,23 @@ module tb_rim_ras;
       apb_check(OffsetStatus);
     end
 
-    $display("[%0d] errors: counted-only events", cycle);
+    $display("[%0d] errors: counted-only events and ECC counts", cycle);
     send_one(3, CodeCorrected);
+    apb_expect(OffsetEccCorrected, 32'd0, "an ERR_ECC_CORRECTED event is not counted");
+    apb_expect(OffsetIrqStatus, 32'd0, "an ERR_ECC_CORRECTED event sets no status bit");
+    apb_read(OffsetFirstError, data);
+    rim_check::check(!data[31], "errors: an ERR_ECC_CORRECTED event is not logged");
     send_one(0, CodeLate);
     send_one(1, CodeLate);
+    send_counts(1, 0);
     send_one(3, CodeUncorrected);
-    apb_expect(OffsetEccCorrected, 32'd1, "one corrected event");
+    apb_expect(OffsetEccCorrected, 32'd1, "one corrected row read");
     apb_expect(OffsetLateResponses, 32'd2, "two late responses");
-    apb_expect(OffsetEccUncorrected, 32'd1, "one uncorrected event");
+    apb_expect(OffsetEccUncorrected, 32'd0, "an ERR_ECC_UNCORRECTED event is not counted");
+    apb_expect(OffsetIrqStatus, (32'(1) << CodeLate) | (32'(1) << CodeCorrected),
+               "the log event sets no status bit of its own");
+    send_counts(0, 1);
+    apb_expect(OffsetEccUncorrected, 32'd1, "one uncorrected row read");
     apb_expect(OffsetOverflow, 32'd0, "counted events do not overflow");
     apb_check(OffsetFirstError);
     apb_check(OffsetIrqStatus);
@@ -769,9 +799,9 @@ module tb_rim_ras;
     send_one(4, 1);
     repeat (2) @(negedge clk);
     rim_check::check(rim_irq == 1'b0, "errors: a masked event raises no interrupt");
-    send_one(3, CodeUncorrected);
+    send_counts(0, 1);
     repeat (2) @(negedge clk);
-    rim_check::check(rim_irq == 1'b1, "errors: an enabled event raises rim_irq");
+    rim_check::check(rim_irq == 1'b1, "errors: an enabled uncorrected count raises rim_irq");
     apb_check(OffsetStatus);
     apb_write(OffsetIrqEnable, 32'h0);
     repeat (2) @(negedge clk);
@@ -784,6 +814,144 @@ module tb_rim_ras;
     apb_expect(OffsetEccCorrected, 32'd0, "corrected count cleared");
     apb_expect(OffsetLateResponses, 32'd0, "late count cleared");
     apb_expect(OffsetEccUncorrected, 32'd0, "uncorrected count cleared");
+  endtask
+
+  // Drive the same counts for a number of cycles
+  task automatic hold_counts(int corrected, int uncorrected, int dropped, longint cycles);
+    @(negedge clk);
+    ecc_counts.corrected = ecc_count_t'(corrected);
+    ecc_counts.uncorrected = ecc_count_t'(uncorrected);
+    ecc_counts.dropped = ecc_count_t'(dropped);
+    repeat (cycles) @(negedge clk);
+    ecc_counts = '0;
+  endtask
+
+  // Clear every ECC record
+  task automatic clear_ecc();
+    apb_write(OffsetEccCorrected, 32'h0);
+    apb_write(OffsetEccUncorrected, 32'h0);
+    apb_write(OffsetIrqStatus, 32'hFFFF);
+    apb_write(OffsetFirstError, 32'h8000_0000);
+    apb_write(OffsetOverflow, 32'h1);
+  endtask
+
+  // Line buffer ECC counts of row reads
+  task automatic test_ecc_counts();
+    logic            [31:0] data;
+    longint unsigned        corrected_sum;
+    longint unsigned        uncorrected_sum;
+
+    $display("[%0d] ecc_counts: every bank with a corrected error for 100 cycles", cycle);
+    clear_ecc();
+    hold_counts(NumBanks, 0, 0, 100);
+    apb_expect(OffsetEccCorrected, 32'(100 * NumBanks), "RegEccCorrected after 100 cycles");
+    apb_expect(OffsetEccUncorrected, 32'd0, "RegEccUncorrected without uncorrectable reads");
+    apb_expect(OffsetIrqStatus, 32'(1) << CodeCorrected, "only ERR_ECC_CORRECTED status");
+    apb_expect(OffsetOverflow, 32'd0, "corrected reads never overflow");
+    apb_read(OffsetFirstError, data);
+    rim_check::check(!data[31], "ecc_counts: corrected reads are not logged");
+
+    $display("[%0d] ecc_counts: every bank uncorrectable for 64 cycles, log events dropped", cycle);
+    clear_ecc();
+    hold_counts(0, NumBanks, 0, 4);
+    hold_counts(0, NumBanks, NumBanks - 1, 60);
+    apb_expect(OffsetEccUncorrected, 32'(64 * NumBanks), "RegEccUncorrected after 64 cycles");
+    apb_expect(OffsetEccCorrected, 32'd0, "RegEccCorrected without corrected reads");
+    apb_expect(OffsetIrqStatus, 32'(1) << CodeUncorrected, "only ERR_ECC_UNCORRECTED status");
+    apb_expect(OffsetOverflow, (NumBanks > 1) ? 32'd1 : 32'd0,
+               "overflow exactly when a log event was dropped");
+    apb_read(OffsetFirstError, data);
+    rim_check::check(!data[31], "ecc_counts: counts alone fill no log");
+
+    $display("[%0d] ecc_counts: a dropped event alone sets the overflow", cycle);
+    clear_ecc();
+    send_counts(0, 1, 1);
+    apb_expect(OffsetOverflow, 32'd1, "a dropped log event sets RegErrorOverflow");
+    apb_expect(OffsetEccUncorrected, 32'd1, "a dropped log event is still counted");
+
+    $display("[%0d] ecc_counts: a read with both kinds", cycle);
+    clear_ecc();
+    send_counts(1, 1);
+    apb_expect(OffsetEccCorrected, 32'd1, "both kinds count once as corrected");
+    apb_expect(OffsetEccUncorrected, 32'd1, "both kinds count once as uncorrected");
+    apb_expect(OffsetIrqStatus, (32'(1) << CodeCorrected) | (32'(1) << CodeUncorrected),
+               "both kinds set both status bits");
+
+    $display("[%0d] ecc_counts: the log event of an uncorrectable read", cycle);
+    clear_ecc();
+    send_one(3, CodeUncorrected);
+    apb_read(OffsetFirstError, data);
+    rim_check::check(data[31] && data[3:0] == 4'(CodeUncorrected), $sformatf(
+                     "ecc_counts: the log event should fill the log, log %h", data));
+    apb_expect(OffsetIrqStatus, 32'd0, "the log event sets no status bit");
+    apb_expect(OffsetEccUncorrected, 32'd0, "the log event is not counted");
+
+    $display("[%0d] ecc_counts: clears in the cycle of a count", cycle);
+    clear_ecc();
+    send_counts(NumBanks, NumBanks);
+    fork
+      apb_write(OffsetEccCorrected, 32'h0);
+      begin
+        @(negedge clk);
+        ecc_counts.corrected = ecc_count_t'(NumBanks);
+        @(negedge clk);
+        ecc_counts = '0;
+      end
+    join
+    apb_expect(OffsetEccCorrected, 32'(NumBanks), "the count of the clearing cycle is kept");
+    fork
+      apb_write(OffsetEccUncorrected, 32'hFFFF_FFFF);
+      begin
+        @(negedge clk);
+        ecc_counts.uncorrected = 1;
+        ecc_counts.dropped = 1;
+        @(negedge clk);
+        ecc_counts = '0;
+      end
+    join
+    apb_expect(OffsetEccUncorrected, 32'd1, "the uncorrected count of the clearing cycle is kept");
+    apb_write(OffsetOverflow, 32'h1);
+    fork
+      apb_write(OffsetOverflow, 32'h1);
+      begin
+        @(negedge clk);
+        ecc_counts.uncorrected = 1;
+        ecc_counts.dropped = 1;
+        @(negedge clk);
+        ecc_counts = '0;
+      end
+    join
+    apb_expect(OffsetOverflow, 32'd1, "a drop in the clearing cycle keeps the overflow");
+    fork
+      apb_write(OffsetIrqStatus, 32'hFFFF);
+      begin
+        @(negedge clk);
+        ecc_counts.corrected = 1;
+        @(negedge clk);
+        ecc_counts = '0;
+      end
+    join
+    apb_expect(OffsetIrqStatus, 32'(1) << CodeCorrected,
+               "a count in the clearing cycle sets status");
+
+    $display("[%0d] ecc_counts: random counts against the register model", cycle);
+    clear_ecc();
+    corrected_sum   = 0;
+    uncorrected_sum = 0;
+    for (int round = 0; round < 2000; round++) begin
+      @(negedge clk);
+      ecc_counts = random_counts();
+      corrected_sum += longint'(ecc_counts.corrected);
+      uncorrected_sum += longint'(ecc_counts.uncorrected);
+    end
+    @(negedge clk);
+    ecc_counts = '0;
+    apb_expect(OffsetEccCorrected, 32'(corrected_sum), "RegEccCorrected after random counts");
+    apb_expect(OffsetEccUncorrected, 32'(uncorrected_sum), "RegEccUncorrected after random counts");
+    apb_check(OffsetOverflow);
+    apb_check(OffsetIrqStatus);
+    $display("[%0d] ecc_counts: %0d corrected and %0d uncorrected row reads in %0d cycles", cycle,
+             corrected_sum, uncorrected_sum, ecc_cycles);
   endtask
 
   // Bits that are not listed read as zero and ignore writes
@@ -954,6 +1122,7 @@ module tb_rim_ras;
     end
     background_on = 1'b0;
     foreach (source_event[s]) source_event[s] = '0;
+    ecc_counts = '0;
   endtask
 
   initial begin
@@ -967,6 +1136,7 @@ module tb_rim_ras;
     order_ras_fenced = '0;
     parked_count = '0;
     parked_events = 0;
+    ecc_cycles = 0;
     link_state = LINK_DOWN;
     apb_pwrite = 1'b0;
     apb_paddr = '0;
@@ -984,6 +1154,7 @@ module tb_rim_ras;
       "test_ras_errors": test_errors();
       "test_ras_undefined_codes": test_undefined_codes();
       "test_ras_parked": test_parked();
+      "test_ras_ecc_counts": test_ecc_counts();
       "test_ras_random": test_random(4000);
       default: rim_check::check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
