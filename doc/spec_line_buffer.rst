@@ -216,9 +216,9 @@ count row reads, and sets the status bits as given under error logging in
 :doc:`interface`.
 
 Each row read with an uncorrectable error also queues a log event with its
-tracker index in its bank's queue, which holds four events. rim_lbuf sends at
-most one log event per cycle to rim_ras, no earlier than one cycle after the
-counts of its read. When both banks find uncorrectable errors in one cycle,
+tracker index in its bank's queue, which holds four events. rim_lbuf sends
+one log event per cycle to rim_ras while a queue holds one, and an event
+reaches rim_ras no earlier than one cycle after the counts of its read. When both banks find uncorrectable errors in one cycle,
 which of the two is logged first is free. Every queued event reaches rim_ras.
 
 An event finds its queue full when the queue holds four events at the start
@@ -226,8 +226,8 @@ of the cycle, also when one of them leaves in that cycle. Such an event is not
 logged. It is counted in ``dropped``, which sets ``RegErrorOverflow``, and its
 read is still counted in ``RegEccUncorrected``. A bound checker asserts that
 every uncorrectable read is either queued or counted as dropped. The Small
-build has one bank, whose queue never fills, because one event leaves in
-every cycle in which one is queued. In the Large build a burst of
+build has one bank, whose queue never fills, because an event leaves in the
+cycle after each one is queued. In the Large build a burst of
 uncorrectable errors from both banks, as a failed macro can cause, fills the
 queues and drops events. The hardware reset empties the queues, and the link
 reset leaves them as they are.
