@@ -18,7 +18,7 @@ export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_f
 endif
 
 .PHONY: all ci ci-coverage lint elab test test-unit test-reduced test-top coverage model mutants regress synth synth-arrays \
-        synth-unit synth-timing clean \
+        synth-stat synth-unit synth-timing clean \
         $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix test-top-,$(BUILDS))
 
 all: lint test elab
@@ -131,6 +131,21 @@ synth-arrays:
 	done; \
 	echo "synth-arrays: $$failed runs failed"; \
 	[ $$failed -eq 0 ]
+
+# Word-level size of each module before mapping, with its heaviest source lines
+synth-stat:
+	@mkdir -p $(SYNTH_DIR)
+	@for build in $(SYNTH_BUILDS); do \
+	  for unit in $(SYNTH_UNITS); do \
+	    echo "synth-stat: rim_$$unit, $$build build"; \
+	    stem=$(SYNTH_DIR)/stat_$${build}_$$unit; \
+	    RIM_BUILD=$$build RIM_UNIT=$$unit RIM_JSON=$$stem.json yosys -q -l $$stem.log -c syn/stat.tcl > /dev/null || \
+	      { echo "synth-stat: rim_$$unit did not finish, see $$stem.log"; exit 1; }; \
+	    python3 syn/stat.py $$stem.json > $$stem.txt || exit 1; \
+	    sed -n '2,/^all /p' $$stem.txt; \
+	    echo "synth-stat: source lines in $$stem.txt"; \
+	  done; \
+	done
 
 synth-unit:
 	@mkdir -p $(SYNTH_DIR)
