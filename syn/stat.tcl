@@ -9,7 +9,7 @@ set json $::env(RIM_JSON)
 # Read one unit with its hierarchy, as arrays.tcl does
 set slang_args [list -f rtl/rim_${build}.f -f rtl/common/rim_common_sim.f --top rim_${unit} --keep-hierarchy \
   --unroll-limit=1000000 --no-proc -D SYNTHESIS --ignore-assertions \
-  --blackboxed-module fakeregfile_128x64 --blackboxed-module fakeregfile_64x64]
+  --blackboxed-module fakeregfile_128x64 --blackboxed-module fakeregfile_64x64 --blackboxed-module fakeregfile_32x46]
 if {[lsearch {lbuf trk rd atom top} $unit] >= 0} {
   lappend slang_args -G UseMacros=1
 }
