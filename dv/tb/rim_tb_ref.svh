@@ -9,12 +9,23 @@ class rim_tb_line;
   rim_pkg::line_data_t ver_data[$];
   rim_pkg::line_poison_t ver_poison[$];
   rim_tb_piece ver_piece[$];
-  bit uncertain;
+  rim_pkg::line_mask_t ver_unknown[$];
+  rim_pkg::line_poison_t ver_poison_unknown[$];
   bit [15:0] cpu_value[NumCpus];
   bit cpu_written[NumCpus];
 
   function int unsigned last_version();
     return ver_data.size() - 1;
+  endfunction
+
+  // Byte lanes of a version that are compared
+  function rim_pkg::line_mask_t known_lanes(int unsigned version);
+    return lanes & ~ver_unknown[version];
+  endfunction
+
+  // Whether any compared byte of a version is unknown
+  function bit has_unknown(int unsigned version);
+    return (lanes & ver_unknown[version]) != '0 || ver_poison_unknown[version] != '0;
   endfunction
 endclass
 
@@ -58,8 +69,100 @@ class rim_tb_ref;
     ln.ver_data.push_back(rim_tb_initial_line(line_addr));
     ln.ver_poison.push_back('0);
     ln.ver_piece.push_back(null);
+    ln.ver_unknown.push_back('0);
+    ln.ver_poison_unknown.push_back('0);
     lines[line_addr] = ln;
     return ln;
+  endfunction
+
+  // Bytes a piece writes whatever the line held before
+  // An atomic's result depends on the bytes it replaces, so it makes no
+  // unknown byte known again.
+  function rim_pkg::line_mask_t cleared_bytes(rim_tb_piece p);
+    if (p == null || p.kind == rim_pkg::KIND_ATOMIC) begin
+      return '0;
+    end
+    return p.mask;
+  endfunction
+
+  // Bytes a write or atomic may change
+  function rim_pkg::line_mask_t touched_bytes(rim_tb_piece p);
+    rim_pkg::line_mask_t bytes;
+    int unsigned offset;
+    int unsigned count;
+    if (p.kind != rim_pkg::KIND_ATOMIC) begin
+      return p.mask;
+    end
+    bytes = '0;
+    p.txn.atomic_value(offset, count);
+    for (int unsigned k = 0; k < count; k++) begin
+      bytes[offset+k] = 1'b1;
+    end
+    return bytes;
+  endfunction
+
+  // Words whose poison a write sets whatever the line's poison was
+  function rim_pkg::line_poison_t known_poison_words(rim_tb_piece p);
+    rim_pkg::line_poison_t words;
+    words = '0;
+    if (p == null || p.kind == rim_pkg::KIND_ATOMIC) begin
+      return words;
+    end
+    for (int w = 0; w < rim_pkg::WordsPerLine; w++) begin
+      words[w] = p.mask[8*w+:8] == 8'hFF || (p.mask[8*w+:8] != 8'h00 && p.wpoison[w]);
+    end
+    return words;
+  endfunction
+
+  // Words whose poison a write may change
+  function rim_pkg::line_poison_t touched_poison_words(rim_tb_piece p);
+    rim_pkg::line_poison_t words;
+    words = '0;
+    if (p.kind == rim_pkg::KIND_ATOMIC) begin
+      return words;
+    end
+    for (int w = 0; w < rim_pkg::WordsPerLine; w++) begin
+      words[w] = p.mask[8*w+:8] != 8'h00;
+    end
+    return words;
+  endfunction
+
+  // Stop comparing the bytes of a write or atomic that may not have happened
+  // Its bytes and the poison of its words are unknown from its version on,
+  // until a later write of the line gives them again.
+  function void mark_unknown(rim_tb_piece p, string how);
+    rim_tb_line ln;
+    rim_pkg::line_mask_t bytes;
+    rim_pkg::line_poison_t words;
+    if (p == null || !p.is_write() || !lines.exists(p.line_addr)) begin
+      return;
+    end
+    ln = lines[p.line_addr];
+    if (p.version < 1 || p.version > ln.last_version() || ln.ver_piece[p.version] != p) begin
+      return;
+    end
+    bytes = touched_bytes(p);
+    words = touched_poison_words(p);
+    rim_tb_log::note($sformatf(
+                     "reference: bytes 0x%0h of %s unknown from version %0d (%s)",
+                     bytes,
+                     rim_tb_line_name(
+                         p.line_addr
+                     ),
+                     p.version,
+                     how
+                     ));
+    for (int v = p.version; v <= ln.last_version(); v++) begin
+      if (v > p.version) begin
+        bytes = bytes & ~cleared_bytes(ln.ver_piece[v]);
+        words = words & ~known_poison_words(ln.ver_piece[v]);
+      end
+      if (bytes == '0 && words == '0) begin
+        break;
+      end
+      ln.ver_unknown[v] = ln.ver_unknown[v] | bytes;
+      ln.ver_poison_unknown[v] = ln.ver_poison_unknown[v] | words;
+    end
   endfunction
 
   function void ordering_error(string message);
@@ -86,6 +189,8 @@ class rim_tb_ref;
         ln.ver_data.push_back(rim_tb_merge(ln.ver_data[$], p.data, p.mask));
         ln.ver_poison.push_back(rim_tb_merge_poison(ln.ver_poison[$], p.wpoison, p.mask));
       end
+      ln.ver_unknown.push_back(ln.ver_unknown[$] & ~cleared_bytes(p));
+      ln.ver_poison_unknown.push_back(ln.ver_poison_unknown[$] & ~known_poison_words(p));
       ln.ver_piece.push_back(p);
       p.version = ln.last_version();
       pending[p.stream].push_back(p);
@@ -314,18 +419,21 @@ class rim_tb_ref;
     p.read_data_valid = 1'b1;
     p.data_cycle = rim_tb_log::now;
     ln.served.push_back(p);
-    if (ln.uncertain) begin
-      return;
-    end
-    rim_tb_log::check(rim_tb_lanes_equal(data, ln.ver_data[p.version], ln.lanes), "read", $sformatf(
+    rim_tb_log::check(rim_tb_lanes_equal(data, ln.ver_data[p.version], ln.known_lanes(p.version)),
+                      "read", $sformatf(
                       "ReadOnce of %s does not return the line as left by the writes accepted before it (version %0d of %0d)",
                       p.name(),
                       p.version,
                       ln.last_version()
                       ));
     rim_tb_log::check(
-        poison == ln.ver_poison[p.version], "read", $sformatf(
-        "ReadOnce of %s: poison 0x%0h, expected 0x%0h", p.name(), poison, ln.ver_poison[p.version]
+        ((poison ^ ln.ver_poison[p.version]) & ~ln.ver_poison_unknown[p.version]) == '0, "read",
+        $sformatf(
+        "ReadOnce of %s: poison 0x%0h, expected 0x%0h on words 0x%0h",
+        p.name(),
+        poison,
+        ln.ver_poison[p.version],
+        ~ln.ver_poison_unknown[p.version]
         ));
   endfunction
 
@@ -422,17 +530,15 @@ class rim_tb_ref;
   // A write or atomic that ended at its home without its data
   // The bridge ends such a piece, with an Evict, a failed grant or by leaving
   // its retry wait, only once the piece has failed, so its burst must answer
-  // SLVERR. The line's versions hold bytes that its home never took, so the
-  // line is no longer compared.
+  // SLVERR. The line's versions hold bytes that its home never took, so those
+  // bytes are no longer compared until a later write gives them again.
   function void fail_unperformed(rim_tb_piece p, string how);
     if (!p.is_write() || p.failed || p.data_seen) begin
       return;
     end
     rim_tb_log::note($sformatf("reference: %s failed without its data (%s)", p.name(), how));
     p.failed = 1'b1;
-    if (lines.exists(p.line_addr)) begin
-      lines[p.line_addr].uncertain = 1'b1;
-    end
+    mark_unknown(p, how);
     if (p.txn != null && !p.txn.answered) begin
       p.txn.must_fail = 1'b1;
     end
@@ -452,8 +558,10 @@ class rim_tb_ref;
         continue;
       end
       txn.pieces[k].failed = 1'b1;
-      if (lines.exists(txn.pieces[k].line_addr)) begin
-        lines[txn.pieces[k].line_addr].uncertain = 1'b1;
+
+      // Keep a committed piece whose data is still on its way as unknown
+      if (txn.is_write && !txn.pieces[k].data_seen) begin
+        mark_unknown(txn.pieces[k], "SLVERR");
       end
       if (!txn.pieces[k].bound) begin
         piece_finished(txn.pieces[k]);
@@ -465,8 +573,10 @@ class rim_tb_ref;
   function void abandon_all();
     foreach (lines[a]) begin
       if (lines[a].pieces.size() != 0) begin
-        lines[a].uncertain = 1'b1;
         foreach (lines[a].pieces[k]) begin
+          if (!lines[a].pieces[k].data_seen) begin
+            mark_unknown(lines[a].pieces[k], "abandoned");
+          end
           lines[a].pieces[k].failed = 1'b1;
           lines[a].pieces[k].done   = 1'b1;
         end
@@ -477,7 +587,7 @@ class rim_tb_ref;
     recent.delete();
   endfunction
 
-  // Stop comparing lines that a hardware reset leaves without a known write
+  // Stop comparing the bytes that a hardware reset leaves without a known write
   // A piece that ended at its home without its data, such as a write that an
   // NDERR failed, has no SLVERR to tell the model so once the reset abandons
   // its burst, and its version would otherwise stay expected.
@@ -485,7 +595,7 @@ class rim_tb_ref;
     foreach (lines[a]) begin
       for (int v = 1; v <= lines[a].last_version(); v++) begin
         if (lines[a].ver_piece[v] != null && !lines[a].ver_piece[v].data_seen) begin
-          lines[a].uncertain = 1'b1;
+          mark_unknown(lines[a].ver_piece[v], "reset");
         end
       end
     end
@@ -494,7 +604,7 @@ class rim_tb_ref;
   // Newest version whose DMA bytes match the data
   function int version_of(rim_tb_line ln, rim_pkg::line_data_t data);
     for (int v = ln.last_version(); v >= 0; v--) begin
-      if (rim_tb_lanes_equal(data, ln.ver_data[v], ln.lanes)) begin
+      if (rim_tb_lanes_equal(data, ln.ver_data[v], ln.known_lanes(v))) begin
         return v;
       end
     end
@@ -520,10 +630,6 @@ class rim_tb_ref;
             "CPU %0d load of %s lost the store of CPU %0d", cpu, rim_tb_line_name(line_addr), c));
       end
     end
-    if (ln.uncertain) begin
-      return;
-    end
-    pc_loads++;
     v = version_of(ln, data);
     if (v < 0) begin
       rim_tb_log::error(
@@ -540,6 +646,15 @@ class rim_tb_ref;
     )) begin
       v--;
     end
+
+    // Skip the order check while a failed write leaves bytes unknown
+    // The load cannot then show which of the line's writes it saw.
+    for (int k = v; k <= ln.last_version(); k++) begin
+      if (ln.has_unknown(k)) begin
+        return;
+      end
+    end
+    pc_loads++;
     for (int k = v + 1; k <= ln.last_version(); k++) begin
       if (rim_tb_lanes_equal(ln.ver_data[k], ln.ver_data[k-1], ln.lanes)) begin
         continue;
@@ -637,23 +752,25 @@ class rim_tb_ref;
                           "%s lost the store of CPU %0d", rim_tb_line_name(line_addr), c));
       end
     end
-    if (ln.uncertain) begin
-      return;
-    end
-    rim_tb_log::check(rim_tb_lanes_equal(data, ln.ver_data[$], ln.lanes), "end", $sformatf(
-                      "%s at its home differs from the reference after %0d writes",
-                      rim_tb_line_name(
-                          line_addr
-                      ),
-                      ln.last_version()
-                      ));
-    rim_tb_log::check(poison == ln.ver_poison[$], "end", $sformatf(
-                      "%s poison 0x%0h at its home, expected 0x%0h",
+    rim_tb_log::check(
+        rim_tb_lanes_equal(data, ln.ver_data[$], ln.known_lanes(ln.last_version())), "end",
+        $sformatf(
+        "%s at its home differs from the reference after %0d writes (bytes 0x%0h unknown)",
+        rim_tb_line_name(
+            line_addr
+        ),
+        ln.last_version(),
+        ln.ver_unknown[$]
+        ));
+    rim_tb_log::check(((poison ^ ln.ver_poison[$]) & ~ln.ver_poison_unknown[$]) == '0, "end",
+                      $sformatf(
+                      "%s poison 0x%0h at its home, expected 0x%0h on words 0x%0h",
                       rim_tb_line_name(
                           line_addr
                       ),
                       poison,
-                      ln.ver_poison[$]
+                      ln.ver_poison[$],
+                      ~ln.ver_poison_unknown[$]
                       ));
   endfunction
 endclass
