@@ -500,6 +500,9 @@ class rim_tb_axi;
                  !t.may_fail && !cfg.allow_failures) begin
       rim_tb_log::error("axi", $sformatf("R beat %0d of %s has %s", i, t.name(), resp.name()));
     end
+    if (!t.is_atomic() && !t.expect_error) begin
+      beat_check(t, i, resp);
+    end
 
     // Mark the read piece whose beat failed
     // A failed piece frees its tracker once its beats are sent, so the next
@@ -605,6 +608,50 @@ class rim_tb_axi;
       reads_out--;
       reads_answered++;
       answered_q.push_back(t);
+    end
+  endfunction
+
+  // Response of one R beat against the prediction for its piece
+  // A fenced read piece must return SLVERR. Where the reference predicts the
+  // pieces of a burst one by one, a beat of a piece predicted to pass must
+  // return OKAY unless a link error leaves every answer free.
+  local function void beat_check(rim_tb_axi_txn t, int unsigned i, rim_pkg::axi_resp_e resp);
+    int unsigned low;
+    int unsigned high;
+    rim_pkg::addr_t byte_addr;
+    rim_pkg::line_addr_t line_addr;
+    rim_tb_piece p;
+    bit predicted;
+    t.beat_lanes(i, low, high);
+    byte_addr = t.beat_base(i) + low;
+    line_addr = byte_addr[rim_pkg::AddrWidth-1:rim_pkg::LineOffsetWidth];
+    p = null;
+    predicted = 1'b0;
+    foreach (t.pieces[k]) begin
+      if (t.pieces[k].line_addr == line_addr) begin
+        p = t.pieces[k];
+      end
+      predicted |= t.pieces[k].must_fail | t.pieces[k].may_fail;
+    end
+    if (p == null || !predicted) begin
+      return;
+    end
+    if (p.must_fail) begin
+      rim_tb_log::check(resp == rim_pkg::AXI_RESP_SLVERR, "axi", $sformatf(
+                        "R beat %0d of %s has %s, expected SLVERR for %s",
+                        i,
+                        t.name(),
+                        resp.name(),
+                        p.name()
+                        ));
+    end else if (!p.may_fail && !cfg.allow_failures) begin
+      rim_tb_log::check(resp == rim_pkg::AXI_RESP_OKAY, "axi", $sformatf(
+                        "R beat %0d of %s has %s, expected OKAY for %s",
+                        i,
+                        t.name(),
+                        resp.name(),
+                        p.name()
+                        ));
     end
   endfunction
 

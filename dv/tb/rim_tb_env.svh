@@ -127,6 +127,7 @@ class rim_tb_env;
       apb.reset();
       refm.abandon_all();
       refm.abandon_unwritten();
+      refm.clear_fences();
     end
     resets++;
     drive_idle();

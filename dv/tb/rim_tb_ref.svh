@@ -35,6 +35,7 @@ class rim_tb_ref;
   rim_tb_piece pending[int][$];
   rim_tb_piece recent[int][$];
   rim_pkg::line_addr_t shared_lines[$];
+  rim_tb_piece fencing[int][$];
   longint unsigned seq_next = 1;
   longint unsigned cpu_seen[NumCpus][64];
 
@@ -201,6 +202,7 @@ class rim_tb_ref;
         end
       end
     end
+    predict(txn);
   endfunction
 
   // Read burst accepted on AR
@@ -217,6 +219,7 @@ class rim_tb_ref;
       ln.pieces.push_back(p);
       p.version = ln.last_version();
     end
+    predict(txn);
   endfunction
 
   // Whether q must be visible before p
@@ -270,6 +273,93 @@ class rim_tb_ref;
                                                 !pending[p.stream][0].final_comp)) ||
             pending[p.stream][0].failed)) begin
       void'(pending[p.stream].pop_front());
+    end
+  endfunction
+
+  // A piece that fails and fences its stream
+  // The piece may still wait for its AW. Every piece of the stream accepted
+  // after it is predicted against it until software clears the fence.
+  function void fence(rim_tb_piece failing);
+    rim_tb_log::note($sformatf("reference: %s fences stream %0d", failing.name(), failing.stream));
+    failing.must_fail = 1'b1;
+    fencing[failing.stream].push_back(failing);
+  endfunction
+
+  // Software cleared the fence of a stream
+  function void clear_fence(int unsigned stream);
+    fencing.delete(stream);
+  endfunction
+
+  // A hardware reset clears every fence
+  function void clear_fences();
+    fencing.delete();
+  endfunction
+
+  // Response of a later piece of a fenced stream
+  // Later entries of the failing piece's stream list and pair list fail at
+  // their permission, and relaxed writes and atomics never check the fence.
+  // An ID-ordered entry of another pair fails only if its permission comes
+  // after the fence is set, which the Errors chapter (Fences) leaves free
+  // between the failure and the pop of the failing entry. One that was
+  // already visible when the failure was injected is performed.
+  local function void predict_piece(rim_tb_piece q, rim_tb_piece failing);
+    if (q == failing) begin
+      q.must_fail = 1'b1;
+      return;
+    end
+    if (failing.seq == 0 || q.seq == 0 || q.seq < failing.seq) begin
+      return;
+    end
+    if (!q.is_write()) begin
+      q.must_fail = 1'b1;
+      return;
+    end
+    case (q.order_class)
+      rim_pkg::ORDER_ORDERED: q.must_fail = 1'b1;
+      rim_pkg::ORDER_ID_ORDERED: begin
+        if (q.id == failing.id) begin
+          q.must_fail = 1'b1;
+        end else if (!q.visible && !q.data_seen) begin
+          q.may_fail = 1'b1;
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // Predict the answer of a transaction from the fences of its stream
+  function void predict(rim_tb_axi_txn txn);
+    int unsigned must;
+    int unsigned may;
+    if (txn.expect_error || txn.answered || txn.pieces.size() == 0 ||
+        !fencing.exists(txn.pieces[0].stream)) begin
+      return;
+    end
+    must = 0;
+    may  = 0;
+    foreach (txn.pieces[k]) begin
+      foreach (fencing[txn.pieces[k].stream][f]) begin
+        predict_piece(txn.pieces[k], fencing[txn.pieces[k].stream][f]);
+      end
+      must += txn.pieces[k].must_fail;
+      may += txn.pieces[k].may_fail && !txn.pieces[k].must_fail;
+    end
+
+    // A write answers SLVERR if any piece failed, a read per beat
+    if (must != 0 && (txn.is_write || must == txn.pieces.size())) begin
+      txn.must_fail = 1'b1;
+    end else if (must != 0 || may != 0) begin
+      txn.may_fail = 1'b1;
+    end
+    if (must != 0 || may != 0) begin
+      foreach (txn.pieces[k]) begin
+        txn.pieces[k].retry_may_end = 1'b1;
+      end
+      rim_tb_log::note($sformatf(
+                       "reference: %s predicted %s behind a fence",
+                       txn.name(),
+                       txn.must_fail ? "to fail" : "free to fail"
+                       ));
     end
   endfunction
 

@@ -40,6 +40,10 @@ class rim_tb_piece;
   // An R beat of this read's line came back with SLVERR
   bit error_beat;
 
+  // Response the reference predicts for the piece
+  bit must_fail;
+  bit may_fail;
+
   // Words a line buffer error left poisoned, and those whose data is lost
   rim_pkg::line_poison_t ecc_poison;
   rim_pkg::line_poison_t ecc_unknown;

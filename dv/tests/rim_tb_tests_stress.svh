@@ -12,10 +12,10 @@ endclass
 
 // Every feature of the bridge at once, each at its own rate
 // Traffic is generated as the AXI queues drain. Errors are injected at
-// random cycles, and every transaction that an error can fail is marked so
-// that only SLVERR or OKAY is accepted for it. A stream that an error fences
-// gets no new traffic until its outstanding transactions are answered and
-// software has cleared its fence.
+// random cycles. The reference predicts the answer of every transaction that
+// a fence decides, and either answer is accepted only where the outcome is
+// free. A stream that an error fences gets no new traffic until its
+// outstanding transactions are answered and software has cleared its fence.
 class test_random_stress extends rim_tb_test;
   localparam int unsigned RandomPages = 4;
   localparam int unsigned AtomicPage = 6;
@@ -257,13 +257,23 @@ class test_random_stress extends rim_tb_test;
     end
   endfunction
 
-  // Let every queued and outstanding transaction of a stream fail
-  function void block_stream(int unsigned stream, string why);
+  // Fence a stream at a piece that an injected error fails
+  // The failing piece may still wait for its AW. The reference predicts every
+  // queued and outstanding transaction of the stream against it, and every
+  // transaction accepted later until the fence is cleared.
+  function void fence_stream(rim_tb_piece failing, string why);
     rim_tb_axi_txn found[$];
+    int unsigned stream;
+    stream = failing.stream;
+    failing.txn.must_fail = 1'b1;
+    foreach (failing.txn.pieces[k]) begin
+      failing.txn.pieces[k].retry_may_end = 1'b1;
+    end
+    env.refm.fence(failing);
     all_txns(found);
     foreach (found[k]) begin
       if (found[k].user.stream == stream) begin
-        let_fail(found[k]);
+        env.refm.predict(found[k]);
       end
     end
     if (!is_blocked(stream)) begin
@@ -300,6 +310,7 @@ class test_random_stress extends rim_tb_test;
       // Wait past the fence bound, since B of the failing write may come first
       if (!fence_clears.exists(s)) begin
         if (env.now >= stream_quiet_since[s] + FenceSettleCycles) begin
+          env.refm.clear_fence(s);
           fence_clears[s] = env.apb.write(
               s < 32 ? RegFenceClearLow : RegFenceClearHigh,
               32'(1) << (s % 32),
@@ -533,8 +544,7 @@ class test_random_stress extends rim_tb_test;
     end
     ln.grant_error  = RESP_NDERR;
     ln.grant_errors = 1;
-    block_stream(t.piece.stream, $sformatf("an NDERR on the grant of %s", t.piece.name()));
-    t.piece.txn.must_fail = 1'b1;
+    fence_stream(t.piece, $sformatf("an NDERR on the grant of %s", t.piece.name()));
     causes[ERR_NDERR] = 1'b1;
     count_nderr++;
   endfunction
@@ -584,8 +594,7 @@ class test_random_stress extends rim_tb_test;
     t = line_write(stream, env.rng.below(cfg.id_count), line_addr, 1, '1);
     env.axi.push_write(t);
     generated++;
-    block_stream(stream, $sformatf("the write timeout of %s", t.name()));
-    t.must_fail = 1'b1;
+    fence_stream(t.pieces[0], $sformatf("the write timeout of %s", t.name()));
     final_drain = 1'b1;
     causes[ERR_WRITE_TIMEOUT] = 1'b1;
     causes[ERR_PARKED] = 1'b1;
@@ -636,9 +645,22 @@ class test_random_stress extends rim_tb_test;
       return;
     end
     p = port.retried[$].piece;
-    let_fail(p.txn);
+
+    // Fail the refused piece, whose grant comes after its wait times out
+    // A write also fences its stream. A read fails alone, so the other
+    // pieces of its burst still return OKAY.
     if (p.is_write()) begin
-      block_stream(p.stream, $sformatf("the retry timeout of %s", p.name()));
+      fence_stream(p, $sformatf("the retry timeout of %s", p.name()));
+      return;
+    end
+    p.must_fail = 1'b1;
+    if (p.txn.pieces.size() == 1) begin
+      p.txn.must_fail = 1'b1;
+    end else begin
+      p.txn.may_fail = 1'b1;
+    end
+    foreach (p.txn.pieces[k]) begin
+      p.txn.pieces[k].retry_may_end = 1'b1;
     end
   endfunction
 
@@ -813,6 +835,12 @@ class test_random_stress extends rim_tb_test;
   endfunction
 
   // Every transaction may fail until the link is back and the fences are clear
+  // The drain fails a write that has not committed when it begins, and fences
+  // its stream (Errors, Link drain and reset). Neither the commit nor the
+  // start of the drain is seen at the ports, so either answer is accepted for
+  // what is outstanding or queued, and for what the fences that the drain
+  // may have set decide after the link is up. A transaction that a fence
+  // already decided keeps its prediction.
   function void enter_link_error(string why);
     rim_tb_axi_txn found[$];
     link_error = 1'b1;
@@ -853,6 +881,7 @@ class test_random_stress extends rim_tb_test;
       return;
     end
     if (clear_all_op == null) begin
+      env.refm.clear_fences();
       void'(env.apb.write(RegFenceClearLow, '1, "clear of every low fence"));
       clear_all_op   = env.apb.write(RegFenceClearHigh, '1, "clear of every high fence");
       clear_all_done = 0;
