@@ -40,6 +40,9 @@ class rim_tb_axi;
   int unsigned writes_answered;
   int unsigned reads_answered;
   int unsigned errors_answered;
+  int unsigned predicted_failures;
+  int unsigned free_answers;
+  int unsigned free_errors;
   int unsigned w_beats;
   cycle_t last_answer;
   cycle_t first_aw_cycle;
@@ -439,6 +442,14 @@ class rim_tb_axi;
     bit error_allowed;
     error_expected = t.expect_error || t.must_fail;
     error_allowed  = error_expected || t.may_fail || cfg.allow_failures;
+
+    // Count the answers that a prediction decided and those left free
+    if (t.must_fail && !t.expect_error) begin
+      predicted_failures++;
+    end else if (error_allowed && !error_expected) begin
+      free_answers++;
+      free_errors += resp == rim_pkg::AXI_RESP_SLVERR;
+    end
     if (resp == rim_pkg::AXI_RESP_OKAY) begin
       rim_tb_log::check(!error_expected, "axi", $sformatf(
                         "%s OKAY for %s, expected SLVERR (%s)",
@@ -637,21 +648,13 @@ class rim_tb_axi;
       return;
     end
     if (p.must_fail) begin
-      rim_tb_log::check(resp == rim_pkg::AXI_RESP_SLVERR, "axi", $sformatf(
-                        "R beat %0d of %s has %s, expected SLVERR for %s",
-                        i,
-                        t.name(),
-                        resp.name(),
-                        p.name()
-                        ));
+      rim_tb_log::check(
+          resp == rim_pkg::AXI_RESP_SLVERR, "axi", $sformatf(
+          "R beat %0d of %s has %s, expected SLVERR for %s", i, t.name(), resp.name(), p.name()));
     end else if (!p.may_fail && !cfg.allow_failures) begin
-      rim_tb_log::check(resp == rim_pkg::AXI_RESP_OKAY, "axi", $sformatf(
-                        "R beat %0d of %s has %s, expected OKAY for %s",
-                        i,
-                        t.name(),
-                        resp.name(),
-                        p.name()
-                        ));
+      rim_tb_log::check(
+          resp == rim_pkg::AXI_RESP_OKAY, "axi", $sformatf(
+          "R beat %0d of %s has %s, expected OKAY for %s", i, t.name(), resp.name(), p.name()));
     end
   endfunction
 

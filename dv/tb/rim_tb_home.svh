@@ -493,9 +493,8 @@ class rim_tb_home;
     // Every earlier piece on the line must already be in memory
     rl = refm.lines[ln.line_addr];
     if (op.piece != null && op.piece.version > 0) begin
-      in_memory = rim_tb_lanes_equal(
-          ln.mem, rl.ver_data[op.piece.version-1], rl.known_lanes(op.piece.version - 1)
-      );
+      in_memory = rim_tb_lanes_equal(ln.mem, rl.ver_data[op.piece.version-1],
+                                     rl.known_lanes(op.piece.version - 1));
       rim_tb_log::check(in_memory, "chain", $sformatf(
                         "%s is granted before the earlier writes to its line are in memory (memory holds version %0d, expected %0d)",
                         op.piece.name(),

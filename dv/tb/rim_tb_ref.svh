@@ -331,8 +331,9 @@ class rim_tb_ref;
   function void predict(rim_tb_axi_txn txn);
     int unsigned must;
     int unsigned may;
-    if (txn.expect_error || txn.answered || txn.pieces.size() == 0 ||
-        !fencing.exists(txn.pieces[0].stream)) begin
+    if (txn.expect_error || txn.answered || txn.pieces.size() == 0 || !fencing.exists(
+            txn.pieces[0].stream
+        )) begin
       return;
     end
     must = 0;
@@ -842,16 +843,15 @@ class rim_tb_ref;
                           "%s lost the store of CPU %0d", rim_tb_line_name(line_addr), c));
       end
     end
-    rim_tb_log::check(
-        rim_tb_lanes_equal(data, ln.ver_data[$], ln.known_lanes(ln.last_version())), "end",
-        $sformatf(
-        "%s at its home differs from the reference after %0d writes (bytes 0x%0h unknown)",
-        rim_tb_line_name(
-            line_addr
-        ),
-        ln.last_version(),
-        ln.ver_unknown[$]
-        ));
+    rim_tb_log::check(rim_tb_lanes_equal(data, ln.ver_data[$], ln.known_lanes(ln.last_version())),
+                      "end", $sformatf(
+                      "%s at its home differs from the reference after %0d writes (bytes 0x%0h unknown)",
+                      rim_tb_line_name(
+                          line_addr
+                      ),
+                      ln.last_version(),
+                      ln.ver_unknown[$]
+                      ));
     rim_tb_log::check(((poison ^ ln.ver_poison[$]) & ~ln.ver_poison_unknown[$]) == '0, "end",
                       $sformatf(
                       "%s poison 0x%0h at its home, expected 0x%0h on words 0x%0h",

@@ -262,8 +262,8 @@ class test_random_stress extends rim_tb_test;
   // queued and outstanding transaction of the stream against it, and every
   // transaction accepted later until the fence is cleared.
   function void fence_stream(rim_tb_piece failing, string why);
-    rim_tb_axi_txn found[$];
-    int unsigned stream;
+    rim_tb_axi_txn found  [$];
+    int unsigned   stream;
     stream = failing.stream;
     failing.txn.must_fail = 1'b1;
     foreach (failing.txn.pieces[k]) begin
@@ -1165,6 +1165,12 @@ class test_random_stress extends rim_tb_test;
                      count_link_errors,
                      count_fence_clears,
                      reset_done
+                     ));
+    rim_tb_log::info($sformatf(
+                     "stress: %0d answers predicted SLVERR, %0d left free (%0d of them SLVERR)",
+                     env.axi.predicted_failures,
+                     env.axi.free_answers,
+                     env.axi.free_errors
                      ));
     if (corrected_op != null && uncorrected_op != null) begin
       rim_tb_log::info($sformatf(
