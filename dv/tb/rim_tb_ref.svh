@@ -86,6 +86,16 @@ class rim_tb_ref;
     return p.mask;
   endfunction
 
+  // Unknown bytes after a piece, from those before it
+  // Every result byte of an atomic depends on every byte it replaces, through
+  // the compare or the carry, so one unknown byte makes all of them unknown.
+  function rim_pkg::line_mask_t next_unknown(rim_tb_piece p, rim_pkg::line_mask_t unknown);
+    if (p != null && p.kind == rim_pkg::KIND_ATOMIC && (touched_bytes(p) & unknown) != '0) begin
+      return unknown | touched_bytes(p);
+    end
+    return unknown & ~cleared_bytes(p);
+  endfunction
+
   // Bytes a write or atomic may change
   function rim_pkg::line_mask_t touched_bytes(rim_tb_piece p);
     rim_pkg::line_mask_t bytes;
@@ -142,8 +152,9 @@ class rim_tb_ref;
     if (p.version < 1 || p.version > ln.last_version() || ln.ver_piece[p.version] != p) begin
       return;
     end
+    // Take the poison of a fill too, which only the piece's write-back carries
     bytes = touched_bytes(p);
-    words = touched_poison_words(p);
+    words = touched_poison_words(p) | (ln.ver_poison[p.version] ^ ln.ver_poison[p.version-1]);
     rim_tb_log::note($sformatf(
                      "reference: bytes 0x%0h of %s unknown from version %0d (%s)",
                      bytes,
@@ -155,7 +166,7 @@ class rim_tb_ref;
                      ));
     for (int v = p.version; v <= ln.last_version(); v++) begin
       if (v > p.version) begin
-        bytes = bytes & ~cleared_bytes(ln.ver_piece[v]);
+        bytes = next_unknown(ln.ver_piece[v], bytes);
         words = words & ~known_poison_words(ln.ver_piece[v]);
       end
       if (bytes == '0 && words == '0) begin
@@ -190,7 +201,7 @@ class rim_tb_ref;
         ln.ver_data.push_back(rim_tb_merge(ln.ver_data[$], p.data, p.mask));
         ln.ver_poison.push_back(rim_tb_merge_poison(ln.ver_poison[$], p.wpoison, p.mask));
       end
-      ln.ver_unknown.push_back(ln.ver_unknown[$] & ~cleared_bytes(p));
+      ln.ver_unknown.push_back(next_unknown(p, ln.ver_unknown[$]));
       ln.ver_poison_unknown.push_back(ln.ver_poison_unknown[$] & ~known_poison_words(p));
       ln.ver_piece.push_back(p);
       p.version = ln.last_version();
@@ -822,12 +833,18 @@ class rim_tb_ref;
         ln.ver_poison[v] = rim_tb_merge_poison(ln.ver_poison[v-1], q.wpoison, q.mask);
       end
     end
+
+    // Keep the new poison unknown if the piece has already failed
+    if (p.failed) begin
+      mark_unknown(p, "poisoned fill");
+    end
   endfunction
 
   // Compare the homes' memory with the reference at the end
   function void final_check(rim_pkg::line_addr_t line_addr, rim_pkg::line_data_t data,
                             rim_pkg::line_poison_t poison);
     rim_tb_line ln;
+    rim_pkg::line_mask_t differ;
     if (!lines.exists(line_addr)) begin
       return;
     end
@@ -843,13 +860,18 @@ class rim_tb_ref;
                           "%s lost the store of CPU %0d", rim_tb_line_name(line_addr), c));
       end
     end
-    rim_tb_log::check(rim_tb_lanes_equal(data, ln.ver_data[$], ln.known_lanes(ln.last_version())),
-                      "end", $sformatf(
-                      "%s at its home differs from the reference after %0d writes (bytes 0x%0h unknown)",
+    differ = '0;
+    for (int b = 0; b < rim_pkg::LineBytes; b++) begin
+      differ[b] = data[8*b+:8] != ln.ver_data[$][8*b+:8];
+    end
+    differ = differ & ln.known_lanes(ln.last_version());
+    rim_tb_log::check(differ == '0, "end", $sformatf(
+                      "%s at its home differs from the reference after %0d writes (bytes 0x%0h, unknown 0x%0h)",
                       rim_tb_line_name(
                           line_addr
                       ),
                       ln.last_version(),
+                      differ,
                       ln.ver_unknown[$]
                       ));
     rim_tb_log::check(((poison ^ ln.ver_poison[$]) & ~ln.ver_poison_unknown[$]) == '0, "end",
