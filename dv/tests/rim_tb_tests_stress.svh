@@ -799,7 +799,10 @@ class test_random_stress extends rim_tb_test;
         flips[k].consumed = 1'b1;
         consumed_since_reset++;
       end
-      if (flips[k].piece.data_seen || flips[k].piece.failed || flips[k].piece.done) begin
+      // Wait for the piece to end on the mesh, not for its failure
+      // A piece of a burst answered with SLVERR is marked failed, but it may
+      // be committed and still write its row back with the poisoned word.
+      if (flips[k].piece.data_seen || flips[k].piece.done) begin
         rim_tb_lbuf_inject::restore(flips[k].flip, flips[k].word, flips[k].row);
         flips.delete(k);
       end
