@@ -217,6 +217,17 @@ second watchdog then fails the test when that many cycles pass without an
 accepted AW, AR or W beat, a B or the last R beat of a burst while an AXI
 transaction is outstanding.
 
+The reference model keeps every version of each line that the accepted writes
+and atomics make. When a write or atomic fails, or a reset abandons it before
+its data reached its home, its home may or may not have taken its bytes. The
+model then marks those bytes, and the poison of their words, unknown from
+that version on. Every other byte of the line is still compared, in each
+ReadOnce, in each grant and at the end of the test, and a later write of a
+byte makes it known again. An atomic leaves unknown bytes unknown, because its
+result depends on them. The producer-consumer check skips a load whose line
+holds an unknown byte in the version it returned or a later one, since the
+load cannot then show which writes it saw.
+
 Error tests
 ~~~~~~~~~~~
 
@@ -1078,9 +1089,23 @@ Random stress
 
 test_random_stress mixes every feature of the bridge in one run. It generates
 traffic as the AXI queues drain and injects errors at random cycles, all from
-the seed. A transaction that an injected error can fail is marked so that
-SLVERR or OKAY is accepted for it, and every other transaction must complete
-with OKAY. A stream that an error fences gets no new traffic until its
+the seed. The reference model predicts the answer that a fence decides, as
+given under fences in the errors chapter. An injected NDERR on a grant, a
+timeout of a write's grant and a timeout of a refused write's CreditGrant each
+fail one piece and fence its stream. The piece's burst must answer SLVERR,
+and so must every later transaction of the stream that waits for the piece in
+its stream list or pair list: ordered writes and atomics, ID-ordered writes
+and atomics of the piece's AXI ID, and reads. Relaxed writes and atomics of
+the stream, earlier transactions and every other stream must answer OKAY. A
+later ID-ordered write or atomic of another AXI ID may answer either, because
+the fence may be set at any point between the failure and the pop of the
+failing entry, unless it was already visible when the error was injected.
+Each R beat is checked against the prediction for its own piece, so a read
+whose refused piece timed out returns SLVERR on that piece's beats and OKAY
+on the others. During a link drain and reset every transaction then open may
+answer either, because the drain fails what has not committed when it
+begins, and the commit is not seen at the ports. The summary line gives the
+number of answers predicted as SLVERR and the number left free. A stream that an error fences gets no new traffic until its
 transactions are answered, and then the test clears its fence over APB and
 opens it again, 64 cycles later than the last answer so that the fence is
 already up. After a link drain and reset every stream is cleared the same way,
@@ -1451,6 +1476,71 @@ The runs also found these design faults. The ones still open are listed in
      - Small seed 106 passes after the link reset fixes. Large seeds 25, 92,
        116 and 168 showed the testbench fault of a read that passes a held
        read, listed above, and pass with its fix.
+
+Fence predictions and unknown bytes
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The fence predictions and the unknown bytes of the reference model, described
+under random stress and under the top-level testbench, were first run with
+``make regress SEEDS=200 JOBS=2`` and ``PLUSARGS=+STRESS_TXNS=60`` on a
+testbench built without coverage, two simulations at a time on the shared
+machine. The Small seeds ran on the first version of the unknown bytes, and
+the Large seeds on the version with the first two fixes below. The Large
+build got 107 seeds, not 200, because its testbench took 23 minutes to build
+on the loaded machine and the time ran out. Seed 108 was stopped before its
+verdict and is not counted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 14 12 44
+
+   * - Build
+     - Seeds
+     - Testbench
+     - Passed
+     - Failed, by first fault
+   * - Small
+     - 1 to 200
+     - first version
+     - 191, in 1,065,301 cycles
+     - 9, all testbench faults, now fixed: 3 atomics on a line with unknown
+       bytes (seeds 4, 46 and 123) and 6 fill poison of a failed piece
+       (seeds 11, 76, 96, 181, 184 and 191)
+   * - Large
+     - 1 to 107
+     - first two fixes
+     - 106, in 514,350 cycles
+     - 1, seed 1, a testbench fault, now fixed: ``data: WriteBack of piece
+       131 (KIND_WRITE_FULL, stream 4, id 0, seq 131, ORDER_ORDERED, line
+       0x44000440 (home 6)): poison 0x0, expected 0x40``
+
+The nine failing Small seeds pass with the first two fixes. No design fault
+was found. The Small list passed on the testbench with all three fixes, and
+the Large list passed on the testbench with the first two, except
+test_random_stress seeds 91 and 92, which ended at the 600 s wall-clock limit
+of ``dv/run_top.sh`` on the loaded machine with no verdict. Run again without
+that limit, both passed, in 22,611 and 22,855 cycles, with 29 and 26
+answers predicted as SLVERR.
+
+These testbench faults were found by the runs and fixed.
+
+* An atomic on a line with unknown bytes kept its result bytes known. Every
+  result byte of an atomic depends on every byte it replaces, through the
+  compare or the carry, so the reference now makes all of them unknown when
+  one of them is. Small seeds 4, 46 and 123 each had a partial write that
+  failed and a racing atomic of another stream behind it on the line.
+* The poison that a fill with a broken second DAT flit gives a piece reaches
+  the home only with that piece's write-back, and the reference kept it
+  known when the piece failed (Small seeds 11, 76, 96, 181, 184 and 191). It
+  now makes every word unknown whose poison the piece's version changed.
+* The stress test put back the stored bits of a flipped row as soon as the
+  reference marked its piece failed. A committed piece of a burst that
+  answers SLVERR is marked failed at the B, but it still writes its row
+  back, and the flipped word must leave the bridge poisoned. In Large seed 1
+  the bits were put back before the write-back, which then carried no
+  poison. The test now waits until the piece has ended on the mesh. This fix
+  came after the Large seeds had started, and Large seed 1 was not run again
+  with it.
 
 Mutants
 -------
