@@ -40,6 +40,9 @@ class rim_tb_axi;
   int unsigned writes_answered;
   int unsigned reads_answered;
   int unsigned errors_answered;
+  int unsigned predicted_failures;
+  int unsigned free_answers;
+  int unsigned free_errors;
   int unsigned w_beats;
   cycle_t last_answer;
   cycle_t first_aw_cycle;
@@ -439,6 +442,14 @@ class rim_tb_axi;
     bit error_allowed;
     error_expected = t.expect_error || t.must_fail;
     error_allowed  = error_expected || t.may_fail || cfg.allow_failures;
+
+    // Count the answers that a prediction decided and those left free
+    if (t.must_fail && !t.expect_error) begin
+      predicted_failures++;
+    end else if (error_allowed && !error_expected) begin
+      free_answers++;
+      free_errors += resp == rim_pkg::AXI_RESP_SLVERR;
+    end
     if (resp == rim_pkg::AXI_RESP_OKAY) begin
       rim_tb_log::check(!error_expected, "axi", $sformatf(
                         "%s OKAY for %s, expected SLVERR (%s)",
@@ -499,6 +510,9 @@ class rim_tb_axi;
     end else if (resp != rim_pkg::AXI_RESP_OKAY && !t.expect_error && !t.must_fail &&
                  !t.may_fail && !cfg.allow_failures) begin
       rim_tb_log::error("axi", $sformatf("R beat %0d of %s has %s", i, t.name(), resp.name()));
+    end
+    if (!t.is_atomic() && !t.expect_error) begin
+      beat_check(t, i, resp);
     end
 
     // Mark the read piece whose beat failed
@@ -605,6 +619,42 @@ class rim_tb_axi;
       reads_out--;
       reads_answered++;
       answered_q.push_back(t);
+    end
+  endfunction
+
+  // Response of one R beat against the prediction for its piece
+  // A fenced read piece must return SLVERR. Where the reference predicts the
+  // pieces of a burst one by one, a beat of a piece predicted to pass must
+  // return OKAY unless a link error leaves every answer free.
+  local function void beat_check(rim_tb_axi_txn t, int unsigned i, rim_pkg::axi_resp_e resp);
+    int unsigned low;
+    int unsigned high;
+    rim_pkg::addr_t byte_addr;
+    rim_pkg::line_addr_t line_addr;
+    rim_tb_piece p;
+    bit predicted;
+    t.beat_lanes(i, low, high);
+    byte_addr = t.beat_base(i) + low;
+    line_addr = byte_addr[rim_pkg::AddrWidth-1:rim_pkg::LineOffsetWidth];
+    p = null;
+    predicted = 1'b0;
+    foreach (t.pieces[k]) begin
+      if (t.pieces[k].line_addr == line_addr) begin
+        p = t.pieces[k];
+      end
+      predicted |= t.pieces[k].must_fail | t.pieces[k].may_fail;
+    end
+    if (p == null || !predicted) begin
+      return;
+    end
+    if (p.must_fail) begin
+      rim_tb_log::check(
+          resp == rim_pkg::AXI_RESP_SLVERR, "axi", $sformatf(
+          "R beat %0d of %s has %s, expected SLVERR for %s", i, t.name(), resp.name(), p.name()));
+    end else if (!p.may_fail && !cfg.allow_failures) begin
+      rim_tb_log::check(
+          resp == rim_pkg::AXI_RESP_OKAY, "axi", $sformatf(
+          "R beat %0d of %s has %s, expected OKAY for %s", i, t.name(), resp.name(), p.name()));
     end
   endfunction
 
