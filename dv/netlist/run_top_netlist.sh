@@ -4,13 +4,14 @@
 set -u -o pipefail
 
 usage() {
-  echo "usage: dv/netlist/run_top_netlist.sh <netlist> [test:seed ...]" >&2
+  echo "usage: dv/netlist/run_top_netlist.sh <netlist> test:seed ..." >&2
   exit 2
 }
 
-[ $# -ge 1 ] || usage
+[ $# -ge 2 ] || usage
 netlist=$(realpath -m "$1")
 shift
+tests=("$@")
 
 cd "$(dirname "$0")/../.."
 build_dir=${NETLIST_BUILD_DIR:-build/netlist}/top
@@ -18,14 +19,6 @@ jobs=${NETLIST_JOBS:-2}
 time_limit=${NETLIST_TIME_LIMIT:-1800}
 platform=${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7
 cells=${platform}/verilog/stdcell
-
-# Tests and their seeds
-# The seeds are those of the default top-level list. Tests that flip line
-# buffer bits are left out, because the netlist build has no RTL line buffer.
-tests=("$@")
-if [ ${#tests[@]} -eq 0 ]; then
-  tests=(test_smoke_write:1 test_read_latency:16 test_write_after_reset:2 test_atomics:20)
-fi
 
 if [ ! -f "${netlist}" ]; then
   echo "FAIL test-netlist-top (no netlist ${netlist})"
