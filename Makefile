@@ -18,7 +18,7 @@ export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_f
 endif
 
 .PHONY: all ci ci-coverage lint elab test test-unit test-reduced test-top coverage model mutants regress synth synth-arrays \
-        synth-unit synth-timing clean \
+        synth-unit synth-timing synth-top-blackbox sta-bottom-up clean \
         $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix test-top-,$(BUILDS))
 
 all: lint test elab
@@ -107,6 +107,11 @@ SYNTH_RUN = $(SYNTH_DIR)/rim_$(RIM_BUILD)_$(RIM_UNIT)
 SYNTH_REPORTS = $(CURDIR)/$(SYNTH_DIR)/reports/asap7/rim_$(RIM_BUILD)_$(RIM_UNIT)/base
 SYNTH_NETLIST = $(CURDIR)/$(SYNTH_DIR)/results/asap7/rim_$(RIM_BUILD)_$(RIM_UNIT)/base/1_2_yosys.v
 
+# Record the commit that was read, marked dirty when the RTL had local changes
+RECORD_COMMIT = commit=$$(git rev-parse --short=7 HEAD 2>/dev/null || echo unknown); \
+  git diff --quiet HEAD -- rtl 2>/dev/null || commit=$$commit-dirty; \
+  echo $$commit
+
 synth:
 	@mkdir -p $(SYNTH_DIR)
 	@for build in $(SYNTH_BUILDS); do \
@@ -143,10 +148,7 @@ synth-unit:
 	  [ "$$(cat $(SYNTH_REPORTS)/hierarchical.txt 2>/dev/null || echo 0)" = $(or $(SYNTH_HIERARCHICAL),0) ] || \
 	  { echo "synth: rim_$(RIM_UNIT), hierarchy changed, synthesizing again"; $(SYNTH_FLOW) clean_synth > /dev/null; }
 	@echo $(or $(SYNTH_HIERARCHICAL),0) > $(SYNTH_REPORTS)/hierarchical.txt
-	@# Record the commit that was read, marked dirty when the RTL had local changes
-	@commit=$$(git rev-parse --short=7 HEAD 2>/dev/null || echo unknown); \
-	  git diff --quiet HEAD -- rtl 2>/dev/null || commit=$$commit-dirty; \
-	  echo $$commit > $(SYNTH_REPORTS)/rtl_commit.txt
+	@$(RECORD_COMMIT) > $(SYNTH_REPORTS)/rtl_commit.txt
 	@$(SYNTH_FLOW) synth > $(SYNTH_RUN).log 2>&1 || { echo "synth: rim_$(RIM_UNIT) failed"; exit 1; }
 	@$(MAKE) --no-print-directory synth-timing RIM_BUILD=$(RIM_BUILD) RIM_UNIT=$(RIM_UNIT)
 
@@ -173,6 +175,37 @@ HOLD_RUN = RIM_TECH_LEF="$$($(SYNTH_FLOW) -s print-TECH_LEF 2>/dev/null | sed -n
   RIM_SC_LEF="$$($(SYNTH_FLOW) -s print-SC_LEF 2>/dev/null | sed -n 's/^SC_LEF: //p')" \
   RIM_MACRO_LEFS="$$($(SYNTH_FLOW) -s print-ADDITIONAL_LEFS 2>/dev/null | sed -n 's/^ADDITIONAL_LEFS: //p')" \
   RIM_DONT_USE="$$($(SYNTH_FLOW) -s print-DONT_USE_CELLS 2>/dev/null | sed -n 's/^DONT_USE_CELLS: //p')"
+
+# Bottom-up timing of rim_top, outside CI
+# The glue of rim_top is synthesized with the ten units as black boxes, and
+# OpenSTA times it together with the netlists of the units' own runs, which
+# BOTTOM_UP_DIR holds (the synthesis folder by default).
+BOTTOM_UP_BUILD ?= small
+BOTTOM_UP_UNITS := axi_in trk snp lbuf order req rd atom link ras
+BOTTOM_UP_DIR ?= $(SYNTH_DIR)
+BLACKBOX_NAME = rim_$(BOTTOM_UP_BUILD)_top_blackbox
+BLACKBOX_REPORTS = $(CURDIR)/$(SYNTH_DIR)/reports/asap7/$(BLACKBOX_NAME)/base
+BLACKBOX_NETLIST = $(SYNTH_DIR)/results/asap7/$(BLACKBOX_NAME)/base/1_2_yosys.v
+BOTTOM_UP_TOP ?= $(BLACKBOX_NETLIST)
+BOTTOM_UP_REPORTS = $(SYNTH_DIR)/bottom_up_$(BOTTOM_UP_BUILD)
+
+synth-top-blackbox: RIM_BUILD = $(BOTTOM_UP_BUILD)
+synth-top-blackbox: RIM_UNIT = top
+synth-top-blackbox:
+	@mkdir -p $(BLACKBOX_REPORTS)
+	@echo "synth-top-blackbox: rim_top with the units as black boxes, $(BOTTOM_UP_BUILD) build, log in $(SYNTH_DIR)/$(BLACKBOX_NAME).log"
+	@$(RECORD_COMMIT) > $(BLACKBOX_REPORTS)/rtl_commit.txt
+	@# Stop at the netlist, because the flow cannot load a netlist with black boxes
+	@$(SYNTH_FLOW) RIM_BLACKBOX=1 $(CURDIR)/$(BLACKBOX_NETLIST) > $(SYNTH_DIR)/$(BLACKBOX_NAME).log 2>&1 || \
+	  { echo "synth-top-blackbox: failed"; exit 1; }
+	@echo "synth-top-blackbox: netlist in $(BOTTOM_UP_TOP)"
+
+sta-bottom-up: RIM_BUILD = $(BOTTOM_UP_BUILD)
+sta-bottom-up: RIM_UNIT = top
+sta-bottom-up:
+	@mkdir -p $(BOTTOM_UP_REPORTS)
+	@$(STA_RUN) python3 syn/bottom_up.py --build $(BOTTOM_UP_BUILD) --top $(BOTTOM_UP_TOP) \
+	  --units-dir $(BOTTOM_UP_DIR) --reports $(BOTTOM_UP_REPORTS) -- $(BOTTOM_UP_UNITS)
 
 include syn/pnr.mk
 include dv/netlist/netlist_top.mk

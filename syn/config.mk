@@ -15,6 +15,16 @@ export VERILOG_FILES = $(call rim_expand,rtl/rim_$(RIM_BUILD).f) \
                        $(call rim_expand,rtl/common/rim_common_sim.f)
 export SDC_FILE = $(RIM_ROOT)/syn/constraints.sdc
 
+# Set RIM_BLACKBOX to 1 with RIM_UNIT=top to keep the ten units as black boxes,
+# so that the netlist holds only the glue of rim_top. Bottom-up timing reads it
+# with the netlists of the unit runs.
+RIM_UNIT_MODULES = rim_axi_in rim_trk rim_snp rim_lbuf rim_order rim_req rim_rd rim_atom \
+                   rim_link rim_ras
+ifeq ($(RIM_BLACKBOX),1)
+export SYNTH_BLACKBOXES = $(RIM_UNIT_MODULES)
+export DESIGN_NICKNAME = rim_$(RIM_BUILD)_$(RIM_UNIT)_blackbox
+endif
+
 # Select the register-file macros in the units that have them
 RIM_MACRO_UNITS = lbuf lbuf_bank trk rd atom top
 ifneq ($(filter $(RIM_UNIT),$(RIM_MACRO_UNITS)),)
