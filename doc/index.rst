@@ -14,5 +14,6 @@ producer-consumer order of each stream, and contains errors per stream.
    interface
    models
    verification
+   implementation
    design_review
    known_issues

@@ -1,0 +1,896 @@
+Implementation
+==============
+
+The bridge is synthesized and timed on ASAP7 with the stock OpenROAD flow
+scripts, at 360 MHz on its one clock, outside CI. Synthesis takes each unit of
+a build on its own and also the whole ``rim_top``. Layout takes one unit at a
+time, because the bridge is far past the 40,000 cells that one layout run can
+take. Every run reads the same configuration, ``syn/config.mk``, and the same
+constraints, ``syn/constraints.sdc``.
+
+You need the flow scripts installed and ``FLOW_HOME`` set to their ``flow``
+folder. Synthesis writes to ``build/synth`` and layout to ``build/pnr``, with
+one log per run, for example ``build/synth/rim_small_trk.log``.
+
+Running the flow
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Command
+     - What it runs
+   * - ``make synth``
+     - synthesis of the units of ``SYNTH_UNITS`` (default the ten units) in
+       the builds of ``SYNTH_BUILDS`` (default ``small``), one run at a
+       time, each followed by the two-corner timing and the hold repair, and
+       then the results table of ``syn/report.py``
+   * - ``make synth SYNTH_UNITS=top SYNTH_HIERARCHICAL=1``
+     - the whole ``rim_top`` with every large module kept as its own netlist
+       module (see `Hierarchical synthesis of rim_top`_)
+   * - ``make synth-timing RIM_BUILD=small RIM_UNIT=order``
+     - the timing and hold repair of an existing netlist again
+   * - ``make synth-arrays``
+     - Yosys alone on each selected unit, listing every inferred array, to
+       find an array over the flow's limit before a long run
+   * - ``make synth-top-blackbox``
+     - the glue of ``rim_top`` of ``BOTTOM_UP_BUILD`` (default ``small``),
+       with the ten units as black boxes
+   * - ``make sta-bottom-up``
+     - the timing of ``rim_top`` from the glue and the ten unit netlists
+       (see `Bottom-up timing of rim_top`_)
+   * - ``make pnr``
+     - layout of the units of ``PNR_UNITS`` in the build ``PNR_BUILD``, the
+       routed timing and route check, and the layout table (see `Layout`_)
+   * - ``make test-netlist``, ``make test-netlist-reset``
+     - the unit testbench and the reset from unknown flops on the netlists of
+       the laid-out units
+   * - ``make test-netlist-top``, ``make test-netlist-top-reset``
+     - the top-level testbench and the reset from unknown flops on the
+       synthesized Small ``rim_top``
+
+:doc:`verification` describes the netlist tests.
+
+Configuration
+-------------
+
+``syn/config.mk`` reads the build's file list and the simulation models of
+the register-file macros, whose bodies the flow replaces with their Liberty
+views. The front end is ``read_slang``. The caller gives the build and the
+unit, and the run is named after both, for example ``rim_small_trk``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Setting
+     - Value
+   * - front end
+     - ``SYNTH_HDL_FRONTEND = slang``, with an unroll limit of 1,000,000 for
+       the per-tracker loops of the Large ``rim_trk``
+   * - register-file macros
+     - ``fakeregfile_128x64``, ``fakeregfile_64x64`` and
+       ``fakeregfile_32x46`` in ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``
+   * - units built with macros (``UseMacros``)
+     - rim_lbuf, rim_lbuf_bank, rim_trk, rim_rd, rim_atom and ``rim_top``
+   * - corners
+     - ``CORNERS = WC BC``, the SS libraries at WC and the FF libraries at BC,
+       each with the macro libraries
+   * - hierarchy
+     - flat unless ``SYNTH_HIERARCHICAL=1``
+   * - layout floorplan
+     - 40% core utilization (22% for rim_link), placement density 0.60
+   * - hold margin in layout
+     - ``HOLD_SLACK_MARGIN = 20`` (ps)
+
+The flow refuses an inferred array over 4,096 bits unless it maps to a macro.
+The arrays behind the RAM wrapper therefore use the fakeregfile macros, and
+storage that is read in parallel, such as the rim_snp line CAM, the rim_lbuf
+queues and the rim_rd tracker and record fields, is written as one register
+per entry. An unpacked array that a loop writes entry by entry becomes an
+array with one write port per entry, and Yosys's write port priority pass did
+not finish in 30 minutes on the 256 ports of such an array in the Large build.
+Per-entry storage of that kind is therefore written as a packed array, as the
+rim_req retry list links are. ``make synth-arrays`` finds no inferred array
+over the limit in any unit of either build. On the Large build the longest
+check is rim_trk's, at about ten minutes.
+
+Constraints and corners
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Constraint
+     - Value
+   * - clock on ``clk``
+     - 2.78 ns (360 MHz)
+   * - maximum input and output delay
+     - 556 ps, a fifth of the cycle
+   * - minimum input and output delay
+     - 56 ps
+   * - setup check
+     - slow corner (WC)
+   * - hold check
+     - fast corner (BC)
+
+The SDC times every input and output delay from the clock at one register of
+the design, the first edge-triggered register by name, instead of from the
+``clk`` port. The register on the far side of a port belongs to another unit,
+whose clock tree the top-level tree balances to the same insertion delay, so
+it sees the clock when the unit's own registers do. With an ideal clock, as in
+synthesis, the reference register sees the clock at the port, so synthesis
+times the budgets of the table.
+
+After synthesis the timing uses an ideal clock and no wire load. Paths from
+``rst_n`` and the recovery and removal checks are left out, because the reset
+net gets its buffer tree only in layout. ``syn/sta.tcl`` records the worst
+setup and hold slack at both corners and the worst path from register to
+register. The tables below give setup at WC and hold at BC, which are the
+worst of the four.
+
+Hold repair
+~~~~~~~~~~~
+
+After OpenSTA, ``make synth`` runs ``syn/hold_repair.tcl``, which loads the
+netlist into OpenROAD and runs the flow's hold repair (``repair_timing
+-hold``) at the fast corner with the ideal clock. The layout flow takes the
+same step after clock tree synthesis. The repaired netlist is not written
+out. The tables give the hold slack before and after the repair and the
+number of buffers it inserted. A run that closes hold only after the repair
+is reported as met after hold repair.
+
+A register that drives a register-file macro pin with no logic between them
+is the weakest hold path before layout. The fakeregfile Liberty models give
+every input pin a hold time of 50 ps at any slew, and one model serves both
+corners, while an ASAP7 flop's clock-to-output delay at the fast corner is
+close to that. A flat Small ``rim_top`` missed hold on such a path, from a
+rim_axi_in operand register into a rim_atom operand macro. No RTL change that
+synthesis keeps can add delay to that wire, and a timing exception would hide
+a real check, so the hold repair is the fix. In the hierarchical netlists the
+same path meets hold, because the kept rim_axi_in boundary leaves a buffer on
+the operand output, and the hold repair has not yet been seen closing the
+flat miss on a whole netlist.
+
+Synthesis
+---------
+
+A unit run synthesizes one unit as its own top, with its ports timed against
+the port delays of the constraints. A unit's worst path is often an
+input-to-output path, which the port delays bound, so the unit runs alone do
+not time the paths between units. Those are timed in ``rim_top``, either as
+one netlist (the hierarchical run) or from the unit netlists (the bottom-up
+timing).
+
+``syn/report.py`` prints the table of a set of runs from their reports, with
+the commit whose RTL each run read, and fails on a missing report or an
+unparsed line. ``make synth`` records the commit in ``rtl_commit.txt`` beside
+the reports, marked ``-dirty`` when the RTL had local changes.
+
+Hierarchical synthesis of rim_top
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``SYNTH_HIERARCHICAL=1`` keeps every module larger than the platform's
+``SYNTH_MINIMUM_KEEP_SIZE`` (1,000 NAND2 areas on ASAP7) as its own netlist
+module. Yosys and ABC then map each kept module on its own, which takes about
+half the time of one flat ``rim_top``. The timing reads the whole netlist, so
+every path between units is timed against the real ports. Logic is not
+optimized across a kept boundary, so the netlist is larger than a flat one
+and its paths between units are longer. The kept modules include the large
+parts of the units (for example ``rim_trk_array`` and ``rim_order_streams``),
+so the boundaries are finer than the units.
+
+Bottom-up timing of rim_top
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The bottom-up timing reads ``rim_top`` from the netlists of the unit runs, so
+a unit that changes needs its own run only, and no run of the whole bridge.
+
+1. ``make synth-top-blackbox`` synthesizes ``rim_top`` with the ten units as
+   black boxes (``SYNTH_BLACKBOXES``). The netlist holds the glue of the top,
+   which is the reset synchronizer and its tie cell, and one instance per
+   unit. It takes seconds.
+2. ``make synth`` synthesizes the ten units of the same build.
+3. ``make sta-bottom-up`` runs ``syn/bottom_up.py``, which reads the glue and
+   the ten unit netlists in OpenSTA with ``syn/sta_bottom_up.tcl``, with the
+   real ports of ``rim_top``, ``syn/constraints.sdc``, setup at WC and hold at
+   BC, as ``syn/sta.tcl`` times a unit.
+
+``BOTTOM_UP_DIR`` names the synthesis folder that holds the unit runs (default
+``build/synth``) and ``BOTTOM_UP_TOP`` another glue netlist. The reports go
+to ``build/synth/bottom_up_small``, with the full report of every path in
+``bottom_up_paths.txt``.
+
+The target reports the whole design as ``syn/sta.tcl`` reports a unit, then,
+for each unit, the worst setup and hold path that starts at one of its
+registers and ends at a register of another unit or of the glue, with both
+registers, and the worst setup and hold path from register to register inside
+the unit. The worst of the paths between units is printed with the unit at
+each end.
+
+The target fails when a netlist or its ``rtl_commit.txt`` is missing, when
+the netlists read different RTL (any change under ``rtl`` between their
+commits), when a unit instance is unresolved or holds no cells, when OpenSTA
+prints any line other than its own progress (a port that the unit netlist
+lacks or a port whose width differs is a warning of the Verilog reader, and
+fails the run), when a report line is not understood or missing, and when
+any slack is negative. The link is made without black boxes, so a unit module
+that no netlist defines stops OpenSTA. Yosys writes the parameters of each
+black box on its instance, which OpenSTA does not read, so the script drops
+them from a copy of the glue. The unit runs set ``UseMacros`` as the top does.
+
+Results
+-------
+
+Each table names the commit that was checked out for each run, which
+``make synth`` records. The landed RTL is that of 924e87f. A row of an older
+commit holds for the landed RTL only where the unit and everything it reads
+are unchanged since, and the text under each table says which rows read
+older RTL. The area includes the register-file macros.
+
+Small build
+~~~~~~~~~~~
+
+The ``rim_top`` row comes from ``make synth SYNTH_BUILDS=small
+SYNTH_UNITS=top SYNTH_HIERARCHICAL=1`` and each unit row from ``make synth
+SYNTH_BUILDS=small SYNTH_UNITS=<unit>``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 11 11 13 13 14
+
+   * - Unit
+     - RTL commit
+     - Cells
+     - Area (µm²)
+     - Worst setup slack at WC (ps)
+     - Worst hold slack at BC (ps)
+     - Hold slack after hold repair (ps)
+   * - ``rim_top``, hierarchical
+     - 924e87f
+     - 472,908
+     - 64,780
+     - 105.2
+     - 2.6
+     - 2.6, 0 buffers
+   * - rim_trk
+     - 924e87f
+     - 97,668
+     - 11,455
+     - 838.5
+     - 2.6
+     - 2.6, 0 buffers
+   * - rim_lbuf
+     - 924e87f
+     - 69,600
+     - 12,421
+     - 1,013.8
+     - 27.2
+     - 27.2, 0 buffers
+   * - rim_ras
+     - 924e87f
+     - 1,970
+     - 270
+     - 1,239.9
+     - 37.8
+     - 37.8, 0 buffers
+   * - rim_link
+     - 4a26940
+     - 11,888
+     - 1,698
+     - 1,239
+     - 34.9
+     - 34.9, 0 buffers
+   * - rim_snp
+     - 4a26940
+     - 32,922
+     - 4,225
+     - 1,084
+     - 40.4
+     - 40.4, 0 buffers
+   * - rim_axi_in
+     - 4a26940
+     - 22,993
+     - 3,319
+     - 816
+     - 35.2
+     - 35.2, 0 buffers
+   * - rim_atom
+     - 4a26940
+     - 31,231
+     - 5,452
+     - 1,206
+     - 5.6
+     - 5.6, 0 buffers
+   * - rim_req
+     - 9dab6fc
+     - 31,147
+     - 3,481
+     - 605
+     - 35.2
+     - 35.2, 0 buffers
+   * - rim_order
+     - 9dab6fc
+     - 75,766
+     - 9,198
+     - 310
+     - 36.9
+     - 36.9, 0 buffers
+   * - rim_rd
+     - a858369
+     - 86,345
+     - 11,890
+     - 1,164
+     - 4.5
+     - 4.5, 0 buffers
+
+The ``rim_top`` row reads the landed RTL. Its worst setup path runs over 58
+cells from a rim_order tracker register (``u_order.u_trackers/read_q``) into
+a rim_trk response register (``u_trk/u_rsp/trk_req_retry``). Its worst
+hold path runs from a rim_trk select register (``u_trk/u_select/err_a_idx``)
+straight into the read address of a rim_trk information macro, and its
+worst path from register to register is the setup path above. The hold
+repair found nothing to fix.
+
+The rim_trk, rim_lbuf and rim_ras rows also read the landed RTL. The worst
+setup path of rim_trk runs from a snoop input (``snp_trk_snoop``) to an output
+(``trk_atom_start``) against the port delays, and its worst hold path is the
+one of ``rim_top`` into the information macro. The worst setup path of
+rim_lbuf runs from an atomic write input (``atom_lbuf_write``) into a bank's
+read index register.
+
+The other rows are older. 4a26940 carries the RTL of 6cec47a, 9dab6fc adds a
+rim_lbuf fix to it, and a858369 changes no RTL. Since then rim_link and
+rim_req have changed, so their rows read older RTL than the landed one. The
+rim_snp, rim_axi_in, rim_atom, rim_order and rim_rd rows hold for the landed
+RTL of those units, which differs from theirs only by declarations added to
+the common package, the removed rim_list and the RAM wrapper's 32-row
+mapping, which the Small build does not use.
+
+Large build
+~~~~~~~~~~~
+
+Each row comes from ``make synth SYNTH_BUILDS=large SYNTH_UNITS=<unit>``.
+These runs predate the hold repair step.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 14 14 14 14
+
+   * - Unit
+     - RTL commit
+     - Cells
+     - Area (µm²)
+     - Worst setup slack at WC (ps)
+     - Worst hold slack at BC (ps)
+     - Hold slack after hold repair (ps)
+   * - rim_ras
+     - d98b7d8
+     - 2,375
+     - 327
+     - 1,275
+     - 37
+     - not run
+   * - rim_link
+     - d98b7d8
+     - 13,722
+     - 2,152
+     - 1,144
+     - 35
+     - not run
+   * - rim_atom
+     - d98b7d8
+     - 36,442
+     - 7,685
+     - 778
+     - 6
+     - not run
+   * - rim_axi_in
+     - d98b7d8
+     - 27,825
+     - 3,986
+     - 783
+     - 36
+     - not run
+   * - rim_snp
+     - d98b7d8
+     - 124,675
+     - 15,928
+     - 912
+     - 40
+     - not run
+   * - rim_lbuf
+     - d98b7d8
+     - 110,238
+     - 21,812
+     - 908
+     - 21
+     - not run
+   * - rim_rd
+     - 6cec47a
+     - 304,832
+     - 41,020
+     - 934
+     - 13
+     - not run
+
+The rim_atom, rim_axi_in and rim_snp rows hold for the landed RTL of those
+units, and the rim_rd row differs from it only by declarations in the common
+package. The rim_ras, rim_link and rim_lbuf rows read older RTL. Since
+d98b7d8, rim_ras has gained the parked tracker registers, rim_lbuf the
+count of corrected words and the full byte mask of WritePtl data when the
+stored mask is uncorrectable, and rim_link has changed as well, and those
+rows have not been measured again.
+
+The Large rim_order, rim_trk and rim_req and the Large ``rim_top`` have no
+row, because their runs did not finish (see `Run times and memory`_).
+
+Reduced build
+~~~~~~~~~~~~~
+
+``make synth SYNTH_BUILDS=reduced`` synthesizes the units of the reduced
+build, which exists so that the units that grow with the tracker, stream and
+record counts fit one layout run. rim_lbuf does not shrink with them. Its
+fill, write-back, snoop and W piece queues hold whole lines at the same
+depths in every build, and of the reduced rim_lbuf's 12,808 flops they hold
+10,018. ``SYNTH_UNITS=lbuf_bank`` synthesizes its bank alone, with the
+register-file macros, as the smallest unit that holds the line buffer.
+rim_rd also stays above the 35,000 cells of one layout run. Half of its
+7,338 flops are its visit queue, line registers and R data, which keep their
+size in every build with 256-bit data, and the other half are per-tracker and
+per-record fields.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 11 10 10 15 12 12 16
+
+   * - Unit
+     - RTL commit
+     - Cells
+     - Area (µm²)
+     - Register-file macros
+     - Worst setup slack at WC (ps)
+     - Worst hold slack at BC (ps)
+     - Hold slack after hold repair (ps)
+   * - rim_lbuf
+     - ab72a58
+     - 69,379
+     - 11,125
+     - 15 ``fakeregfile_32x46``
+     - 833.7
+     - 16.9
+     - 16.9, 0 buffers
+   * - rim_lbuf_bank
+     - 6aa085a
+     - 40,667
+     - 6,904
+     - 15 ``fakeregfile_32x46``
+     - 966.4
+     - 20.8
+     - 20.8, 0 buffers
+   * - rim_order
+     - d67d162
+     - 31,417
+     - 3,902
+     - 0
+     - 496.4
+     - 36.9
+     - 36.9, 0 buffers
+   * - rim_trk
+     - 6aa085a
+     - 49,701
+     - 5,783
+     - 1 ``fakeregfile_32x46``
+     - 927.7
+     - 2.6
+     - 2.6, 0 buffers
+   * - rim_rd
+     - 0c86f5f
+     - 53,022
+     - 7,246
+     - 3 ``fakeregfile_32x46``
+     - 1,199.6
+     - 4.5
+     - 4.5, 0 buffers
+
+The five commits carry the same RTL. The rim_order and rim_rd rows hold for
+the landed RTL. The rim_lbuf, rim_lbuf_bank and rim_trk rows read older RTL,
+from before the full byte mask of WritePtl data in rim_lbuf_bank and the
+tracker view fix in rim_trk. ``python3 syn/report.py build/synth reduced --
+lbuf lbuf_bank order trk rd`` prints the table from the reports.
+
+Paths between units
+~~~~~~~~~~~~~~~~~~~
+
+The hierarchical ``rim_top`` run of 924e87f times every path between units
+against the real ports. Its worst setup path, 105.2 ps at WC, leaves rim_order
+for rim_trk, and its worst hold path, 2.6 ps at BC, lies inside rim_trk (see
+`Small build`_).
+
+``make sta-bottom-up`` has not yet run on the Small build, because the unit
+runs of 924e87f have not all finished. The target fails on the missing
+netlists. The unit
+rows of older commits left no netlists to read. The glue netlist of 924e87f
+(``make synth-top-blackbox``) holds 5 cells: the two flip-flops of the reset
+synchronizer, two inverters and a tie cell.
+
+Both ways of timing ``rim_top`` cross the same unit boundaries on the paths
+between units, and neither optimizes logic across them. They differ inside
+the units. A unit run is flat, while the hierarchical run also keeps the large
+modules inside each unit (13 inside rim_trk and 17 inside rim_lbuf), and logic
+is not optimized across those boundaries either. The two are therefore
+expected to differ by what those inner boundaries cost on the paths
+concerned. The table compares the units whose netlists of 924e87f exist in
+both forms, with the figures of the hierarchical netlist taken by the check
+of ``make sta-bottom-up`` described below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 14 14 14 14
+
+   * - Unit
+     - Cells, hierarchical
+     - Cells, unit run
+     - Worst setup slack from register to register inside the unit, hierarchical (ps)
+     - The same, unit run (ps)
+     - Worst hold slack inside the unit, hierarchical (ps)
+     - The same, unit run (ps)
+   * - rim_trk
+     - 99,922
+     - 97,668
+     - 690.3
+     - 1,634.0
+     - 2.6
+     - 2.6
+   * - rim_lbuf
+     - 71,194
+     - 69,600
+     - 1,464.1
+     - 1,426.3
+     - 27.2
+     - 27.2
+
+The kept boundaries add 2.3% to the cells of both units. In rim_trk they
+cost 944 ps of setup slack. The hierarchical worst path inside rim_trk runs
+from the tracker allocation (``u_alloc/slot_valid_q``) into the retry
+response register (``u_rsp/trk_req_retry``) between kept modules, and the
+same path from ``u_alloc.slot_valid_q[1]`` to ``u_rsp.trk_req_retry[6]`` has
+1,749.7 ps of slack in the unit run, 1,059 ps more than its 690.3 ps in the
+hierarchical netlist. In rim_lbuf the worst paths differ (a macro read into
+the write-back queue in the hierarchical netlist, and a write-back hold
+register into a bank's read index in the unit run) and are within 38 ps. The
+worst hold paths are the same register into a macro pin, with no logic
+between them, and agree exactly. The worst path of the hierarchical
+``rim_top`` ends at the rim_trk retry response register, so its setup slack
+of 105.2 ps from rim_order into rim_trk can be expected to come out larger
+in the bottom-up timing.
+
+``make sta-bottom-up`` was checked on the netlist of the hierarchical run
+itself, with its kept unit modules written out as eight unit netlists
+(rim_rd and rim_order are not kept as modules there, and were left out).
+It reported the same worst hold slack at BC (2.6 ps), setup slack at BC
+(1,463.8 ps) and hold slack at WC (56.2 ps) as ``syn/sta.tcl`` on the whole
+netlist. The worst hold path between units was the 12.7 ps path from a
+rim_axi_in operand register into a rim_atom operand macro. With one port of
+the rim_ras netlist renamed, it stopped at the link with the warning of the
+unconnected port and failed. The eight-unit run took 27 minutes and 1.9 GB on
+the shared machine.
+
+Run times and memory
+~~~~~~~~~~~~~~~~~~~~
+
+The table gives each synthesis run of the landed RTL and the earlier runs
+whose times still guide the choice of a run. The machine has eight cores and
+24 GB and was shared with simulation and layout runs at a load of about 25.
+Elapsed times are those of the flow's steps, and the peak memory is that of
+the largest process.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 30 12 24
+
+   * - Run
+     - RTL commit
+     - Elapsed
+     - Peak memory
+     - Where it ended
+   * - Small ``rim_top``, hierarchical
+     - 924e87f
+     - 61 min for ``make synth``, of which 49 min in Yosys and ABC
+     - 1.9 GB, loading the netlist into OpenDB (Yosys 1.6 GB)
+     - finished
+   * - Small rim_trk
+     - 924e87f
+     - 53 min for ``make synth``, of which 47 min in Yosys and ABC
+     - 1.1 GB in Yosys
+     - finished
+   * - Small rim_lbuf
+     - 924e87f
+     - 8 min for ``make synth``, of which 4 min in Yosys and ABC
+     - 0.5 GB, loading the netlist into OpenDB (Yosys 0.3 GB)
+     - finished
+   * - Small ``rim_top`` glue, ``make synth-top-blackbox``
+     - 924e87f
+     - 3 s in Yosys
+     - 0.2 GB
+     - finished
+   * - Small ``rim_top``, flat
+     - 14a38f8
+     - 2 h 6 min in Yosys and ABC
+     - 2 GB in Yosys
+     - finished, 429,747 cells, setup slack 600 ps, hold slack -2 ps
+   * - Small ``rim_top``, hierarchical
+     - 6cec47a
+     - 66 min for ``make synth``, of which 58 min in Yosys and ABC, on a
+       quieter machine
+     - 2.8 GB in the hold repair
+     - finished
+   * - Large rim_rd
+     - 6cec47a
+     - 1 h 28 min
+     - 1.5 GB
+     - finished, with 96% of the synthesis CPU time in ABC
+   * - Large rim_req
+     - not recorded
+     - 1 h 26 min
+     - 0.7 GB
+     - stopped in ABC, after 1 h 21 min on the 166,161 gates of the flat
+       unit, when the time set aside for the runs was up
+   * - Large rim_order, hierarchical
+     - not recorded
+     - 1 h 28 min
+     - 2.7 GB
+     - killed from outside the flow after 1 h 15 min of synthesis, in ABC on
+       rim_order_streams with rim_order_trackers still to map, in the minute
+       in which the machine ran out of memory
+   * - Large rim_trk, hierarchical
+     - not recorded
+     - 20 min
+     - 2.7 GB
+     - stopped in elaboration, to leave the cores to the other runs
+   * - Large ``rim_top``, hierarchical
+     - not recorded
+     - 1 h 33 min
+     - 5.8 GB
+     - stopped after 17 min of elaboration and 1 h 16 min of synthesis, in the
+       optimization after the generic techmap and before any cell mapping,
+       with its memory still growing
+
+A flat Small ``rim_top`` takes about twice as long as a
+hierarchical one, and a Large ``rim_top`` run needs a machine with several
+free cores for some hours, since ABC alone takes over an hour on the Large
+rim_rd.
+
+Layout
+------
+
+``make pnr`` places and routes units of one build, outside CI. The bridge is
+well past 40,000 cells, so it is laid out unit by unit, each unit at its full
+Small size or, where that is too large, in the reduced build. Every run reads
+the same ``syn/config.mk`` and ``syn/constraints.sdc`` as synthesis, with
+setup and hold both checked at the slow (WC) and fast (BC) corners.
+``PNR_BUILD`` (default ``small``) selects the build and ``PNR_UNITS``
+(default ``ras link``) the units, and each run uses two cores
+(``PNR_CORES``). The flow output goes to ``build/pnr``, one log per unit, for
+example ``build/pnr/rim_small_link.log``.
+
+After the flow, ``syn/pnr_check.tcl`` times the routed netlist with its
+extracted parasitics and propagated clock at both corners, with the reset
+recovery and removal checks on, counts the signal nets that have no routed
+wire and writes the clock tree's insertion delay at each corner.
+``syn/pnr_summary.py`` then prints the table from those reports and the
+flow's metrics. A run passes with every net routed, no DRC violation left by
+the detailed router, and no negative setup or hold slack at either corner.
+The script fails on a missing report, an unparsed line or a miss.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Build
+     - RTL commit
+     - Cells
+     - Area (µm²)
+     - Utilization
+     - Setup WC (ps)
+     - Hold WC (ps)
+     - Setup BC (ps)
+     - Hold BC (ps)
+     - Unrouted nets
+     - DRC
+     - Make target
+   * - rim_ras
+     - Small
+     - 723f856
+     - 2,812
+     - 318
+     - 48%
+     - 994.6
+     - 51.9
+     - 1,358.6
+     - 38.7
+     - 0
+     - 0
+     - ``make pnr PNR_UNITS=ras``
+
+``syn/pnr_summary.py`` prints each row with the commit whose RTL the run
+read, which ``make pnr`` records. The cell count includes tap, tie, clock and
+repair buffer cells and leaves out the filler cells. rim_link is laid out at
+22% core utilization, so that its 3,402 pins fit on the die edge, and every
+other unit at 40%. The runs in these tables used three cores
+(``PNR_CORES=3``). rim_ras, rim_link and rim_atom have not changed since
+723f856, so their rows hold for the landed RTL.
+
+Hold is repaired to a margin of 20 ps after clock tree synthesis and after
+global routing (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``). The fakeregfile
+models give every input pin a 50 ps hold time, and a repair to zero slack
+left a rim_atom operand pin 3.7 ps short at the fast corner once the global
+routes were laid again after the repair. The rim_ras and rim_atom runs
+predate the margin.
+
+The other runs have no routed figures yet. The table gives where each one
+stands and its figures after global routing, timed with the global routes'
+estimated parasitics and the propagated clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Build
+     - RTL commit
+     - Cells after synthesis
+     - Register-file macros
+     - Setup WC after global routing (ps)
+     - Worst hold after global routing (ps)
+     - Where the run stands
+   * - rim_link
+     - Small
+     - 723f856
+     - 11,955
+     - 0
+     - 827.3
+     - 25.1
+     - detailed routing was killed by the out-of-memory killer in its second
+       pass, when the machine ran out of memory
+   * - rim_atom
+     - Small
+     - 8257d90, the RTL of 723f856
+     - 31,231
+     - 5
+     - 677.5
+     - -3.7
+     - detailed routing was stopped in its fourth pass, with 421 violations
+       left, when the time for the run was up
+   * - rim_lbuf_bank
+     - reduced
+     -
+     - 40,667
+     - 15
+     -
+     -
+     - not started
+   * - rim_order
+     - reduced
+     -
+     - 31,417
+     - 0
+     -
+     -
+     - not started
+   * - rim_axi_in
+     - Small
+     -
+     - 22,993
+     - 0
+     -
+     -
+     - not started
+   * - rim_req
+     - Small
+     -
+     - 31,147
+     - 0
+     -
+     -
+     - not started
+   * - rim_snp
+     - Small
+     -
+     - 32,922
+     - 0
+     -
+     -
+     - not started
+
+``make pnr PNR_UNITS=link`` resumes rim_link at detailed routing, because the
+flow keeps the results of the steps before it. Its detailed routing took
+6.6 GB and rim_atom's takes 10 GB, so a run needs that much memory free
+beside everything else on the machine. rim_lbuf, rim_order, rim_trk and
+rim_rd are too large to lay out whole at the Small size, so they are laid out
+in the reduced build (``make pnr PNR_BUILD=reduced PNR_UNITS=order``).
+rim_lbuf stays too large in every build, and its register-file macros are
+laid out with its bank (``PNR_UNITS=lbuf_bank``). `Reduced build`_ gives the
+reduced sizes.
+
+Netlist tests
+~~~~~~~~~~~~~
+
+The netlist tests run on the units that ``make pnr`` laid out, on both the
+synthesized netlist and the routed one, and a target fails when either
+netlist is missing. The rows without a routed netlist come from earlier runs
+on the synthesized netlist alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Netlists
+     - RTL commit
+     - ``make test-netlist``
+     - ``make test-netlist-reset``
+   * - rim_ras
+     - synthesized and routed
+     - 723f856
+     - 8 of 8 pass on each netlist
+     - passes on each netlist
+   * - rim_link
+     - synthesized
+     - before 723f856
+     - 12 of 12 pass
+     - passes
+   * - rim_axi_in
+     - synthesized
+     - before 723f856
+     - 1 of 1 passes
+     - passes
+   * - rim_req
+     - synthesized
+     - before 723f856
+     - 1 of 1 passes
+     - passes
+   * - rim_atom
+     - synthesized
+     - before 723f856
+     - 1 of 1 passes
+     - passes
+   * - rim_snp
+     - synthesized
+     - before 723f856
+     - 1 of 1 passes
+     - passes
+
+The whole bridge is too large to lay out, so its netlist tests run on the
+synthesized Small ``rim_top`` of the hierarchical run (`Small build`_).
+``NETLIST_TOP`` names another netlist file, and ``NETLIST_TOP_TESTS``
+another list of tests and seeds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Target
+     - Tests
+     - Small ``rim_top`` of 924e87f, synthesized
+   * - ``make test-netlist-top``
+     - test_smoke_write 1, test_read_latency 16, test_write_after_reset 2,
+       test_atomics 20, test_write_grant_after_timeout 106,
+       test_write_timeout_ordered 80, test_write_timeout_relaxed 81 and
+       test_write_timeout_id_ordered 82
+     - 8 of 8 pass. Read latency 4 and 4 cycles, as on the RTL.
+   * - ``make test-netlist-top-reset``
+     - from unknown flops in Icarus, the outputs of the hardware reset table
+       low through the reset and known for 32 cycles after it
+     - passes. Built in 264 s and run in 123 s.
+
+The last four tests answer a grant that arrives after its request timed
+out. On the netlist of 723f856 each of them sent the CompAck of the late
+grant again in every cycle after the first, and the RTL fix of the tracker
+view is in 924e87f. On the netlist of 924e87f each sends that CompAck once
+(for example at cycle 931 for tag 0x3f in test_write_grant_after_timeout)
+and passes. The netlist holds 416,792 gates and 56,096 flip-flops. On the
+shared machine ``make test-netlist-top`` spent 884 s in Verilator at 3.6 GB
+and 3,035 s compiling with two jobs of up to 2.3 GB each, and the eight tests
+ran in 2 to 49 s each. The other 52 Small tests that flip no line buffer bits
+passed on the netlist of 723f856 and have not been run on that of 924e87f.
