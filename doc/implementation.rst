@@ -4,8 +4,7 @@ Implementation
 The bridge is synthesized and timed on ASAP7 with the stock OpenROAD flow
 scripts, at 360 MHz on its one clock, outside CI. Synthesis takes each unit of
 a build on its own and also the whole ``rim_top``. Layout takes one unit at a
-time, because the bridge is far past the 40,000 cells that one layout run can
-take. Every run reads the same configuration, ``syn/config.mk``, and the same
+time, because the bridge is far past 40,000 cells. Every run reads the same configuration, ``syn/config.mk``, and the same
 constraints, ``syn/constraints.sdc``.
 
 You need the flow scripts installed and ``FLOW_HOME`` set to their ``flow``
@@ -277,31 +276,31 @@ SYNTH_BUILDS=small SYNTH_UNITS=<unit>``.
      - 37.8
      - 37.8, 0 buffers
    * - rim_link
-     - 4a26940
-     - 11,888
-     - 1,698
-     - 1,239
+     - 924e87f
+     - 11,955
+     - 1,708
+     - 1,241.0
      - 34.9
      - 34.9, 0 buffers
    * - rim_snp
-     - 4a26940
+     - 924e87f
      - 32,922
      - 4,225
-     - 1,084
+     - 1,083.5
      - 40.4
      - 40.4, 0 buffers
    * - rim_axi_in
-     - 4a26940
+     - 924e87f
      - 22,993
      - 3,319
-     - 816
+     - 815.6
      - 35.2
      - 35.2, 0 buffers
    * - rim_atom
-     - 4a26940
+     - 924e87f
      - 31,231
      - 5,452
-     - 1,206
+     - 1,206.4
      - 5.6
      - 5.6, 0 buffers
    * - rim_req
@@ -334,20 +333,22 @@ straight into the read address of a rim_trk information macro, and its
 worst path from register to register is the setup path above. The hold
 repair found nothing to fix.
 
-The rim_trk, rim_lbuf and rim_ras rows also read the landed RTL. The worst
-setup path of rim_trk runs from a snoop input (``snp_trk_snoop``) to an output
+The seven unit rows of 924e87f also read the landed RTL. The worst setup
+path of rim_trk runs from a snoop input (``snp_trk_snoop``) to an output
 (``trk_atom_start``) against the port delays, and its worst hold path is the
 one of ``rim_top`` into the information macro. The worst setup path of
 rim_lbuf runs from an atomic write input (``atom_lbuf_write``) into a bank's
-read index register.
+read index register. The rim_snp, rim_axi_in and rim_atom rows of 924e87f
+give the same cells and slacks as their rows of 4a26940, whose RTL of those
+units is the same.
 
-The other rows are older. 4a26940 carries the RTL of 6cec47a, 9dab6fc adds a
-rim_lbuf fix to it, and a858369 changes no RTL. Since then rim_link and
-rim_req have changed, so their rows read older RTL than the landed one. The
-rim_snp, rim_axi_in, rim_atom, rim_order and rim_rd rows hold for the landed
-RTL of those units, which differs from theirs only by declarations added to
-the common package, the removed rim_list and the RAM wrapper's 32-row
-mapping, which the Small build does not use.
+The other rows are older. 9dab6fc carries the RTL of 6cec47a with a rim_lbuf
+fix, and a858369 changes no RTL. Since then rim_req has changed, so its row
+reads older RTL than the landed one. The rim_order and rim_rd rows hold for
+the landed RTL of those units, which differs from theirs only by
+declarations added to the common package, the removed rim_list and the RAM
+wrapper's 32-row mapping, which the Small build does not use. rim_req,
+rim_order and rim_rd have not yet been measured on 924e87f.
 
 Large build
 ~~~~~~~~~~~
@@ -509,26 +510,25 @@ against the real ports. Its worst setup path, 105.2 ps at WC, leaves rim_order
 for rim_trk, and its worst hold path, 2.6 ps at BC, lies inside rim_trk (see
 `Small build`_).
 
-``make sta-bottom-up`` has not yet run on the Small build, because the unit
-runs of 924e87f have not all finished. The target fails on the missing
-netlists. The unit
-rows of older commits left no netlists to read. The glue netlist of 924e87f
+``make sta-bottom-up`` has not yet been run on the Small build. It needs the
+netlists of all ten unit runs of one RTL, and the rim_req, rim_order and
+rim_rd runs of 924e87f had not finished. The glue netlist of 924e87f
 (``make synth-top-blackbox``) holds 5 cells: the two flip-flops of the reset
 synchronizer, two inverters and a tie cell.
 
 Both ways of timing ``rim_top`` cross the same unit boundaries on the paths
 between units, and neither optimizes logic across them. They differ inside
 the units. A unit run is flat, while the hierarchical run also keeps the large
-modules inside each unit (13 inside rim_trk and 17 inside rim_lbuf), and logic
-is not optimized across those boundaries either. The two are therefore
-expected to differ by what those inner boundaries cost on the paths
-concerned. The table compares the units whose netlists of 924e87f exist in
-both forms, with the figures of the hierarchical netlist taken by the check
-of ``make sta-bottom-up`` described below.
+modules inside a unit (13 inside rim_trk, 17 inside rim_lbuf and 3 inside
+rim_atom, for example), and logic is not optimized across those boundaries
+either. The table compares the units whose netlists of 924e87f exist in both
+forms. The figures of the hierarchical netlist come from the check of
+``make sta-bottom-up`` described below, and those of the unit runs from
+``syn/report.py``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 14 14 14 14 14 14
+   :widths: 14 12 12 15 15 16 16
 
    * - Unit
      - Cells, hierarchical
@@ -551,21 +551,59 @@ of ``make sta-bottom-up`` described below.
      - 1,426.3
      - 27.2
      - 27.2
+   * - rim_atom
+     - 30,876
+     - 31,231
+     - 244.8
+     - 1,808.6
+     - 33.0
+     - not reported, its worst hold path starts at an input
+   * - rim_axi_in
+     - 23,766
+     - 22,993
+     - 1,296.5
+     - 1,778.5
+     - 36.0
+     - 35.2
+   * - rim_link
+     - 11,995
+     - 11,955
+     - 1,136.7
+     - 1,433.7
+     - 35.0
+     - 34.9
+   * - rim_snp
+     - 32,885
+     - 32,922
+     - 1,959.1
+     - 1,994.4
+     - 40.4
+     - 40.4
+   * - rim_ras
+     - 2,122
+     - 1,970
+     - 2,161.6
+     - 2,164.8
+     - 37.8
+     - 37.8
 
-The kept boundaries add 2.3% to the cells of both units. In rim_trk they
-cost 944 ps of setup slack. The hierarchical worst path inside rim_trk runs
-from the tracker allocation (``u_alloc/slot_valid_q``) into the retry
-response register (``u_rsp/trk_req_retry``) between kept modules, and the
-same path from ``u_alloc.slot_valid_q[1]`` to ``u_rsp.trk_req_retry[6]`` has
-1,749.7 ps of slack in the unit run, 1,059 ps more than its 690.3 ps in the
-hierarchical netlist. In rim_lbuf the worst paths differ (a macro read into
-the write-back queue in the hierarchical netlist, and a write-back hold
-register into a bank's read index in the unit run) and are within 38 ps. The
-worst hold paths are the same register into a macro pin, with no logic
-between them, and agree exactly. The worst path of the hierarchical
-``rim_top`` ends at the rim_trk retry response register, so its setup slack
-of 105.2 ps from rim_order into rim_trk can be expected to come out larger
-in the bottom-up timing.
+The kept boundaries cost most in rim_atom (1,564 ps), whose worst path in the
+hierarchical netlist ends in its kept round-robin arbiter, and in rim_trk
+(944 ps). The hierarchical worst path inside rim_trk runs from the tracker
+allocation (``u_alloc/slot_valid_q``) into the retry response register
+(``u_rsp/trk_req_retry``) between kept modules, and the same path from
+``u_alloc.slot_valid_q[1]`` to ``u_rsp.trk_req_retry[6]`` has 1,749.7 ps of
+slack in the unit run, 1,059 ps more than in the hierarchical netlist.
+rim_axi_in differs by 482 ps. rim_lbuf, rim_snp and rim_ras agree within
+40 ps, on different paths in rim_lbuf. rim_link keeps no module inside it and
+still differs by 297 ps, so not every difference comes from the inner
+boundaries. The cause of that one was not looked into. The worst hold paths
+agree within 1 ps wherever both runs report a path inside the unit.
+
+The worst path of the hierarchical ``rim_top`` ends at the rim_trk retry
+response register, so its setup slack of 105.2 ps from rim_order into rim_trk
+can be expected to come out larger in the bottom-up timing, by up to what
+the rim_trk boundaries cost on that path.
 
 ``make sta-bottom-up`` was checked on the netlist of the hierarchical run
 itself, with its kept unit modules written out as eight unit netlists
