@@ -304,12 +304,12 @@ SYNTH_BUILDS=small SYNTH_UNITS=<unit>``.
      - 5.6
      - 5.6, 0 buffers
    * - rim_req
-     - 9dab6fc
-     - 31,147
-     - 3,481
-     - 605
-     - 35.2
-     - 35.2, 0 buffers
+     - 924e87f
+     - 31,507
+     - 3,477
+     - 626.4
+     - 37.4
+     - 37.4, 0 buffers
    * - rim_order
      - 9dab6fc
      - 75,766
@@ -333,7 +333,7 @@ straight into the read address of a rim_trk information macro, and its
 worst path from register to register is the setup path above. The hold
 repair found nothing to fix.
 
-The seven unit rows of 924e87f also read the landed RTL. The worst setup
+The eight unit rows of 924e87f also read the landed RTL. The worst setup
 path of rim_trk runs from a snoop input (``snp_trk_snoop``) to an output
 (``trk_atom_start``) against the port delays, and its worst hold path is the
 one of ``rim_top`` into the information macro. The worst setup path of
@@ -343,12 +343,11 @@ give the same cells and slacks as their rows of 4a26940, whose RTL of those
 units is the same.
 
 The other rows are older. 9dab6fc carries the RTL of 6cec47a with a rim_lbuf
-fix, and a858369 changes no RTL. Since then rim_req has changed, so its row
-reads older RTL than the landed one. The rim_order and rim_rd rows hold for
+fix, and a858369 changes no RTL. The rim_order and rim_rd rows hold for
 the landed RTL of those units, which differs from theirs only by
 declarations added to the common package, the removed rim_list and the RAM
-wrapper's 32-row mapping, which the Small build does not use. rim_req,
-rim_order and rim_rd have not yet been measured on 924e87f.
+wrapper's 32-row mapping, which the Small build does not use. rim_order and
+rim_rd have not yet been measured on 924e87f.
 
 Large build
 ~~~~~~~~~~~
@@ -511,8 +510,8 @@ for rim_trk, and its worst hold path, 2.6 ps at BC, lies inside rim_trk (see
 `Small build`_).
 
 ``make sta-bottom-up`` has not yet been run on the Small build. It needs the
-netlists of all ten unit runs of one RTL, and the rim_req, rim_order and
-rim_rd runs of 924e87f had not finished. The glue netlist of 924e87f
+netlists of all ten unit runs of one RTL, and the rim_order and rim_rd runs
+of 924e87f had not finished. The glue netlist of 924e87f
 (``make synth-top-blackbox``) holds 5 cells: the two flip-flops of the reset
 synchronizer, two inverters and a tie cell.
 
@@ -579,6 +578,13 @@ forms. The figures of the hierarchical netlist come from the check of
      - 1,994.4
      - 40.4
      - 40.4
+   * - rim_req
+     - 32,246
+     - 31,507
+     - 420.7
+     - 956.9
+     - 36.4
+     - 37.4
    * - rim_ras
      - 2,122
      - 1,970
@@ -589,7 +595,7 @@ forms. The figures of the hierarchical netlist come from the check of
 
 The kept boundaries cost most in rim_atom (1,564 ps), whose worst path in the
 hierarchical netlist ends in its kept round-robin arbiter, and in rim_trk
-(944 ps). The hierarchical worst path inside rim_trk runs from the tracker
+(944 ps), and then in rim_req (536 ps). The hierarchical worst path inside rim_trk runs from the tracker
 allocation (``u_alloc/slot_valid_q``) into the retry response register
 (``u_rsp/trk_req_retry``) between kept modules, and the same path from
 ``u_alloc.slot_valid_q[1]`` to ``u_rsp.trk_req_retry[6]`` has 1,749.7 ps of
