@@ -17,12 +17,58 @@ FLOW_METRICS = {
     "utilization": "finish__design__instance__utilization",
     "drc": "detailedroute__route__drc_errors",
 }
-COLUMNS = ("unit", "RTL commit", "cells", "macros", "area (um2)", "utilization", "setup WC (ps)", "hold WC (ps)",
+FINAL_STEP = "6_report"
+STEP_NAMES = {
+    "1": "synthesis",
+    "2": "floorplan",
+    "3": "placement",
+    "4": "clock tree synthesis",
+    "5_1": "global routing",
+    "5_2": "detailed routing",
+    "5_3": "filler cells",
+    "6": "final report",
+}
+FLOW_FAILURE = re.compile(r"Error \d+|Killed|\[ERROR|out of memory", re.IGNORECASE)
+COLUMNS = ("unit", "build", "RTL commit", "cells", "macros", "area (um2)", "utilization", "setup WC (ps)", "hold WC (ps)",
            "setup BC (ps)", "hold BC (ps)", "unrouted nets", "DRC", "result")
 
 
 class ReportError(Exception):
     pass
+
+
+def step_name(step):
+    # Name a flow step by its stage
+    prefix = step.split("_")
+    return STEP_NAMES.get("_".join(prefix[:2]), STEP_NAMES.get(prefix[0], step))
+
+
+def step_order(step):
+    numbers = re.match(r"(\d+)_(\d+)?", step)
+    return (int(numbers.group(1)), int(numbers.group(2) or 0), step) if numbers else (99, 0, step)
+
+
+def check_finished(logs, flow_log):
+    # Say where a run that has no final report stopped
+    if (logs / f"{FINAL_STEP}.log").is_file():
+        return
+    finished = sorted((path.name.removesuffix(".log") for path in logs.glob("*.log")
+                       if not path.name.endswith(".tmp.log")), key=step_order)
+    started = sorted((path.name.removesuffix(".tmp.log") for path in logs.glob("*.tmp.log")),
+                     key=step_order)
+    if not finished and not started:
+        raise ReportError(f"no flow logs in {logs}")
+    where = []
+    if started:
+        where.append(f"stopped in {started[-1]} ({step_name(started[-1])})")
+    if finished:
+        where.append(f"last finished step {finished[-1]} ({step_name(finished[-1])})")
+    if flow_log.is_file():
+        failures = [line.strip() for line in flow_log.read_text(errors="replace").splitlines()
+                    if FLOW_FAILURE.search(line)]
+        if failures:
+            where.append(f"flow log: {failures[-1][:120]}")
+    raise ReportError("run not finished, " + ", ".join(where))
 
 
 def read_metrics(logs):
@@ -72,12 +118,17 @@ def read_commit(path):
     return lines[0]
 
 
-def unit_row(root, build, unit):
+def unit_row(root, build, unit, row):
     name = f"rim_{build}_{unit}"
     reports = root / "reports" / "asap7" / name / "base"
-    metrics = read_metrics(root / "logs" / "asap7" / name / "base")
-    summary = read_summary(reports / "pnr_summary.txt")
+    logs = root / "logs" / "asap7" / name / "base"
+    if not logs.is_dir():
+        raise ReportError(f"no layout run in {root}")
     commit = read_commit(reports / "rtl_commit.txt")
+    row[2] = commit
+    check_finished(logs, root / f"{name}.log")
+    metrics = read_metrics(logs)
+    summary = read_summary(reports / "pnr_summary.txt")
 
     # Name every criterion that the run misses
     misses = [key.removesuffix("_ps") for key in SLACK_KEYS if summary[key] < 0]
@@ -86,11 +137,12 @@ def unit_row(root, build, unit):
     if metrics["drc"] > 0:
         misses.append("DRC")
     result = "pass" if not misses else "miss: " + ", ".join(misses)
-    row = [f"rim_{unit}", commit, f"{metrics['cells']:,.0f}", f"{metrics['macros']:.0f}",
-           f"{metrics['area']:,.0f}", f"{metrics['utilization'] * 100:.0f}%"]
-    row += [f"{summary[key]:,.1f}" for key in SLACK_KEYS]
-    row += [f"{summary['unrouted_nets']:.0f}", f"{metrics['drc']:.0f}", result]
-    return row, not misses
+    values = [f"{metrics['cells']:,.0f}", f"{metrics['macros']:.0f}", f"{metrics['area']:,.0f}",
+              f"{metrics['utilization'] * 100:.0f}%"]
+    values += [f"{summary[key]:,.1f}" for key in SLACK_KEYS]
+    values += [f"{summary['unrouted_nets']:.0f}", f"{metrics['drc']:.0f}", result]
+    row[3:] = values
+    return not misses
 
 
 def main():
@@ -103,10 +155,11 @@ def main():
     failed = False
     for unit in args.units:
         print(f"pnr_summary: reading rim_{unit}, {args.build} build")
+        row = [f"rim_{unit}", args.build] + [""] * (len(COLUMNS) - 2)
         try:
-            row, passed = unit_row(args.root, args.build, unit)
+            passed = unit_row(args.root, args.build, unit, row)
         except ReportError as error:
-            row, passed = [f"rim_{unit}"] + [""] * (len(COLUMNS) - 2) + [f"error: {error}"], False
+            row[-1], passed = f"error: {error}", False
         rows.append(row)
         failed |= not passed
 
