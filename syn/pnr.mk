@@ -3,6 +3,8 @@
 PNR_BUILD ?= small
 PNR_UNITS ?= ras link
 PNR_CORES ?= 2
+
+# Give PNR_DIR on the command line to test the netlists of a run made in another clone
 PNR_DIR := $(BUILD_DIR)/pnr
 
 # Lower the utilization of a unit whose pins do not fit on the die edge. At
@@ -11,12 +13,12 @@ PNR_DIR := $(BUILD_DIR)/pnr
 PNR_UTILIZATION_link := 22
 
 PNR_FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-           WORK_HOME=$(CURDIR)/$(PNR_DIR) RIM_ROOT=$(CURDIR) RIM_BUILD=$(PNR_BUILD) RIM_UNIT=$(RIM_UNIT) \
+           WORK_HOME=$(abspath $(PNR_DIR)) RIM_ROOT=$(CURDIR) RIM_BUILD=$(PNR_BUILD) RIM_UNIT=$(RIM_UNIT) \
            NUM_CORES=$(PNR_CORES) \
            $(if $(PNR_UTILIZATION_$(RIM_UNIT)),CORE_UTILIZATION=$(PNR_UTILIZATION_$(RIM_UNIT)))
 PNR_RUN = $(PNR_DIR)/rim_$(PNR_BUILD)_$(RIM_UNIT)
-PNR_RESULTS = $(CURDIR)/$(PNR_DIR)/results/asap7/rim_$(PNR_BUILD)_$(RIM_UNIT)/base
-PNR_REPORTS = $(CURDIR)/$(PNR_DIR)/reports/asap7/rim_$(PNR_BUILD)_$(RIM_UNIT)/base
+PNR_RESULTS = $(abspath $(PNR_DIR))/results/asap7/rim_$(PNR_BUILD)_$(RIM_UNIT)/base
+PNR_REPORTS = $(abspath $(PNR_DIR))/reports/asap7/rim_$(PNR_BUILD)_$(RIM_UNIT)/base
 
 NETLIST_UNITS ?= $(PNR_UNITS)
 
