@@ -20,14 +20,15 @@ include dv/unit/req/Makefile.inc
 include dv/unit/order/Makefile.inc
 include dv/unit/axi_in/Makefile.inc
 include dv/unit/lbuf/Makefile.inc
+include dv/unit/lbuf_bank/Makefile.inc
 include dv/unit/atom/Makefile.inc
 include dv/unit/rd/Makefile.inc
 include dv/unit/trk_snp/Makefile.inc
 include dv/unit/link/Makefile.inc
 include dv/unit/ras/Makefile.inc
 
-UNIT_TESTS := test-snp test-req test-order test-axi_in test-lbuf test-atom test-rd test-trk_snp \
-              test-link test-ras
+UNIT_TESTS := test-snp test-req test-order test-axi_in test-lbuf test-lbuf_bank test-atom test-rd \
+              test-trk_snp test-link test-ras
 
 # Build and run one leaf
 # The leaves of the reduced build run only from make test-reduced.
