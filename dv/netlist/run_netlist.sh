@@ -83,10 +83,11 @@ for stage in 1_2_yosys 6_final; do
 
   # Build the unit testbench around the netlist instead of the RTL
   # The cell models carry specify blocks and timescales that Verilator ignores or
-  # warns about, so only those two warnings are waived.
+  # warns about, so only those two warnings are waived. RIM_NETLIST tells a
+  # testbench that the design has no parameters left to set.
   echo "test-netlist-${unit}: building ${top} on ${netlist}"
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-SPECIFYIGN -Wno-TIMESCALEMOD \
-      --timescale 1ns/1ps -j "${jobs}" --x-initial unique \
+      --timescale 1ns/1ps -j "${jobs}" --x-initial unique +define+RIM_NETLIST \
       --top-module "${top}" -Mdir "${build_dir}" \
       "rtl/cfg/${build}/rim_cfg_pkg.sv" \
       rtl/common/rim_pkg.sv \
