@@ -143,75 +143,6 @@ module tb_rim_lbuf_bank;
   endfunction
 
   //--------------------------------------------------------------------------
-  // Reference SECDED code
-  //--------------------------------------------------------------------------
-
-  // Build the Hsiao columns from the code definition
-  // Data bits 0 to 55 take the 56 weight-3 columns in ascending order of
-  // their bit positions, and bits 56 to 63 the eight left rotations of
-  // 8'h1F. Check bit k has the column 1 << k.
-  check_t data_column[WordWidth];
-
-  function automatic check_t rotate_left(check_t value, int unsigned amount);
-    return check_t'((value << amount) | (value >> (CheckWidth - amount)));
-  endfunction
-
-  function automatic void build_columns();
-    int unsigned position;
-    position = 0;
-    for (int unsigned first = 0; first < CheckWidth; first++) begin
-      for (int unsigned second = first + 1; second < CheckWidth; second++) begin
-        for (int unsigned third = second + 1; third < CheckWidth; third++) begin
-          data_column[position] = check_t'((1 << first) | (1 << second) | (1 << third));
-          position++;
-        end
-      end
-    end
-    for (int unsigned amount = 0; amount < CheckWidth; amount++) begin
-      data_column[position] = rotate_left(8'h1F, amount);
-      position++;
-    end
-  endfunction
-
-  function automatic check_t reference_check(word_t data);
-    check_t check;
-    check = '0;
-    for (int unsigned position = 0; position < WordWidth; position++) begin
-      if (data[position]) begin
-        check = check ^ data_column[position];
-      end
-    end
-    return check;
-  endfunction
-
-  function automatic code_t reference_encode(word_t data);
-    return {reference_check(data), data};
-  endfunction
-
-  // Decode one code word
-  // A zero syndrome is clean, a syndrome equal to one column is corrected at
-  // that bit, and any other syndrome is uncorrectable.
-  function automatic void reference_decode(input code_t code, output word_t data,
-                                           output bit corrected, output bit uncorrectable);
-    check_t syndrome;
-    bit     hit;
-    data = code[WordWidth-1:0];
-    syndrome = reference_check(data) ^ code[CodeWidth-1:WordWidth];
-    hit = 1'b0;
-    for (int unsigned position = 0; position < WordWidth; position++) begin
-      if (syndrome == data_column[position]) begin
-        data[position] = ~data[position];
-        hit = 1'b1;
-      end
-    end
-    for (int unsigned position = 0; position < CheckWidth; position++) begin
-      hit = hit || (syndrome == check_t'(1 << position));
-    end
-    corrected = (syndrome != '0) && hit;
-    uncorrectable = (syndrome != '0) && !hit;
-  endfunction
-
-  //--------------------------------------------------------------------------
   // Row model
   //--------------------------------------------------------------------------
 
@@ -234,64 +165,136 @@ module tb_rim_lbuf_bank;
     bit           mask_uncorrectable;
   } decoded_row_t;
 
+  // Reference SECDED code and row format
+  // Kept in a class so that the simulator calls the code once instead of
+  // expanding it at every call site, which multiplies the build time.
+  class reference;
+
+    // Build the Hsiao columns from the code definition
+    // Data bits 0 to 55 take the 56 weight-3 columns in ascending order of
+    // their bit positions, and bits 56 to 63 the eight left rotations of
+    // 8'h1F. Check bit k has the column 1 << k.
+    static check_t data_column[WordWidth];
+
+    static function check_t rotate_left(check_t value, int unsigned amount);
+      return check_t'((value << amount) | (value >> (CheckWidth - amount)));
+    endfunction
+
+    static function void build();
+      int unsigned position;
+      position = 0;
+      for (int unsigned first = 0; first < CheckWidth; first++) begin
+        for (int unsigned second = first + 1; second < CheckWidth; second++) begin
+          for (int unsigned third = second + 1; third < CheckWidth; third++) begin
+            data_column[position] = check_t'((1 << first) | (1 << second) | (1 << third));
+            position++;
+          end
+        end
+      end
+      for (int unsigned amount = 0; amount < CheckWidth; amount++) begin
+        data_column[position] = rotate_left(8'h1F, amount);
+        position++;
+      end
+    endfunction
+
+    static function check_t check_bits(word_t data);
+      check_t bits;
+      bits = '0;
+      for (int unsigned position = 0; position < WordWidth; position++) begin
+        if (data[position]) begin
+          bits = bits ^ data_column[position];
+        end
+      end
+      return bits;
+    endfunction
+
+    static function code_t encode(word_t data);
+      return {check_bits(data), data};
+    endfunction
+
+    // Decode one code word
+    // A zero syndrome is clean, a syndrome equal to one column is corrected at
+    // that bit, and any other syndrome is uncorrectable.
+    static function void decode(input code_t code, output word_t data, output bit corrected,
+                                output bit uncorrectable);
+      check_t syndrome;
+      bit     hit;
+      data = code[WordWidth-1:0];
+      syndrome = check_bits(data) ^ code[CodeWidth-1:WordWidth];
+      hit = 1'b0;
+      for (int unsigned position = 0; position < WordWidth; position++) begin
+        if (syndrome == data_column[position]) begin
+          data[position] = ~data[position];
+          hit = 1'b1;
+        end
+      end
+      for (int unsigned position = 0; position < CheckWidth; position++) begin
+        hit = hit || (syndrome == check_t'(1 << position));
+      end
+      corrected = (syndrome != '0) && hit;
+      uncorrectable = (syndrome != '0) && !hit;
+    endfunction
+
+    // Encode a row in the stored format
+    static function row_code_t encode_row(model_row_t row);
+      row_code_t code;
+      code_t     poison_code;
+      for (int unsigned word = 0; word < WordsPerLine; word++) begin
+        code.data_code[word] = encode(row.data[WordWidth*word+:WordWidth]);
+      end
+      code.mask_code = encode(row.byte_mask);
+      poison_code = encode(word_t'({row.w_poison, row.line_poison}));
+      code.poison_check = poison_code[CodeWidth-1:WordWidth];
+      code.w_poison = row.w_poison;
+      code.line_poison = row.line_poison;
+      return code;
+    endfunction
+
+    // Decode a stored row
+    static function decoded_row_t decode_row(row_code_t code, line_data_t data_known);
+      decoded_row_t decoded;
+      word_t        word_data;
+      word_t        poison_word;
+      bit           corrected;
+      bit           uncorrectable;
+      bit           poison_corrected;
+      bit           poison_uncorrectable;
+      for (int unsigned word = 0; word < WordsPerLine; word++) begin
+        decode(code.data_code[word], word_data, corrected, uncorrectable);
+        decoded.row.data[WordWidth*word+:WordWidth] = word_data;
+        decoded.word_corrected[word] = corrected;
+        decoded.word_uncorrectable[word] = uncorrectable;
+      end
+      decode(code.mask_code, decoded.row.byte_mask, corrected, decoded.mask_uncorrectable);
+      decode({code.poison_check, word_t'({code.w_poison, code.line_poison})}, poison_word,
+             poison_corrected, poison_uncorrectable);
+      {decoded.row.w_poison, decoded.row.line_poison} = poison_word[2*WordsPerLine-1:0];
+      decoded.row.data_known = data_known;
+      decoded.meta_corrected = corrected || poison_corrected;
+      decoded.meta_uncorrectable = decoded.mask_uncorrectable || poison_uncorrectable;
+      return decoded;
+    endfunction
+
+    static function line_data_t expand_bytes(line_mask_t byte_mask);
+      line_data_t bits;
+      for (int unsigned index = 0; index < LineBytes; index++) begin
+        bits[8*index+:8] = {8{byte_mask[index]}};
+      end
+      return bits;
+    endfunction
+
+    static function line_data_t expand_words(line_poison_t words);
+      line_data_t bits;
+      for (int unsigned word = 0; word < WordsPerLine; word++) begin
+        bits[WordWidth*word+:WordWidth] = {WordWidth{words[word]}};
+      end
+      return bits;
+    endfunction
+
+  endclass
+
   model_row_t model_rows [BankRows];
   row_code_t  model_codes[BankRows];
-
-  // Encode a row in the stored format
-  function automatic row_code_t encode_row(model_row_t row);
-    row_code_t code;
-    code_t     poison_code;
-    for (int unsigned word = 0; word < WordsPerLine; word++) begin
-      code.data_code[word] = reference_encode(row.data[WordWidth*word+:WordWidth]);
-    end
-    code.mask_code = reference_encode(row.byte_mask);
-    poison_code = reference_encode(word_t'({row.w_poison, row.line_poison}));
-    code.poison_check = poison_code[CodeWidth-1:WordWidth];
-    code.w_poison = row.w_poison;
-    code.line_poison = row.line_poison;
-    return code;
-  endfunction
-
-  // Decode a stored row
-  function automatic decoded_row_t decode_row(row_code_t code, line_data_t data_known);
-    decoded_row_t decoded;
-    word_t        word_data;
-    word_t        poison_word;
-    bit           corrected;
-    bit           uncorrectable;
-    bit           poison_corrected;
-    bit           poison_uncorrectable;
-    for (int unsigned word = 0; word < WordsPerLine; word++) begin
-      reference_decode(code.data_code[word], word_data, corrected, uncorrectable);
-      decoded.row.data[WordWidth*word+:WordWidth] = word_data;
-      decoded.word_corrected[word] = corrected;
-      decoded.word_uncorrectable[word] = uncorrectable;
-    end
-    reference_decode(code.mask_code, decoded.row.byte_mask, corrected, decoded.mask_uncorrectable);
-    reference_decode({code.poison_check, word_t'({code.w_poison, code.line_poison})}, poison_word,
-                     poison_corrected, poison_uncorrectable);
-    {decoded.row.w_poison, decoded.row.line_poison} = poison_word[2*WordsPerLine-1:0];
-    decoded.row.data_known = data_known;
-    decoded.meta_corrected = corrected || poison_corrected;
-    decoded.meta_uncorrectable = decoded.mask_uncorrectable || poison_uncorrectable;
-    return decoded;
-  endfunction
-
-  function automatic line_data_t expand_bytes(line_mask_t byte_mask);
-    line_data_t bits;
-    for (int unsigned index = 0; index < LineBytes; index++) begin
-      bits[8*index+:8] = {8{byte_mask[index]}};
-    end
-    return bits;
-  endfunction
-
-  function automatic line_data_t expand_words(line_poison_t words);
-    line_data_t bits;
-    for (int unsigned word = 0; word < WordsPerLine; word++) begin
-      bits[WordWidth*word+:WordWidth] = {WordWidth{words[word]}};
-    end
-    return bits;
-  endfunction
 
   // Take a bad byte mask as a full mask
   function automatic line_mask_t read_mask(decoded_row_t decoded);
@@ -318,7 +321,7 @@ module tb_rim_lbuf_bank;
   // Store a new row
   function automatic void model_write(int unsigned row, model_row_t value);
     model_rows[row]  = value;
-    model_codes[row] = encode_row(value);
+    model_codes[row] = reference::encode_row(value);
   endfunction
 
   //--------------------------------------------------------------------------
@@ -466,19 +469,19 @@ module tb_rim_lbuf_bank;
     bit           expect_uncorrectable;
 
     // Work out the row the fill leaves
-    decoded = decode_row(model_codes[row], model_rows[row].data_known);
+    decoded = reference::decode_row(model_codes[row], model_rows[row].data_known);
     byte_mask = read_mask(decoded);
     used = ~cover_none(byte_mask);
     expect_corrected = merge && (decoded.meta_corrected || |(decoded.word_corrected & used));
     expect_uncorrectable = merge &&
         (decoded.meta_uncorrectable || |(decoded.word_uncorrectable & used));
     if (merge) begin
-      keep = expand_bytes(byte_mask);
+      keep = reference::expand_bytes(byte_mask);
       w_poison = decoded.meta_uncorrectable ? '1 :
           (decoded.row.w_poison | (decoded.word_uncorrectable & used));
       value.data = (decoded.row.data & keep) | (data & ~keep);
       value.data_known = ~keep |
-          (decoded.row.data_known & ~expand_words(decoded.word_uncorrectable));
+          (decoded.row.data_known & ~reference::expand_words(decoded.word_uncorrectable));
       value.byte_mask = byte_mask;
       value.w_poison = w_poison;
       for (int unsigned word = 0; word < WordsPerLine; word++) begin
@@ -552,7 +555,7 @@ module tb_rim_lbuf_bank;
     bit              expect_event;
     longint unsigned read_cycle;
 
-    decoded = decode_row(model_codes[row], model_rows[row].data_known);
+    decoded = reference::decode_row(model_codes[row], model_rows[row].data_known);
 
     // Request until granted
     case (kind)
@@ -613,7 +616,7 @@ module tb_rim_lbuf_bank;
         (decoded.row.line_poison | decoded.word_uncorrectable);
     expect_w_poison = decoded.meta_uncorrectable ? '1 :
         (decoded.row.w_poison | (decoded.word_uncorrectable & ~cover_none(read_mask(decoded))));
-    compare = decoded.row.data_known & ~expand_words(decoded.word_uncorrectable);
+    compare = decoded.row.data_known & ~reference::expand_words(decoded.word_uncorrectable);
     void'(rim_check_result(
         row,
         kind,
@@ -811,7 +814,7 @@ module tb_rim_lbuf_bank;
       seed = 1;
     end
     random = new(64'(seed));
-    build_columns();
+    reference::build();
     $display("%s: %0d rows, %0d macro columns of %0d bits, seed %0d", TestName, BankRows, Columns,
              MacroWidth, seed);
 
