@@ -50,6 +50,8 @@ def step_order(step):
 
 def check_finished(logs, flow_log):
     # Say where a run that has no final report stopped
+    # The flow renames a step's .tmp.log when the step ends, so a step left
+    # with one was stopped or is still running.
     if (logs / f"{FINAL_STEP}.log").is_file():
         return
     finished = sorted((path.name.removesuffix(".log") for path in logs.glob("*.log")
@@ -60,7 +62,7 @@ def check_finished(logs, flow_log):
         raise ReportError(f"no flow logs in {logs}")
     where = []
     if started:
-        where.append(f"stopped in {started[-1]} ({step_name(started[-1])})")
+        where.append(f"stopped in {started[-1]} ({step_name(started[-1])}) or still running there")
     if finished:
         where.append(f"last finished step {finished[-1]} ({step_name(finished[-1])})")
     if flow_log.is_file():
