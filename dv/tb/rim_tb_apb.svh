@@ -8,6 +8,10 @@ class rim_tb_apb_op;
   bit check;
   logic [rim_pkg::ApbDataWidth-1:0] expect_data;
   logic [rim_pkg::ApbDataWidth-1:0] expect_mask;
+
+  // Bits under the choice mask must equal one of the choices
+  logic [rim_pkg::ApbDataWidth-1:0] choice_mask;
+  logic [rim_pkg::ApbDataWidth-1:0] choices[$];
   bit expect_error;
   bit done;
   logic [rim_pkg::ApbDataWidth-1:0] rdata;
@@ -88,6 +92,7 @@ class rim_tb_apb;
   endfunction
 
   function void sample ();
+    bit chosen;
     if (cur == null || !access) begin
       return;
     end
@@ -106,6 +111,20 @@ class rim_tb_apb;
                           cur.rdata,
                           cur.expect_data,
                           cur.expect_mask
+                          ));
+      end
+      if (cur.choices.size() != 0) begin
+        chosen = 1'b0;
+        foreach (cur.choices[i]) begin
+          chosen |= (cur.rdata & cur.choice_mask) === (cur.choices[i] & cur.choice_mask);
+        end
+        rim_tb_log::check(chosen, "apb", $sformatf(
+                          "%s at 0x%03h reads 0x%08h, expected one of %p under mask 0x%08h",
+                          cur.what,
+                          cur.addr,
+                          cur.rdata,
+                          cur.choices,
+                          cur.choice_mask
                           ));
       end
       rim_tb_log::note($sformatf(

@@ -18,8 +18,9 @@ typedef enum int {
 // must find it: the fill of a partial write, the WriteBack data read of a
 // full-line write, or the WritePtl data read of an escalated write. The
 // expected data, poison, log and counters follow the errors in the row in
-// the line buffer chapter. One read makes one event of each kind it finds,
-// so errors in several words count once and log once, with no overflow.
+// the line buffer chapter. One read is counted once for each kind of error
+// it finds, so errors in several words count once and log once, with no
+// overflow. A corrected error is counted and never logged.
 class rim_tb_ecc_row_test extends rim_tb_error_test;
   localparam int unsigned GrantLatency = 200;
   localparam int unsigned SlowHeadLatency = 1500;
@@ -301,7 +302,7 @@ class rim_tb_ecc_row_test extends rim_tb_error_test;
                 expected_line_poison
                 ));
     rim_tb_log::info($sformatf(
-                     "ECC row: %s in tracker row %0d, %0d corrected and %0d uncorrectable cycles expected",
+                     "ECC row: %s in tracker row %0d, %0d corrected and %0d uncorrectable row reads expected",
                      kind.name(),
                      tracker,
                      expected_corrected,
