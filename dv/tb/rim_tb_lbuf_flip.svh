@@ -29,6 +29,15 @@ class rim_tb_lbuf_flip;
   lbuf_row_bits_t match_bits;
 endclass
 
+// One row read that the read corruption reached
+class rim_tb_lbuf_read;
+  cycle_t cycle;
+  int unsigned bank;
+  int unsigned address;
+  int unsigned tracker;
+  int unsigned word;
+endclass
+
 // Flips waiting for the testbench top
 // Tests queue flips here, and rim_tb_top applies one per cycle to the RAM that
 // holds the row. The flips are simulation only and bypass the ports.
@@ -48,6 +57,76 @@ class rim_tb_lbuf_inject;
   // expected value.
   static bit [rim_pkg::NumBanks-1:0] read_corrected;
   static bit [rim_pkg::NumBanks-1:0] read_uncorrectable;
+
+  // Read corruption
+  // While the window is open, rim_tb_top flips the chosen code bits of one
+  // data word of every row that a bank reads at the next edge, records the
+  // read, and undoes the flip after that edge on every bit that the edge did
+  // not write. Only the reads of the window see the flipped bits.
+  static bit corrupt_open;
+  static int unsigned corrupt_bits[$];
+  static int unsigned corrupt_word;
+  static cycle_t corrupt_cycles;
+  static rim_tb_lbuf_read corrupted[$];
+
+  // Banks that read at the next edge, set by rim_tb_top before each edge
+  static bit [rim_pkg::NumBanks-1:0] bank_reading;
+  static int unsigned bank_read_address[rim_pkg::NumBanks];
+
+  // Open the window with the code bits to flip in each read's word
+  static function void corrupt_reads(int unsigned word, int unsigned bits[$]);
+    corrupt_word = word;
+    corrupt_bits = bits;
+    corrupt_open = 1'b1;
+    rim_tb_log::info($sformatf(
+                     "line buffer: flipping %0d bits of word %0d of every row read from the next edge",
+                     bits.size(),
+                     word
+                     ));
+  endfunction
+
+  static function void corrupt_stop();
+    corrupt_open = 1'b0;
+    rim_tb_log::info($sformatf(
+                     "line buffer: read corruption stopped after %0d cycles and %0d reads",
+                     corrupt_cycles,
+                     corrupted.size()
+                     ));
+  endfunction
+
+  // Word and stored bits to flip for a read of a row
+  // A read in the Small build may serve one half line. The row's reads since
+  // its last write are taken as its beats in order, so the flipped word is
+  // one that the read decodes.
+  static function lbuf_row_bits_t corrupt_flip(int unsigned reads_since_write,
+                                               output int unsigned word);
+    lbuf_row_bits_t flip;
+    word = (reads_since_write % rim_pkg::BeatsPerLine) * rim_pkg::BeatWords +
+        corrupt_word % rim_pkg::BeatWords;
+    flip = '0;
+    foreach (corrupt_bits[i]) begin
+      flip[word*rim_pkg::CodeWidth+corrupt_bits[i]] = 1'b1;
+    end
+    return flip;
+  endfunction
+
+  // Record a read that the corruption reached
+  static function void corrupt_seen(int unsigned bank, int unsigned address, int unsigned word);
+    rim_tb_lbuf_read read;
+    read = new();
+    read.cycle = rim_tb_log::now;
+    read.bank = bank;
+    read.address = address;
+    read.tracker = address * rim_pkg::NumBanks + bank;
+    read.word = word;
+    corrupted.push_back(read);
+    rim_tb_log::note($sformatf(
+                     "line buffer: read of tracker row %0d (bank %0d) flipped in word %0d",
+                     read.tracker,
+                     bank,
+                     word
+                     ));
+  endfunction
 
   // Watch the row of one tracker from the next cycle on
   static function void watch_tracker(int unsigned tracker);

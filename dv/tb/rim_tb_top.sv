@@ -148,6 +148,73 @@ module rim_tb_top;
     end
   end
 
+  // Line buffer read corruption
+  // Each bank looks at its RAM's read and write ports before the edge. It
+  // undoes the previous flip, except on bits that the last edge wrote, keeps
+  // the number of reads of each row since its last write, and flips the row
+  // that the next edge reads while the window is open. A read at the edge
+  // of a write sees the old row, so it sees the flip.
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : gen_corrupt
+    localparam int unsigned RowsPerBank = NumTrackers / NumBanks;
+
+    int unsigned    row_reads     [RowsPerBank];
+    bit             undo_pending;
+    int unsigned    undo_address;
+    lbuf_row_bits_t undo_bits;
+    bit             read_seen;
+    int unsigned    read_address;
+    bit             write_seen;
+    int unsigned    write_address;
+    lbuf_row_bits_t write_mask;
+
+    always @(negedge clk) begin
+      lbuf_row_bits_t flip;
+      int unsigned word;
+
+      // Undo the last flip
+      if (undo_pending) begin
+        flip = undo_bits;
+        if (write_seen && write_address == undo_address) begin
+          flip = flip & ~write_mask;
+        end
+        dut.u_lbuf.gen_bank[bank].u_bank.u_ram.gen_array.memory_q[undo_address] =
+            dut.u_lbuf.gen_bank[bank].u_bank.u_ram.gen_array.memory_q[undo_address] ^ flip;
+        undo_pending = 1'b0;
+      end
+
+      // Count reads since the last write
+      if (read_seen) begin
+        row_reads[read_address]++;
+      end
+      if (write_seen) begin
+        row_reads[write_address] = 0;
+      end
+
+      // Sample the ports for the next edge
+      read_seen = dut.u_lbuf.gen_bank[bank].u_bank.u_ram.rd_enable_in === 1'b1;
+      read_address = int'(dut.u_lbuf.gen_bank[bank].u_bank.u_ram.rd_address_in);
+      write_seen = dut.u_lbuf.gen_bank[bank].u_bank.u_ram.wr_enable_in === 1'b1;
+      write_address = int'(dut.u_lbuf.gen_bank[bank].u_bank.u_ram.wr_address_in);
+      write_mask = dut.u_lbuf.gen_bank[bank].u_bank.u_ram.wr_mask_in;
+      rim_tb_lbuf_inject::bank_reading[bank] = read_seen;
+      rim_tb_lbuf_inject::bank_read_address[bank] = read_address;
+
+      // Flip the row the next edge reads
+      if (bank == 0 && rim_tb_lbuf_inject::corrupt_open) begin
+        rim_tb_lbuf_inject::corrupt_cycles++;
+      end
+      if (rim_tb_lbuf_inject::corrupt_open && read_seen) begin
+        flip = rim_tb_lbuf_inject::corrupt_flip(row_reads[read_address], word);
+        dut.u_lbuf.gen_bank[bank].u_bank.u_ram.gen_array.memory_q[read_address] =
+            dut.u_lbuf.gen_bank[bank].u_bank.u_ram.gen_array.memory_q[read_address] ^ flip;
+        undo_pending = 1'b1;
+        undo_address = read_address;
+        undo_bits = flip;
+        rim_tb_lbuf_inject::corrupt_seen(bank, read_address, word);
+      end
+    end
+  end
+
   // Bank read results
   // A test that needs errors found in one cycle by both banks reads these to
   // show that its stimulus reached that cycle.
@@ -184,7 +251,7 @@ module rim_tb_top;
 
 `else
   function automatic void apply_line_buffer_flip();
-    if (rim_tb_lbuf_inject::pending.size() != 0) begin
+    if (rim_tb_lbuf_inject::pending.size() != 0 || rim_tb_lbuf_inject::corrupt_open) begin
       $fatal(1, "line buffer flips need the RTL line buffer, which a netlist build does not have");
     end
   endfunction
