@@ -956,8 +956,9 @@ original data. An uncorrectable word must leave poisoned, and its data is not
 compared. The register reference (``rim_tb_ras_ref``) then gives
 ``RegIrqStatus``, the first-error log with the row's tracker and a zero
 stream and address, ``RegErrorOverflow`` and both ECC counters, which the test
-reads over APB. One row read makes one event of each kind it finds, so errors
-that one read finds count once and log once.
+reads over APB. A row read that finds an error counts once for each kind it
+finds, whatever the number of words in error, and only an uncorrectable one
+is logged.
 
 The first eight tests flip one data bit, or two, of word 3.
 
@@ -1072,6 +1073,64 @@ cycle and fifteen reads found errors in all. Both counters must count fifteen
 reads. The uncorrectable test also expects the log to hold one of the
 fifteen trackers with a zero stream and address, ``RegErrorOverflow`` set,
 and the flipped word poisoned at the home and in a read back of every line.
+
+test_ecc_stuck_uncorrectable and test_ecc_stuck_corrected
+(``dv/tests/rim_tb_tests_ecc_stuck.svh``) put an error into every row read of
+a run of cycles, as a failing macro would. The first flips two bits for 64
+cycles in both builds. The second flips one bit for 100 cycles and runs in
+the Large build only, because it needs both banks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Traffic
+     - Large
+     - Small
+   * - line reads of stream 1, parked in their rows with ``RREADY`` low
+     - 128
+     - 24
+   * - ordered full-line writes of stream 0, parked behind a head granted
+       after 500 cycles
+     - 120
+     - 40
+   * - further line reads, queued once every write has its tracker
+     - none
+     - 48
+
+Once the head is granted and the first WriteBack data read is seen,
+``RREADY`` goes high, so WriteBack data reads and R data reads run together.
+In the Small build each of them reads a row once per line, every second
+cycle, and the further reads take the trackers that R frees, so the R
+stream does not run dry. The home answers every ReadOnce after 20 cycles.
+The window opens at the first cycle in which every bank is read and R data
+is among the reads.
+
+While the window is open, ``rim_tb_top`` looks at the read and write ports of
+each bank's RAM before every edge. It flips the chosen bits of one data word
+of the row that the edge reads, records the read, and after the edge undoes
+the flip on every bit that the edge did not write, so only the reads of the
+window see the error. The word is word 2, or word 6 for the second read of a
+row since its last write, because a read of the Small build may serve half a
+line. A read at the edge of a write of the same row sees the old row and is
+counted.
+
+Every expected value comes from that record. A WriteBack data read loses its
+word at the home and an R data read poisons its word on R, under the
+scoreboard's usual poison rules, and a corrected read must leave with its
+original data. The register reference takes the recorded reads cycle by
+cycle, as the error events of the line buffer chapter give them. It adds
+each cycle's reads with a corrected or an uncorrectable error to the
+counters, which saturate at all ones. It queues each uncorrectable read in a
+queue of four per bank, drops one that finds its queue full and sets the
+overflow, and moves one waiting event per cycle into the log. Which bank is
+logged first is free, so while the log is empty the reference accepts the
+tracker at the head of either bank. The test then reads ``RegEccUncorrected``,
+``RegEccCorrected``, ``RegFirstError``, ``RegErrorOverflow`` and
+``RegIrqStatus`` and compares them exactly. It fails unless every bank was
+read in every cycle of the window, every read row belongs to a piece of the
+test, and both kinds of read were reached. It reports the number of window
+cycles in which each bank was read.
 
 Random stress
 ~~~~~~~~~~~~~

@@ -12,8 +12,9 @@
 // cycle of the next fill, so both banks find an error in one cycle. Each
 // row is read once with its error, since a fill rewrites its row with fresh
 // check bits. The rule under test is that every row read that finds an error
-// makes one event, events of one cycle are sent in consecutive cycles, and
-// every logged event after the first sets RegErrorOverflow.
+// is counted once, also when the other bank finds one in the same cycle, that
+// an uncorrectable one waits in its bank's queue for the log, and that every
+// logged event after the first sets RegErrorOverflow.
 class rim_tb_ecc_banks_test extends rim_tb_error_test;
   localparam int unsigned FullWrites = 3;
   localparam int unsigned PartialWrites = 12;
@@ -278,7 +279,7 @@ class rim_tb_ecc_banks_factory;
     case (env.cfg.test_name)
       "test_ecc_two_banks_corrected": t = new(env, 1'b0);
       "test_ecc_two_banks_uncorrectable": t = new(env, 1'b1);
-      default: t = null;
+      default: return rim_tb_ecc_stuck_factory::create(env);
     endcase
     return t;
   endfunction
