@@ -77,6 +77,9 @@ class rim_tb_hline;
   int unsigned snoop_on_ack;
   int unsigned snoop_on_ack_delay;
   bit snoop_on_ack_store;
+
+  // Keep the grant back, once due, until the test releases it
+  bit hold_grant;
   int unsigned grants;
   int unsigned snoops;
   int unsigned releases;
@@ -295,6 +298,14 @@ class rim_tb_home;
     ln.cpu_owner = -1;
   endfunction
 
+  // Let a held grant go in the next cycle, or when it falls due
+  function void release_grant(rim_pkg::line_addr_t line_addr);
+    rim_tb_hline ln;
+    ln = get_line(line_addr);
+    ln.hold_grant = 1'b0;
+    wake(ln, rim_tb_log::now + 1);
+  endfunction
+
   // Per-cycle work
   function void step();
     cycle_t k;
@@ -433,6 +444,9 @@ class rim_tb_home;
               return;
             end
             default: begin
+              if (ln.hold_grant) begin
+                return;
+              end
               if (grant_fails(ln, op)) begin
                 refuse_grant(ln, op);
                 void'(ln.ops.pop_front());
