@@ -1090,21 +1090,27 @@ the Large build only, because it needs both banks.
    * - line reads of stream 1, parked in their rows with ``RREADY`` low
      - 128
      - 24
-   * - ordered full-line writes of stream 0, parked behind a head granted
-       after 500 cycles
-     - 120
+   * - relaxed full-line writes of stream 0, with every grant held at its
+       home
+     - 192
      - 40
-   * - further line reads, queued once every write has its tracker
-     - none
+   * - further line reads, queued with ``RREADY`` high
+     - 64
      - 48
 
-Once the head is granted and the first WriteBack data read is seen,
-``RREADY`` goes high, so WriteBack data reads and R data reads run together.
-In the Small build each of them reads a row once per line, every second
-cycle, and the further reads take the trackers that R frees, so the R
-stream does not run dry. The home answers every ReadOnce after 20 cycles.
-The window opens at the first cycle in which every bank is read and R data
-is among the reads.
+The writes take every tracker that the parked reads leave, and the rest wait
+for trackers to free. The test then lets one held grant go per cycle, from
+the two banks in turn, so the WriteBack data reads also take the banks in
+turn. The home answers every ReadOnce after 20 cycles. Once the first
+WriteBack data read is seen, ``RREADY`` goes high and the further reads are
+queued, so they refill the R stream as its trackers free. In the Small build
+WriteBack data and R data each read a row once per line, every second
+cycle. The window opens at the first cycle in which every bank is read, R
+data is among the reads, a WriteBack data read was seen within a line's
+beats, and R has passed the last place where two parked reads in a row sit
+in one bank. Such a place costs R a cycle, because the WriteBack data read
+of that bank comes first. The test reports the number of such places and the
+number of released grants that had to come from the same bank twice.
 
 While the window is open, ``rim_tb_top`` looks at the read and write ports of
 each bank's RAM before every edge. It flips the chosen bits of one data word

@@ -1,28 +1,30 @@
 // Line buffer ECC tests on every row read of a window
 
 // Errors in every row read of a run of cycles
-// Read bursts of stream 1 are parked in their rows with RREADY low, and
-// ordered full-line writes of stream 0 are parked behind a slow head. Once
-// the head is granted and the first WriteBack data read is seen, RREADY goes
-// high, so WriteBack data reads and R data reads run together. In the Small
-// build each of them reads one row per line, every second cycle, so more
-// reads wait in AR and refill the R stream as its trackers free. The window
-// opens at the first cycle in which every bank is read and R data is among
-// the reads. For the window's cycles the testbench hook flips the same code
-// bits of one data word of every row that is read. The expected counters,
-// log and poison come from the hook's record of the reads it reached, never
-// from the design.
+// Read bursts of stream 1 are parked in their rows with RREADY low. Relaxed
+// full-line writes of stream 0 then take the other trackers, and their homes
+// keep every grant back. The test lets one grant go per cycle, from the two
+// banks in turn, so the WriteBack data reads leave the banks in turn. Once
+// the first of them is seen, RREADY goes high and more reads are queued to
+// refill the R stream as its trackers free, so WriteBack data reads and R
+// data reads run together. The window opens at the first cycle in which
+// every bank is read, R data is among the reads and R has passed the last
+// place where two parked reads in a row sit in one bank. For the window's
+// cycles the testbench hook flips the same code bits of one data word of
+// every row that is read. The expected counters, log and poison come from
+// the hook's record of the reads it reached, never from the design.
 class rim_tb_ecc_stuck_test extends rim_tb_error_test;
   localparam int unsigned ReadStream = 1;
   localparam int unsigned ReadId = 3;
   localparam int unsigned WriteStream = 0;
   localparam int unsigned WriteId = 1;
   localparam int unsigned ReadLines = IsLarge ? 128 : 24;
-  localparam int unsigned WriteLines = IsLarge ? 120 : 40;
-  localparam int unsigned RefillLines = IsLarge ? 0 : 48;
-  localparam int unsigned HeadLatency = 500;
+  localparam int unsigned RefillLines = IsLarge ? 64 : 48;
+  localparam int unsigned WriteLines = IsLarge ? 192 : 40;
+  localparam int unsigned FirstWrites = NumTrackers - ReadLines;
   localparam int unsigned ReadLatency = 20;
   localparam int unsigned RowWriteDelay = 20;
+  localparam int unsigned AllocationLimit = 400;
   localparam int unsigned StartLimit = 200;
   localparam int unsigned BadWord = 2;
   localparam int unsigned BeatSize = $clog2(DataWidth / 8);
@@ -32,20 +34,36 @@ class rim_tb_ecc_stuck_test extends rim_tb_error_test;
   rim_tb_axi_txn reads[$];
   rim_tb_axi_txn refills[$];
   rim_tb_axi_txn writes[$];
-  line_addr_t head_line;
   rim_tb_piece unbound[$];
   rim_tb_piece by_tracker[int unsigned];
   int unsigned processed;
   cycle_t window_start;
-  cycle_t granted_at;
+  cycle_t first_write_read;
+  cycle_t last_write_read;
   int unsigned unmapped_reads;
   int unsigned write_reads;
   int unsigned read_reads;
+
+  // Grants held at the homes, per bank of the write's row
+  rim_tb_piece held[NumBanks][$];
+  bit releasing;
+  int unsigned next_bank;
+  int unsigned released;
+  int unsigned bank_repeats;
+  int unsigned writes_bound;
+
+  // Place of each read in R order, and how far R has come
+  int read_index[int unsigned];
+  int reads_made;
+  int last_break;
+  int r_position;
 
   function new(rim_tb_env env, bit uncorrectable, int unsigned window_cycles);
     super.new(env);
     this.uncorrectable = uncorrectable;
     this.window_cycles = window_cycles;
+    last_break = -1;
+    r_position = -1;
   endfunction
 
   virtual function void configure();
@@ -58,11 +76,12 @@ class rim_tb_ecc_stuck_test extends rim_tb_error_test;
     cfg.pct_w_bubble = 0;
     cfg.max_outstanding_writes = 256;
     cfg.read_latency = ReadLatency;
-    cfg.max_cycles = 20000;
     ras.check_ecc_counts = 1'b1;
   endfunction
 
   // Bursts of whole lines, at most one page each
+  // Every write's home holds its grant, and every read gets its place in R
+  // order, since all reads share one ARID.
   function void make_bursts(bit is_write, int unsigned first_page, int unsigned lines,
                             ref rim_tb_axi_txn bursts[$]);
     int unsigned   left;
@@ -71,6 +90,7 @@ class rim_tb_ecc_stuck_test extends rim_tb_error_test;
     addr_t         addr;
     int unsigned   len;
     rim_tb_axi_txn t;
+    rim_tb_hline   line;
     left = lines;
     page = first_page;
     while (left != 0) begin
@@ -78,7 +98,7 @@ class rim_tb_ecc_stuck_test extends rim_tb_error_test;
       len   = count * BeatsPerLine - 1;
       if (is_write) begin
         addr = env.axi.page_addr(WriteStream, page);
-        t = env.axi.make_write(WriteStream, WriteId, addr, len, BeatSize, AXI_BURST_INCR, 0);
+        t = env.axi.make_write(WriteStream, WriteId, addr, len, BeatSize, AXI_BURST_INCR, 1);
       end else begin
         addr = env.axi.page_addr(ReadStream, page);
         t = env.axi.make_read(ReadStream, ReadId, addr, len, BeatSize, AXI_BURST_INCR);
@@ -86,6 +106,13 @@ class rim_tb_ecc_stuck_test extends rim_tb_error_test;
       bursts.push_back(t);
       foreach (t.pieces[i]) begin
         unbound.push_back(t.pieces[i]);
+        if (is_write) begin
+          line = env.home.get_line(t.pieces[i].line_addr);
+          line.hold_grant = 1'b1;
+        end else begin
+          read_index[t.pieces[i].uid] = reads_made;
+          reads_made++;
+        end
       end
       left -= count;
       page++;
@@ -114,6 +141,10 @@ class rim_tb_ecc_stuck_test extends rim_tb_error_test;
     foreach (unbound[i]) begin
       if (unbound[i].bound) begin
         by_tracker[unbound[i].tag%NumTrackers] = unbound[i];
+        if (unbound[i].is_write()) begin
+          held[(unbound[i].tag%NumTrackers)%NumBanks].push_back(unbound[i]);
+          writes_bound++;
+        end
       end else begin
         unbound[kept] = unbound[i];
         kept++;
@@ -223,85 +254,156 @@ class rim_tb_ecc_stuck_test extends rim_tb_error_test;
     return 1'b1;
   endfunction
 
-  // Kind of piece whose row a bank reads at the next edge
-  function bit next_read_is(bit is_write);
+  // Note the reads that the banks make at the next edge
+  // A WriteBack data read marks the write-back stream as running, and an R
+  // data read moves the R position on.
+  function void watch_reads(output bit write_read, output bit read_read);
     int unsigned tracker;
+    rim_tb_piece piece;
+    write_read = 1'b0;
+    read_read  = 1'b0;
     for (int unsigned bank = 0; bank < NumBanks; bank++) begin
       tracker = rim_tb_lbuf_inject::bank_read_address[bank] * NumBanks + bank;
       if (!rim_tb_lbuf_inject::bank_reading[bank] || !by_tracker.exists(tracker)) begin
         continue;
       end
-      if (by_tracker[tracker].is_write() == is_write) begin
-        return 1'b1;
+      piece = by_tracker[tracker];
+      if (piece.is_write()) begin
+        write_read = 1'b1;
+        last_write_read = env.now;
+      end else begin
+        read_read = 1'b1;
+        if (read_index.exists(piece.uid) && read_index[piece.uid] > r_position) begin
+          r_position = read_index[piece.uid];
+        end
       end
     end
-    return 1'b0;
+  endfunction
+
+  // Find the last two parked reads in a row whose rows sit in one bank
+  function void find_breaks();
+    int unsigned breaks;
+    int unsigned previous;
+    int unsigned bank;
+    int          index;
+    breaks = 0;
+    index  = 0;
+    foreach (reads[i]) begin
+      foreach (reads[i].pieces[k]) begin
+        bank = (reads[i].pieces[k].tag % NumTrackers) % NumBanks;
+        if (NumBanks > 1 && index > 0 && bank == previous) begin
+          breaks++;
+          last_break = index;
+        end
+        previous = bank;
+        index++;
+      end
+    end
+    rim_tb_log::info($sformatf(
+                     "%0d places where two parked reads in a row sit in one bank, the last at read %0d",
+                     breaks,
+                     last_break
+                     ));
+  endfunction
+
+  // Let one held grant go, from the banks in turn
+  function void release_next();
+    int unsigned bank;
+    rim_tb_piece piece;
+    bank = next_bank;
+    if (held[bank].size() == 0) begin
+      bank = (bank + 1) % NumBanks;
+      if (held[bank].size() == 0) begin
+        return;
+      end
+      bank_repeats++;
+    end
+    piece = held[bank].pop_front();
+    env.home.release_grant(piece.line_addr);
+    released++;
+    next_bank = (bank + 1) % NumBanks;
+  endfunction
+
+  function void release_all();
+    rim_tb_piece piece;
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      while (held[bank].size() != 0) begin
+        piece = held[bank].pop_front();
+        env.home.release_grant(piece.line_addr);
+      end
+    end
   endfunction
 
   virtual function void advance();
-    rim_tb_hline head;
+    bit write_read;
+    bit read_read;
     bind_pieces();
     note_reads();
+    watch_reads(write_read, read_read);
+    if (releasing) begin
+      release_next();
+    end
     case (phase)
       1:
       if (unbound.size() == 0 && reads_delivered()) begin
+        find_breaks();
         make_bursts(1'b1, 0, WriteLines, writes);
-        head_line = writes[0].pieces[0].line_addr;
-        set_latency(head_line, HeadLatency);
         foreach (writes[i]) begin
           push(writes[i]);
         end
         next_phase($sformatf(
-                   "every read line in its row, %0d ordered writes of stream %0d behind a slow head",
+                   "every read line in its row, %0d relaxed writes of stream %0d with grants held",
                    WriteLines,
                    WriteStream
                    ));
       end
       2:
-      if (unbound.size() == 0) begin
+      if (writes_bound >= FirstWrites || env.now > phase_cycle + AllocationLimit) begin
+        releasing = 1'b1;
+        next_phase($sformatf("%0d writes requested, letting one grant go per cycle", writes_bound));
+      end
+      3:
+      if (write_read) begin
+        first_write_read = env.now;
+        cfg.pct_rready   = 100;
         make_bursts(1'b0, (ReadLines + PagePieces - 1) / PagePieces, RefillLines, refills);
         foreach (refills[i]) begin
           env.axi.push_read(refills[i]);
         end
-        next_phase($sformatf("every write requested, %0d more line reads queued", RefillLines));
-      end
-      3: begin
-        head = env.home.get_line(head_line);
-        if (head.grants != 0) begin
-          granted_at = env.now;
-          next_phase("head granted, waiting for the first WriteBack data read");
-        end
-      end
-      4:
-      if (next_read_is(1'b1)) begin
-        cfg.pct_rready = 100;
-        next_phase("WriteBack data read seen, RREADY high");
-      end else if (env.now > granted_at + StartLimit) begin
-        rim_tb_log::error("test", $sformatf(
-                          "no WriteBack data read within %0d cycles of the head grant", StartLimit
-                          ));
-        env.finish();
-      end
-      5:
-      if (rim_tb_lbuf_inject::bank_reading == '1 && next_read_is(1'b0)) begin
-        window_start = env.now;
-        rim_tb_lbuf_inject::corrupt_reads(BadWord, uncorrectable ? '{9, 50} : '{21});
-        next_phase(
-            $sformatf(
-            "every bank read in one cycle with R data, window of %0d cycles open", window_cycles));
-      end else if (env.now > granted_at + StartLimit) begin
+        next_phase($sformatf(
+                   "WriteBack data read seen, RREADY high, %0d more line reads queued", RefillLines
+                   ));
+      end else if (env.now > phase_cycle + StartLimit) begin
         rim_tb_log::error(
             "test", $sformatf(
-            "no cycle read every bank with R data within %0d cycles of the head grant", StartLimit
+            "no WriteBack data read within %0d cycles of the first released grant", StartLimit));
+        env.finish();
+      end
+      4:
+      if (rim_tb_lbuf_inject::bank_reading == '1 && read_read &&
+          env.now <= last_write_read + BeatsPerLine && r_position > last_break) begin
+        window_start = env.now;
+        rim_tb_lbuf_inject::corrupt_reads(BadWord, uncorrectable ? '{9, 50} : '{21});
+        next_phase($sformatf(
+                   "R at read %0d with write-backs running, window of %0d cycles open",
+                   r_position,
+                   window_cycles
+                   ));
+      end else if (env.now > first_write_read + StartLimit) begin
+        rim_tb_log::error(
+            "test", $sformatf(
+            "the window did not open within %0d cycles of the first WriteBack data read", StartLimit
             ));
         env.finish();
       end
-      6:
+      5:
       if (rim_tb_lbuf_inject::corrupt_cycles == window_cycles) begin
         rim_tb_lbuf_inject::corrupt_stop();
-        next_phase("window closed");
+        releasing = 1'b0;
+        release_all();
+        next_phase($sformatf("window closed after %0d grants, letting the rest go", released));
       end
-      7:
+      6:
       if (all_done(reads) && all_done(refills) && all_done(writes) && settled()) begin
         model_window();
         ras.check(env.apb, "after the window");
@@ -327,6 +429,8 @@ class rim_tb_ecc_stuck_test extends rim_tb_error_test;
   virtual function void check_end();
     int unsigned per_bank[NumBanks];
     int unsigned full;
+    string kind;
+    kind = uncorrectable ? "uncorrectable" : "corrected";
     full = full_cycles(per_bank);
     foreach (reads[i]) begin
       expect_resp(reads[i], AXI_RESP_OKAY, $sformatf("ECC window read %0d", i));
@@ -355,6 +459,11 @@ class rim_tb_ecc_stuck_test extends rim_tb_error_test;
       rim_tb_log::info($sformatf("ECC window: bank %0d read in %0d cycles", bank, per_bank[bank]));
     end
     rim_tb_log::info($sformatf(
+                     "ECC window: %0d grants let go one per cycle, %0d from the bank of the one before",
+                     released,
+                     bank_repeats
+                     ));
+    rim_tb_log::info($sformatf(
                      {
                        "ECC window: %0d cycles, every bank read in %0d of them, %0d %s row reads ",
                        "(%0d for write-backs, %0d for R data), %0d events dropped by the model"
@@ -362,7 +471,7 @@ class rim_tb_ecc_stuck_test extends rim_tb_error_test;
                      window_cycles,
                      full,
                      rim_tb_lbuf_inject::corrupted.size(),
-                     uncorrectable ? "uncorrectable" : "corrected",
+                     kind,
                      write_reads,
                      read_reads,
                      ras.ecc_dropped
