@@ -1088,27 +1088,28 @@ the Large build only, because it needs both banks.
      - Large
      - Small
    * - line reads of stream 1, parked in their rows with ``RREADY`` low
-     - 128
+     - 160
      - 24
    * - relaxed full-line writes of stream 0, with every grant held at its
        home
      - 192
      - 40
    * - further line reads, queued with ``RREADY`` high
-     - 64
+     - none
      - 48
 
 The writes take every tracker that the parked reads leave, and the rest wait
 for trackers to free. The test then lets one held grant go per cycle, from
 the two banks in turn, so the WriteBack data reads also take the banks in
-turn. The home answers every ReadOnce after 20 cycles. Once the first
-WriteBack data read is seen, ``RREADY`` goes high and the further reads are
-queued, so they refill the R stream as its trackers free. In the Small build
-WriteBack data and R data each read a row once per line, every second
-cycle. The window opens at the first cycle in which every bank is read, R
-data is among the reads, a WriteBack data read was seen within a line's
-beats, and R has passed the last place where two parked reads in a row sit
-in one bank. Such a place costs R a cycle, because the WriteBack data read
+turn. The home answers every ReadOnce after 20 cycles. In the Large build
+``RREADY`` goes high with the first released grant, so R passes the first
+parked reads before the write-backs begin. In the Small build it goes high
+with the first WriteBack data read, and the further reads are queued then,
+so they refill the R stream as its trackers free. There, WriteBack data and
+R data each read a row once per line, every second cycle. The window
+opens at the first cycle in which every bank is read, R data is among the
+reads, a WriteBack data read was seen within a line's beats, and R has
+passed the last place where two parked reads in a row sit in one bank. Such a place costs R a cycle, because the WriteBack data read
 of that bank comes first. The test reports the number of such places and the
 number of released grants that had to come from the same bank twice.
 

@@ -4,22 +4,25 @@
 // Read bursts of stream 1 are parked in their rows with RREADY low. Relaxed
 // full-line writes of stream 0 then take the other trackers, and their homes
 // keep every grant back. The test lets one grant go per cycle, from the two
-// banks in turn, so the WriteBack data reads leave the banks in turn. Once
-// the first of them is seen, RREADY goes high and more reads are queued to
-// refill the R stream as its trackers free, so WriteBack data reads and R
-// data reads run together. The window opens at the first cycle in which
-// every bank is read, R data is among the reads and R has passed the last
-// place where two parked reads in a row sit in one bank. For the window's
-// cycles the testbench hook flips the same code bits of one data word of
-// every row that is read. The expected counters, log and poison come from
-// the hook's record of the reads it reached, never from the design.
+// banks in turn, so the WriteBack data reads leave the banks in turn. RREADY
+// goes high with the first released grant in the Large build, so that R
+// passes the first parked reads before the write-backs begin, and with the
+// first WriteBack data read in the Small build, where more reads are queued
+// to refill the R stream as its trackers free. WriteBack data reads and R
+// data reads then run together. The window opens at the first cycle in
+// which every bank is read, R data is among the reads and R has passed the
+// last place where two parked reads in a row sit in one bank. For the
+// window's cycles the testbench hook flips the same code bits of one data
+// word of every row that is read. The expected counters, log and poison come
+// from the hook's record of the reads it reached, never from the design.
 class rim_tb_ecc_stuck_test extends rim_tb_error_test;
   localparam int unsigned ReadStream = 1;
   localparam int unsigned ReadId = 3;
   localparam int unsigned WriteStream = 0;
   localparam int unsigned WriteId = 1;
-  localparam int unsigned ReadLines = IsLarge ? 128 : 24;
-  localparam int unsigned RefillLines = IsLarge ? 64 : 48;
+  localparam int unsigned ReadLines = IsLarge ? 160 : 24;
+  localparam int unsigned RefillLines = IsLarge ? 0 : 48;
+  localparam bit ReadyAtRelease = IsLarge;
   localparam int unsigned WriteLines = IsLarge ? 192 : 40;
   localparam int unsigned FirstWrites = NumTrackers - ReadLines;
   localparam int unsigned ReadLatency = 20;
@@ -334,6 +337,16 @@ class rim_tb_ecc_stuck_test extends rim_tb_error_test;
     end
   endfunction
 
+  // Raise RREADY and queue the reads that refill the R stream
+  function void start_r();
+    cfg.pct_rready = 100;
+    make_bursts(1'b0, (ReadLines + PagePieces - 1) / PagePieces, RefillLines, refills);
+    foreach (refills[i]) begin
+      env.axi.push_read(refills[i]);
+    end
+    rim_tb_log::info($sformatf("RREADY high, %0d more line reads queued", RefillLines));
+  endfunction
+
   virtual function void advance();
     bit write_read;
     bit read_read;
@@ -342,6 +355,8 @@ class rim_tb_ecc_stuck_test extends rim_tb_error_test;
     watch_reads(write_read, read_read);
     if (releasing) begin
       release_next();
+    end else if (phase > 5) begin
+      release_all();
     end
     case (phase)
       1:
@@ -360,19 +375,18 @@ class rim_tb_ecc_stuck_test extends rim_tb_error_test;
       2:
       if (writes_bound >= FirstWrites || env.now > phase_cycle + AllocationLimit) begin
         releasing = 1'b1;
+        if (ReadyAtRelease) begin
+          start_r();
+        end
         next_phase($sformatf("%0d writes requested, letting one grant go per cycle", writes_bound));
       end
       3:
       if (write_read) begin
         first_write_read = env.now;
-        cfg.pct_rready   = 100;
-        make_bursts(1'b0, (ReadLines + PagePieces - 1) / PagePieces, RefillLines, refills);
-        foreach (refills[i]) begin
-          env.axi.push_read(refills[i]);
+        if (!ReadyAtRelease) begin
+          start_r();
         end
-        next_phase($sformatf(
-                   "WriteBack data read seen, RREADY high, %0d more line reads queued", RefillLines
-                   ));
+        next_phase("WriteBack data read seen");
       end else if (env.now > phase_cycle + StartLimit) begin
         rim_tb_log::error(
             "test", $sformatf(
@@ -400,7 +414,6 @@ class rim_tb_ecc_stuck_test extends rim_tb_error_test;
       if (rim_tb_lbuf_inject::corrupt_cycles == window_cycles) begin
         rim_tb_lbuf_inject::corrupt_stop();
         releasing = 1'b0;
-        release_all();
         next_phase($sformatf("window closed after %0d grants, letting the rest go", released));
       end
       6:
