@@ -103,6 +103,14 @@ run_one() {
   data=${data_dir}/${name}_${seed}.dat
   local t0 status
   t0=$(date +%s)
+
+  # Verilator takes a seed of 0 from the system, which would not repeat
+  if ! [[ "${seed}" =~ ^[1-9][0-9]*$ ]]; then
+    echo "FAIL ${build} ${name} seed ${seed} (a seed must be a positive integer)"
+    return 1
+  fi
+
+  # Draw the random initial values and explicit Xs from the test's own seed
   # RIM_TOP_PLUSARGS passes knobs to every test of the run
   timeout "${time_limit}" "${build_dir}/obj/Vrim_tb_top" +TEST="${name}" +SEED="${seed}" \
     +verilator+seed+"${seed}" +verilator+rand+reset+2 +verilator+coverage+file+"${data}" \

@@ -34,7 +34,9 @@ coverage=(--coverage-line --coverage-user dv/cover/rim_cover.vlt)
 [ "${RIM_COVERAGE:-1}" = 0 ] && coverage=()
 echo "${target}: building ${top}"
 start=$(date +%s)
+# Give every variable and every explicit X a random value at run time
 if ! verilator --binary --timing --assert -j "${jobs}" "${coverage[@]}" \
+    --x-assign unique --x-initial unique \
     --top-module "${top}" -Mdir "${build_dir}" "$@" >"${build_dir}/build.log" 2>&1; then
   tail -n 40 "${build_dir}/build.log"
   echo "FAIL ${target} (build failed, see ${build_dir}/build.log)"
@@ -58,6 +60,15 @@ for entry in "${tests[@]}"; do
   data=${data_dir}/${test}_${seed}.dat
   args=${run_args//@TEST@/${test}}
   args=${args//@SEED@/${seed}}
+
+  # Draw the random initial values from the test's own seed
+  # Verilator takes a seed of 0 from the system, which would not repeat.
+  if ! [[ "${seed}" =~ ^[1-9][0-9]*$ ]]; then
+    echo "FAIL ${target} ${test} seed ${seed} (a seed must be a positive integer)"
+    failed=1
+    continue
+  fi
+  args+=" +verilator+rand+reset+2 +verilator+seed+${seed}"
   pattern=${pass_line//@TEST@/${test}}
   echo "${target}: running ${test} seed ${seed}"
   t0=$(date +%s)
