@@ -90,13 +90,19 @@ module tb_rim_fifo;
       rim_random   random;
       int unsigned pops_before;
       random = new(64'd2000 + 64'(config_index));
+      done[config_index] = 1'b0;
+
+      // Start the reset with a falling edge
+      // A flop that starts at a random value with the reset already low
+      // would keep that value until the first clock edge.
+      rst_n = 1'b1;
+      #1;
       rst_n = 1'b0;
       push_valid = 1'b0;
       push_data = '0;
       pop_ready = 1'b0;
       pops = 0;
       push_count = 0;
-      done[config_index] = 1'b0;
       repeat (3) @(negedge clk);
       rst_n = 1'b1;
 
