@@ -190,11 +190,16 @@ module tb_rim_ram;
         end
       end
     end else if (UseMacros && Depth == 32) begin : gen_peek_32
+      // Compare the written columns only
+      // The wrapper masks the pad columns of a narrow word, so they keep
+      // their power-up value.
+      localparam int unsigned PeekWidth = (Width < 46) ? Width : 46;
+
       always @(posedge done[config_index]) begin
         for (int unsigned address = 0; address < Depth; address++) begin
           rim_check::check(
-              u_ram.gen_macros.gen_column[0].gen_32.u_macro.memory_q[address] ==
-              46'(model[address]),
+              u_ram.gen_macros.gen_column[0].gen_32.u_macro.memory_q[address][PeekWidth-1:0] ==
+              PeekWidth'(model[address]),
               $sformatf("32x%0d: macro word %0d differs", Width, address));
         end
       end
