@@ -610,7 +610,7 @@ module rim_lbuf
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ue_turn_q <= '0;
-    end else if (ue_any && (NumBanks > 1)) begin
+    end else if (ue_any) begin
       ue_turn_q <= bank_t'((32'(ue_turn_q) + 1) % NumBanks);
     end
   end
