@@ -81,10 +81,16 @@ module tb_rim_reset_sync;
       rim_random   random;
       int unsigned fall_offset;
       random = new(64'd5000 + 64'(config_index));
-      rst_n_in = 1'b0;
+      done[config_index] = 1'b0;
       edges_since_release = 0;
       releases = 0;
-      done[config_index] = 1'b0;
+
+      // Start the reset with a falling edge
+      // A flop that starts at a random value with the input already low
+      // would keep that value until the first clock edge.
+      rst_n_in = 1'b1;
+      #1;
+      rst_n_in = 1'b0;
       repeat (2) @(posedge clk);
       wait_units(3);
       rst_n_in = 1'b1;
