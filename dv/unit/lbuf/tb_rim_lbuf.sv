@@ -1706,8 +1706,14 @@ module tb_rim_lbuf;
       write_seq[row] = 0;
     end
     drive_idle();
-    rst_n = 1'b0;
+
+    // Start the reset with a falling edge
+    // A flop that starts at a random value with the reset already low would
+    // keep that value until the first clock edge.
     in_reset = 1'b1;
+    rst_n = 1'b1;
+    #1;
+    rst_n = 1'b0;
     model_reset();
     repeat (4) @(negedge clk);
 
