@@ -2998,6 +2998,13 @@ module tb_trk_snp;
     link_snp_snoop = '0;
     atom_trk_written = '0;
     rd_trk_done = '0;
+
+    // Clear the messages for the first cycle out of reset
+    // They are chosen at a rising edge out of reset, which the link driver's
+    // first falling edge comes before.
+    next_rsp = '0;
+    next_dat_valid = 1'b0;
+    next_snoop = '0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
 
