@@ -34,7 +34,8 @@ You run every check from the repository root.
        models, outside CI (see `Reduced build`_)
    * - ``make elab``
      - Yosys with ``read_slang`` on the three builds, which fails on any latch,
-       combinational loop, undriven or multiply driven net
+       combinational loop, undriven or multiply driven net, and on an
+       undefined bit that reaches logic (see `Random initial values`_)
    * - ``make coverage``
      - the coverage report of the data that the last ``make test`` left,
        described below
@@ -707,6 +708,81 @@ when a build has fewer than 16, so it runs in the reduced build too.
    * - one stream of 4 KB ordered full-line writes (test_throughput_ordered)
      - 0.214 lines per cycle, no target
      - ``make test-top-reduced``
+
+Random initial values
+---------------------
+
+Every Verilator build of ``make test``, top-level and unit, is made with
+``--x-assign unique --x-initial unique``, and every test runs with
+``+verilator+rand+reset+2`` and ``+verilator+seed+<seed>``, where the seed is
+the test's own seed from its list. Each variable of a module, flop or not,
+therefore starts from a value drawn from that seed and the variable's name,
+and so does each explicit X. The same seed gives the same values, so a
+failing run repeats. Verilator takes a seed of 0 from the system, so the
+runners fail a test whose seed is not a positive integer.
+
+Verilator 5.052 does not extend these options to the automatic variables of
+functions and tasks. The model it generates sets every such variable to zero
+at each call, as a small test of a function with an unset struct field shows,
+and as the generated code of ``entry_view()`` in the Small testbench does. A
+bit that no path of a function writes therefore reads 0 in every run, while
+the synthesis front end leaves it undefined and the optimizer may give it
+either value.
+
+``make elab`` covers this case. After the design is flattened, it fails when
+an undefined bit reaches the input of a cell or a top-level output, and names
+the cell's source line. Two kinds of input are left out. The data inputs of a
+multiplexer may be undefined, because a case with no match and a variable
+that only some paths write come out of the front end that way. The clock
+input of a RAM read port is undefined for an asynchronous read. A bit that is
+written on some paths and read on the others is therefore not caught.
+
+The check was shown on a deliberate test bug, applied to a copy of the tree
+and never committed: ``rtl/trk/rim_trk_fsm_pkg.sv`` as it was before the fix
+that :doc:`known_issues` describes under "Failures on the synthesized
+netlist", in which ``entry_view()`` leaves ``ack_current`` and
+``wb_current`` unset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Run on the copy
+     - Result
+   * - Small top-level build with the options above, without coverage.
+       test_write_grant_after_timeout, test_write_timeout_ordered,
+       test_write_timeout_relaxed and test_write_timeout_id_ordered, each at
+       its list seed and at seeds 1 to 3
+     - 16 of 16 pass, so the options do not catch the fault
+   * - ``make elab-small``
+     - fails with two places, the ``ev.ack_load && !v.ack_current`` and
+       ``ev.wb_load && !v.wb_current`` arguments of ``mark_next()`` in
+       ``rtl/trk/rim_trk_array.sv``
+   * - ``make elab-reduced``
+     - fails with the same two places
+   * - ``make elab-large``
+     - fails with the same two places
+
+On the main tree the check passes on the three builds. It first failed on the
+Small build at the uncorrectable-error turn of rim_lbuf, a flop that was
+loaded only when the build has more than one bank, which the Small and
+reduced builds do not have. The front end gives a flop that is never loaded
+the value x instead of its reset value. The flop now loads in every build, and
+a one-bank build loads 0.
+
+The options also brought out testbench faults, all now fixed:
+
+* The FIFO, reset synchronizer and line buffer tests drove their reset low at
+  time 0. That is no edge when the reset net starts at 0, so the flops kept
+  their random values until the first clock edge and failed the checks made
+  during reset. The tests now raise the reset and drop it one time unit later.
+* The RAM test compared the whole 46-bit macro word of its 45-bit array. The
+  wrapper masks the pad column, which therefore keeps its power-up value, so
+  the test now compares the written columns only.
+* The tracker and snoop testbench chooses the link messages of the next cycle
+  at a rising clock edge out of reset, but its link driver sends them at the
+  falling edge before, which sent random responses in the first cycle. The
+  messages are now cleared with the other inputs.
 
 Coverage
 --------
