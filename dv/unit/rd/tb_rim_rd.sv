@@ -976,6 +976,8 @@ module tb_rim_rd;
     end
     axi_rd_burst_valid = 1'b0;
     axi_rd_burst = '0;
+    axi_rd_cut_valid = 1'b0;
+    axi_rd_cut_rec = '0;
     trk_alloc_valid = 1'b0;
     trk_alloc = '0;
     link_rx_dat_valid = 1'b0;
