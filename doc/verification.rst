@@ -783,6 +783,9 @@ The options also brought out testbench faults, all now fixed:
   at a rising clock edge out of reset, but its link driver sends them at the
   falling edge before, which sent random responses in the first cycle. The
   messages are now cleared with the other inputs.
+* The read return testbench left its cut input undriven until the first cut,
+  so a random cut reached rim_rd's checker in the first cycle out of reset.
+  The input is now cleared with the others.
 
 Coverage
 --------
