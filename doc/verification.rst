@@ -770,7 +770,10 @@ reduced builds do not have. The front end gives a flop that is never loaded
 the value x instead of its reset value. The flop now loads in every build, and
 a one-bank build loads 0.
 
-The options also brought out testbench faults, all now fixed:
+With the options and the fixes below, the Small top-level list passes 87 of
+87 tests and every unit test passes. The Large top-level list was not run with
+this change, because its runner already used the options. The options also
+brought out testbench faults, all now fixed:
 
 * The FIFO, reset synchronizer and line buffer tests drove their reset low at
   time 0. That is no edge when the reset net starts at 0, so the flops kept
