@@ -109,7 +109,13 @@ Unit testbenches
      - row writes and fills, every read kind, ECC errors injected into the
        array, poison rules, the WritePtl data of a poisoned partial write,
        the report of each fill's row write, both builds with and without the
-       macro models
+       macro models, and the ECC counts of both banks finding errors in
+       every cycle of a burst
+   * - ``test-lbuf_bank``
+     - every row of one line buffer bank written and read through every
+       port, fills and atomic writes, and corrected and uncorrectable words,
+       against a SECDED encoder and decoder of the testbench's own. The same
+       testbench runs on the bank's netlist.
    * - ``test-atom``, ``test-rd``
      - every atomic operation, size, byte order and alignment, and R order,
        lanes and responses, also for read records cut part way by a link
@@ -126,8 +132,10 @@ Unit testbenches
      - the reset value, access type, byte strobes and side effects of every
        register, the first-error log, overflow, counters, fence clears, the
        interrupt, the codes without a status bit, and ``ERR_PARKED`` as the
-       parked count passes its threshold (test_ras_parked), against a
-       register model, from random initial flop values
+       parked count passes its threshold (test_ras_parked), the ECC count
+       inputs (test_ras_ecc_counts), against a register model, from random
+       initial flop values, and the saturating counter at 8 bits
+       (``test-ras-counter``)
 
 Every unit target is built and run by one rule in ``dv/unit/units.mk`` and
 the script ``dv/unit/run_unit.sh``. The unit's ``Makefile.inc`` gives its
@@ -2132,6 +2140,18 @@ testbench monitors judge the netlist as they judge the RTL.
      - 2
    * - ``test_atomics``
      - 20
+   * - ``test_write_grant_after_timeout``
+     - 106
+   * - ``test_write_timeout_ordered``
+     - 80
+   * - ``test_write_timeout_relaxed``
+     - 81
+   * - ``test_write_timeout_id_ordered``
+     - 82
+
+The last four answer a grant that arrives after its request timed out, with
+one CompAck for the late tag. They are in the list because a netlist of older
+RTL repeated that CompAck in every cycle, as given below.
 
 Verilator does not finish the netlist when every cell is an instance of a
 cell model, as in ``make test-netlist``. It inlines each instance into the
@@ -2209,10 +2229,9 @@ so the runner copies the stock flop models with each pin wired straight to
 its UDP and compiles every cell without timing. The UDPs, and so the handling
 of unknown values, are those of the stock models.
 
-The netlist of the last run read the RTL of 723f856, and its tests ran with
-the testbench of the same commit. The netlist holds 414,686 gates, 56,096
-flip-flops and 20 register-file macros. The figures were taken on the
-eight-core machine while other builds shared it.
+The netlist of the last run is the hierarchical Small ``rim_top`` of
+924e87f, and its tests ran with the testbench of the same commit. The figures
+were taken on the eight-core machine while other builds shared it.
 
 .. list-table::
    :header-rows: 1
@@ -2222,21 +2241,22 @@ eight-core machine while other builds shared it.
      - Result
      - Build and run
    * - ``make test-netlist-top``
-     - 4 of 4 pass. test_read_latency measures 4 cycles from AR to the
+     - 8 of 8 pass. test_read_latency measures 4 cycles from AR to the
        ReadOnce flit and 4 from CompData to the first R beat, as on the RTL.
-     - Verilator 562 s at 3.6 GB, C++ 1,762 s with two jobs of 0.9 GB each,
-       each test 1 to 22 s
+       test_write_grant_after_timeout sends the CompAck of tag 0x3f once, at
+       cycle 931.
+     - Verilator 884 s at 3.6 GB, C++ 3,035 s with jobs of up to 2.3 GB each
    * - ``make test-netlist-top-reset``
      - passes. Every control output is low through the reset and the
        synchronizer cycles and known for the 32 cycles after them.
-     - built in 518 s and run in 121 s. The memory was not measured in this
-       run. It was 5.0 GB on the netlist of 6cec47a.
+     - built in 264 s and run in 123 s
 
-The same build then ran the other 56 tests of the Small list that flip no
-line buffer bits, each at its seed of the list, by calling the model directly.
-52 pass, among them test_throughput_ordered at 0.424 lines per cycle and
-test_fence_target, as on the RTL. Four fail on the netlist and pass on the
-RTL, all on the CompAck that answers a late grant.
+The other 52 tests of the Small list that flip no line buffer bits have not
+been run on the netlist of 924e87f.
+
+On the netlist of 723f856 those 52 tests passed, among them
+test_throughput_ordered at 0.424 lines per cycle and test_fence_target, and
+the four late-grant tests failed while they passed on the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -2244,7 +2264,7 @@ RTL, all on the CompAck that answers a late grant.
 
    * - Test and seed
      - Expected, as on the RTL
-     - Seen on the netlist
+     - Seen on the netlist of 723f856
    * - test_write_grant_after_timeout 106
      - a write answered with SLVERR at its timeout, its late Comp at cycle
        926, one CompAck for tag 0x3f at 931
@@ -2255,13 +2275,11 @@ RTL, all on the CompAck that answers a late grant.
      - one CompAck for the late grant of tag 0x3e
      - a CompAck for tag 0x3e in every cycle from 1530
 
-The RTL passes these four with ``UseMacros`` set as well, so the macro models
-are not the cause, and the netlist fails test_write_grant_after_timeout with
-any initial flip-flop values, so an unreset flip-flop is not the cause
-either. :doc:`known_issues` gives the cause, two fields of the tracker view
-that the RTL never wrote and that Verilator and synthesis read differently.
-The RTL now writes them, and the four tests stay in that list until a netlist
-of the fixed RTL passes them.
+The cause was two fields of the rim_trk tracker view that the RTL never
+wrote, which Verilator read as zero and synthesis as one. The RTL now writes
+them, and the netlist of 924e87f passes the four tests. Verilator's random
+initial values do not reach such a field, so ``make elab`` now fails on an
+undefined value that reaches logic (see `Random initial values`_).
 
 To show that the Verilator test can fail, test_smoke_write was also run on a
 copy of the netlist of 723f856 in which the reset input of rim_link was tied
