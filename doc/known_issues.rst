@@ -13,19 +13,36 @@ and described here, and ``make test`` then reports it as a known failure
 without failing. A listed test that passes is reported with a note and does
 not fail either.
 
-No test of either top-level list failed in the last run of ``make test``.
+One test of the Large list fails.
+
+* test_ecc_stuck_corrected (Large, seed 114) fails its own traffic check.
+  The test needs a row read in both banks in each of its 100 window cycles,
+  and its stimulus reads both banks in 98 of them, because one gap in the
+  write-back stream late in the window leaves a bank idle in two cycles. The
+  counters, the first-error log and the status bits read over APB all match
+  the register model (198 corrected row reads counted for 198 made). The
+  stimulus is at fault, not the design, and it has not yet been changed.
+* Large test_random_stress seeds 91 and 92 can reach the 600 s wall-clock
+  limit of ``dv/run_top.sh`` on a machine loaded to about 25. Run without the
+  limit, both pass (22,611 and 22,855 cycles). On a machine without other
+  load they pass within it.
 
 Failures at seeds outside the lists
 -----------------------------------
 
-``make regress`` ran test_random_stress at 60 bursts per seed on 200 Small
-and 121 Large seeds before the last fixes, with the figures given in
-:doc:`verification`. The design faults it found then, and what became of
-them, are listed there. The later sweeps of test_random_stress_short, on
-Small seeds 1 to 200 and 401 to 500 and Large seeds 201 to 240 and 301 to
-460, found one more design fault, now fixed, and testbench faults, all fixed.
-Each seed that failed in them passes on the landed RTL and testbench. The
-seeds that passed were not all run again on the landed state.
+``make regress`` ran test_random_stress at 60 bursts per seed
+(``+STRESS_TXNS=60``) with the response predictions and the unknown-byte
+reference given in :doc:`verification`. On Small seeds 1 to 200, 191 passed
+and 9 failed, and on Large seeds 1 to 107, 106 passed and 1 failed. Every
+failure was a testbench fault and is fixed. The nine Small seeds pass on the
+fixed testbench. Large seed 1 failed because the stress test restored a
+flipped row before its committed write-back, and it has not been run again
+on the fixed testbench. Large seeds 108 to 200 were not run, for lack of
+time. The whole Small sweep was not run again on the final testbench.
+
+Earlier sweeps of test_random_stress_short, on Small seeds 1 to 200 and 401
+to 500 and Large seeds 201 to 240 and 301 to 460, found one more design
+fault, now fixed, and testbench faults, all fixed.
 
 * With the testbench before its credit starvation fix, Small seed 65 stopped
   on the rim_order assertion "record counts more pieces than it waits for"
@@ -37,64 +54,31 @@ seeds that passed were not all run again on the landed state.
 Failures on the synthesized netlist
 -----------------------------------
 
-The build of ``make test-netlist-top`` on the Small rim_top of 723f856 also
-ran the 56 other tests of the Small list that flip no line buffer bits (see
-:doc:`verification`). Four of them fail on the netlist and pass on the RTL,
-all on the CompAck that answers a late grant. These tests are outside the
-target's own list, so ``make test-netlist-top`` still passes.
+The synthesized Small rim_top of 924e87f passes the eight tests of
+``make test-netlist-top``, among them the four late-grant tests that failed
+on the netlist of 723f856, and ``make test-netlist-top-reset``. The other 52
+tests of the Small list that flip no line buffer bits have not been run on
+this netlist. :doc:`verification` gives the old failure and its cause, two
+fields of the rim_trk tracker view that the RTL read before writing them.
 
-* test_write_grant_after_timeout seed 106: the netlist sends the CompAck of
-  the late grant (tag 0x3f) at cycle 931, as the RTL does, and then sends it
-  again in every cycle until the test ends at cycle 1124. The home model
-  reports each extra one as a CompAck without a grant.
-* test_write_timeout_ordered, test_write_timeout_relaxed and
-  test_write_timeout_id_ordered (seeds 80 to 82) fail the same way on tag
-  0x3e from cycle 1530.
-
-The cause is in the RTL and is now fixed there. rim_trk_array hands
-``mark_next()`` the selector's load masked by ``ack_current`` and
-``wb_current`` of the tracker view, but only ``entry_decide()`` set those two
-fields, on its own copy of the view, so the view that ``entry_finish()``
-reads never had them written. Verilator reads the unwritten bits as zero and
-passes every load on. The synthesis front end leaves them undefined and the
-optimizer takes them as one, which removes the load, so a late mark keeps
-its ``owed`` bit for good. ``entry_view()`` now sets both fields.
-
-The cause was found by comparing rim_trk_array of the Small build with its
-own netlist, read and synthesized with ``read_slang`` and ``synth -flatten``
-as the flow does, in one Verilator testbench on random events. The wrapper,
-testbench and script of that comparison are not part of the repository and
-no make target runs it.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - RTL
-     - RTL against its netlist over 200,000 random cycles
-   * - before the fix
-     - first mismatch at cycle 20. Tracker 3 keeps the ``marked`` and
-       ``owed`` bits of generation 0 after the load and asks for the late
-       CompAck again. 199,961 cycles disagree.
-   * - with the fix
-     - no cycle disagrees. 15,420 loads hit a tracker that asked for a late
-       CompAck.
-
-The four tests have not yet been run on a netlist of rim_top synthesized from
-the fixed RTL, so they stay here until that run. A bridge that repeats a
-CompAck without end breaks the coherent port protocol, so this blocks release
-1.0 until that netlist passes them.
-
-Before the fix the RTL itself also passed a load of the current CompAck or
-the current write-back or WritePtl data on to the marks. A tracker that owed
-a current and a late CompAck in the same cycle would have lost the late one.
-Whether any test reaches that case was not checked.
-
-An automatic function variable that is read before it is written reads as
-zero in Verilator and as any value in synthesis, and neither Verilator's
-lint nor the elaboration check reports it. The RTL holds no other function
-that writes one of its own arguments, but a field of a local struct that is
-left unwritten on some path is not checked for.
+* Verilator sets an automatic variable of a function or task to zero on
+  every call, whatever the random initial value options, so simulation alone
+  cannot show a field that no path writes. ``make elab`` now fails when an
+  undefined value reaches logic, and it fails on a copy of the tree with the
+  old rim_trk_fsm_pkg.sv in all three builds. It does not find a bit that is
+  written on some paths and read on others, and the data inputs of
+  multiplexers are left out of it, because the front end leaves about 90,000
+  of them undefined on a clean design.
+* Before the fix, the RTL also passed a load of the current CompAck or
+  write-back data on to the marks, so a tracker that owed a current and a
+  late CompAck in the same cycle would have lost the late one. Whether any
+  test reaches that case was not checked.
+* In the one-bank Small and reduced builds, the front end turned the rim_lbuf
+  register that takes the banks' uncorrectable errors in turn into a
+  constant undefined value, because it was never loaded there. The RTL now
+  loads it in every build. Netlists made before that change, the Small
+  rim_top of 924e87f among them, may log uncorrectable errors wrongly. The
+  ECC tests cannot run on a netlist, so the effect was not measured.
 
 Top-level ECC coverage
 ----------------------
@@ -108,8 +92,10 @@ one read, and an uncorrectable error found by WritePtl data in a word that
 the byte mask sends and in one that it does not (the tests of
 ``dv/tests/rim_tb_tests_ecc_rows.svh``). Both kinds are also tested in the
 byte mask word found by WritePtl data and in the poison word found by a fill
-(``dv/tests/rim_tb_tests_ecc_fields.svh``), and in errors found in one cycle
-by both banks of the Large build (``dv/tests/rim_tb_tests_ecc_banks.svh``).
+(``dv/tests/rim_tb_tests_ecc_fields.svh``), in errors found in one cycle
+by both banks of the Large build (``dv/tests/rim_tb_tests_ecc_banks.svh``),
+and in every row read of a 64-cycle and a 100-cycle window, as a stuck macro
+would cause (``dv/tests/rim_tb_tests_ecc_stuck.svh``).
 test_random_stress adds single-bit flips in any live row and two-bit flips in
 waiting full-line writes. Every flip goes through a simulation-only hook into
 the RAM wrapper's array. These cases are not covered at the top level:
@@ -117,30 +103,47 @@ the RAM wrapper's array. These cases are not covered at the top level:
 * The two-bank tests bring together only a WriteBack data read and a fill
   read, or two fill reads. Snoop, atomic and R data reads meeting a read of
   the other bank are not forced.
+* In the one-bank Small build test_ecc_stuck_uncorrectable cannot tell the
+  counting rules from the former one event per cycle, because its single
+  queue never fills. The Large run of the same test does.
+* The 32-bit saturation of ``RegEccCorrected`` and ``RegEccUncorrected`` is
+  not simulated, because about 2^31 cycles of the rim_ras testbench would
+  take about two hours. The counter module is tested at 8 bits
+  (``test-ras-counter``), and the rim_ras checker asserts the saturating sum
+  in every cycle.
 
 Missed or unmeasured targets
 ----------------------------
 
-* Synthesis covers the Small rim_top and the Small units except rim_trk and
-  rim_lbuf. The rim_trk run was stopped in ABC after 24 minutes for lack of
-  time, and rim_lbuf was not started. It also covers seven units of the
-  Large build (rim_ras, rim_link, rim_atom, rim_axi_in, rim_snp, rim_lbuf and
-  rim_rd). The Large rim_lbuf, rim_ras and rim_link rows predate the latest
-  changes to those units.
+* The Small units rim_trk, rim_lbuf, rim_ras, rim_link, rim_snp, rim_axi_in,
+  rim_atom and rim_req and the Small rim_top are synthesized from 924e87f
+  and meet both corners. The Small rim_order and rim_rd rows still read
+  9dab6fc and a858369. Later commits changed rim_lbuf and rim_ras (the ECC
+  counts) and the common package, so those rows read older RTL than the
+  landed one. :doc:`implementation` gives every row with its commit.
+* ``make sta-bottom-up`` has not yet timed either build, because the Small
+  rim_order and rim_rd netlists of 924e87f were not ready. It was checked on
+  unit netlists cut from the hierarchical rim_top, where it gives the same
+  slack as the whole netlist.
 * The Large rim_order, rim_trk and rim_req and the Large rim_top have not
   been synthesized to the end, so the Large build is not shown to close at
-  360 MHz and no path between its units has been timed. The README gives
-  where each run stopped. The hierarchical rim_top run was stopped before
-  cell mapping with its memory still growing, and ABC alone takes over an
-  hour on the Large rim_rd, so a Large rim_top run needs a machine with
-  several free cores for some hours.
+  360 MHz and no path between its units has been timed. None was run again
+  with the landed RTL. ``make synth-stat`` sizes each unit before mapping.
+  Only rim_order holds logic that grows with trackers times streams, the
+  selection of each stream's head entries from the tracker codes. rim_trk
+  grows with the tracker count alone, at about 5,550 weighted bits per
+  tracker, and rim_req with the tracker count times its logarithm. A
+  restructured rim_order that picks the heads from per-tracker window flags
+  is 17% smaller in the Large build before mapping and passes the order unit
+  tests and the Small list, but it has not landed, because the bounded proof
+  ``order_trackers4`` then no longer finishes within its 600 s limit.
 * The Small rim_top is synthesized hierarchically, so no logic is optimized
-  across the kept unit boundaries. Its setup slack before placement is
-  145 ps, on a path of 52 cells from a rim_order tracker register into a
+  across the kept module boundaries. Its setup slack before placement is
+  105.2 ps, on a path of 58 cells from a rim_order tracker register into a
   rim_trk response register, and the whole bridge has not been laid out, so
-  the wire delay of the paths between units is not known. The Small rim_link,
-  rim_ras, rim_req and rim_lbuf rows predate the latest changes to those
-  units.
+  the wire delay of the paths between units is not known. The kept modules
+  inside a unit cost up to 1,564 ps of slack against the flat unit run
+  (rim_atom), as :doc:`implementation` gives.
 * Hold before placement is thin wherever a register drives a fakeregfile
   macro pin with no logic between them, because the macro models give every
   input a fixed 50 ps hold time at both corners. A flat Small rim_top missed
@@ -150,29 +153,29 @@ Missed or unmeasured targets
   operand macro pin 3.7 ps short at the fast corner after global routing.
   Layout now repairs hold to a 20 ps margin, which no routed run has used
   yet.
-* ``make pnr`` closes rim_ras only. The detailed routing of rim_link on
-  723f856 was killed by the out-of-memory killer in its second pass, when
-  the machine ran out of memory. It resumes at detailed routing with
-  ``make pnr PNR_UNITS=link``. After global routing it meets setup by
-  827.3 ps and hold by 25.1 ps.
-* rim_atom, the first unit with register-file macros to be placed, has no
-  routed figures yet. After global routing it had a hold slack of -3.7 ps,
-  from the repair to zero slack described above. Its detailed routing was
-  stopped in its fourth pass with 421 violations left, when the time for the
-  run was up, and it has not been run again with the 20 ps margin.
+* ``make pnr`` closes rim_ras only. The layout of the reduced
+  rim_lbuf_bank from 924e87f did not finish in the time given to it. Pin
+  access took 52 minutes in global routing and was run again in detailed
+  routing on a machine loaded to about 25, and the first detailed routing
+  pass was still running at the end. Its synthesized netlist passes
+  ``make test-netlist`` with the new rim_lbuf_bank testbench and
+  ``make test-netlist-reset``.
+* The detailed routing of rim_link on 723f856 was killed by the
+  out-of-memory killer in its second pass. After global routing it met setup
+  by 827.3 ps and hold by 25.1 ps. rim_atom stopped in its fourth detailed
+  routing pass with 421 violations left and a hold slack of -3.7 ps after
+  global routing, from a repair to zero slack, and neither has been run again
+  with the 20 ps hold margin.
 * rim_axi_in, rim_req and rim_snp (23,000 to 33,000 cells) and the reduced
   rim_order (31,417 cells) have been synthesized but not placed and routed.
+  No unit of the Large build has been laid out.
 * rim_lbuf is too large to lay out whole in any build. In the reduced build
   it has 69,379 cells after synthesis, because its fill, write-back, snoop
   and W piece queues hold whole lines and keep their depths in every build.
-  Its bank, rim_lbuf_bank, holds the register-file macros and has 40,667
-  cells in the reduced build, above the 35,000 cells that one layout run
-  takes within its memory and time. Neither has been laid out yet. The
-  rim_lbuf testbench flips stored bits through the RAM wrapper's hierarchy,
-  which a flat netlist does not keep, so ``make test-netlist`` cannot build
-  it around a rim_lbuf netlist, and rim_lbuf_bank has no testbench of its
-  own. Only ``make test-netlist-reset`` runs on the line buffer netlists. No
-  unit of the Large build has been laid out.
+  It is therefore laid out by its bank, and the rest of it is timed after
+  synthesis only. The rim_lbuf testbench flips stored bits through the RAM
+  wrapper's hierarchy, which a flat netlist does not keep, so only
+  ``make test-netlist-reset`` runs on a whole rim_lbuf netlist.
 * rim_rd and rim_trk are too large to lay out in the reduced build too
   (53,022 and 49,701 cells). rim_rd is held up by line-wide queues and
   registers that keep their size in every build. rim_trk is mostly
@@ -187,30 +190,37 @@ Missed or unmeasured targets
 * ``make test-netlist`` and ``make test-netlist-reset`` fail for every unit
   without a routed netlist, which is every unit but rim_ras.
 * The top-level netlist tests have run only on the synthesized Small
-  rim_top. ``make test-netlist-top`` runs the four tests of its list, and
-  the other Small tests have run once on the same build, with the four
-  failures given above. They leave out the bound checkers, the cover modules and the line
+  rim_top. They leave out the bound checkers, the cover modules and the line
   buffer bit flips, so the ECC tests and test_random_stress cannot run on a
   netlist. Verilator simulates each standard cell from its Liberty function,
   checked against the stock cell models in Icarus before each build, because
   it does not finish the netlist with the cell models themselves. No
   top-level netlist test has run on the Large build or on a routed netlist,
   since neither exists.
-* CI time: see the README. The 30-minute aim and the two-core figure are
+* CI time: see :doc:`running`. The 30-minute aim and the two-core figure are
   given there as measured.
 
 Design gaps
 -----------
 
-* rim_lbuf queues four uncorrectable events per bank and counts 15 waiting
-  corrected events, and sends one event per cycle. When both banks find
-  uncorrectable errors in most cycles for several cycles in a row, as a
-  failed macro could cause, uncorrectable events are lost with a bound
-  checker error, and corrected events beyond the count are lost silently.
+* In the Large build an uncorrectable row read that finds its bank's queue
+  of four log events full sends no log event. It is still counted in
+  ``RegEccUncorrected`` and sets ``RegErrorOverflow``, as the line buffer
+  chapter specifies, so its tracker index is not recorded.
 * A response dropped for bad parity, or a CompDBIDResp dropped for its
   response error, holds the link drain until the write-back or Evict wait
   times out. With ``RegTimeoutBase`` and ``drain_timeout`` both at zero such
   a drain does not end, as the errors chapter states.
+
+Specification gaps
+------------------
+
+* A link drain fails every write that has not committed, as the errors
+  chapter gives under link drain and reset, but the commit point is inside
+  the bridge. The table of meetings in :doc:`interface` has no row that
+  gives the AXI answer of a write whose grant has arrived when the drain
+  begins, so test_random_stress accepts OKAY or SLVERR for every piece open
+  during a drain.
 
 Formal proofs
 -------------
