@@ -14,6 +14,7 @@ producer-consumer order of each stream, and contains errors per stream.
    interface
    models
    verification
+   running
    implementation
    design_review
    known_issues

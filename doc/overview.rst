@@ -111,8 +111,8 @@ takes its sizes from that package.
 
 The Large and Small builds are the products. The reduced build is the Small
 build with half its trackers, streams and burst records, and it exists so
-that the larger units can be placed and routed whole on ASAP7 (see the README
-for the layout runs). It has no performance target of its own.
+that the larger units can be placed and routed whole on ASAP7 (see
+:doc:`implementation`). It has no performance target of its own.
 
 .. list-table::
    :header-rows: 1

@@ -1,0 +1,87 @@
+Running the checks
+==================
+
+You need Verilator 5.052, slang, Verible, Yosys with ``read_slang``, and
+SymbiYosys with Yices for the proofs. Synthesis and layout need the OpenROAD
+flow scripts, with ``FLOW_HOME`` set to their ``flow`` folder.
+
+Make targets
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Target
+     - What it runs
+   * - ``make lint``
+     - Verilator ``-Wall`` and slang on the three builds
+   * - ``make -j4 test``
+     - unit and top-level tests of the Large and Small builds, built with
+       coverage
+   * - ``make test-reduced``
+     - top-level, RAM wrapper and line buffer tests of the reduced build,
+       outside CI
+   * - ``make coverage``
+     - line, branch and cover-point report of the last ``make test``
+   * - ``make elab``
+     - Yosys elaboration checks on the three builds
+   * - ``make formal``
+     - the SymbiYosys proofs
+   * - ``make mutants``
+     - the mutant table against the unit tests
+   * - ``make ci``
+     - everything that CI runs
+   * - ``make model``
+     - the rumur protocol models (needs the rumur package), outside CI
+   * - ``make regress``
+     - test_random_stress on many seeds per build, outside CI
+   * - ``make synth``
+     - synthesis and two-corner timing on ASAP7
+   * - ``make synth-arrays``
+     - inferred arrays over the flow's limit, with Yosys
+   * - ``make synth-stat``
+     - word-level size of each module of a unit before mapping
+   * - ``make synth-top-blackbox``
+     - the glue of ``rim_top``, with the units as black boxes
+   * - ``make sta-bottom-up``
+     - ``rim_top`` timed from the glue and the unit netlists
+   * - ``make pnr``
+     - unit layout on ASAP7
+   * - ``make test-netlist-top``, ``make test-netlist-top-reset``
+     - top-level tests and the reset test on the synthesized Small
+       ``rim_top``
+
+:doc:`verification` describes the test targets and :doc:`implementation`
+the synthesis and layout targets.
+
+Continuous integration
+----------------------
+
+CI runs ``.ci/run``, which installs what is missing and calls ``make ci`` with
+half as many make jobs as the machine has cores (``CI_JOBS`` overrides it).
+That target runs ``make lint``, ``make test``, ``make elab``, ``make formal``
+and ``make mutants`` side by side, and ``make coverage`` once the tests are
+done. The tests are built once, with coverage, and ``make coverage`` reads the
+data files that they leave.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Run
+     - Time
+     - Conditions
+   * - ``.ci/run`` from a clean clone of c156126
+     - 1,246 s
+     - eight cores, nothing else running, four make jobs. The Large
+       top-level list of 94 tests took 929 s after a build of 586 s.
+   * - ``.ci/run`` from a clean clone of 6cec47a, limited to two cores with
+       ``taskset -c 0,1``
+     - 4,172 s
+     - one make job, the other six cores busy with synthesis, layout and
+       simulation. The 30 mutants took about 21 minutes, the Large top-level
+       testbench build 795 s and the Small one 222 s.
+
+Both runs had an empty ``HOME``. The aim for CI is 30 minutes, and its limit
+is 120 minutes on two cores.
