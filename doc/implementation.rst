@@ -33,6 +33,10 @@ Running the flow
    * - ``make synth-arrays``
      - Yosys alone on each selected unit, listing every inferred array, to
        find an array over the flow's limit before a long run
+   * - ``make synth-stat``
+     - Yosys alone on each selected unit, without mapping, listing the
+       word-level size of each module and its heaviest source lines (see
+       `Sizes before mapping`_)
    * - ``make synth-top-blackbox``
      - the glue of ``rim_top`` of ``BOTTOM_UP_BUILD`` (default ``small``),
        with the ten units as black boxes
@@ -426,6 +430,53 @@ rows have not been measured again.
 
 The Large rim_order, rim_trk and rim_req and the Large ``rim_top`` have no
 row, because their runs did not finish (see `Run times and memory`_).
+
+Sizes before mapping
+~~~~~~~~~~~~~~~~~~~~
+
+``make synth-stat`` reads a unit with ``read_slang``, keeps its hierarchy,
+runs ``proc``, ``opt -fast`` and ``memory -nomap`` and stops before any
+mapping. ``syn/stat.py`` then weighs each word-level cell by the bits it
+handles (a multiplexer by its data bits times its inputs, a constant shift at
+nothing) and lists the heaviest source lines of each module. You can use it
+to see which logic grows with which build size in minutes instead of hours.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Unit
+     - Reduced (weighted bits)
+     - Small (weighted bits)
+     - Large (weighted bits)
+   * - rim_order
+     - not measured
+     - 85,129
+     - 512,031
+   * - rim_trk
+     - 177,003
+     - 355,345
+     - 1,437,035
+   * - rim_req
+     - 24,616
+     - 50,160
+     - 223,936
+
+rim_trk grows with the tracker count alone, at about 5,550 weighted bits per
+tracker, and ``rim_trk_array`` holds 92% of the Large figure. rim_req grows
+with the tracker count times its logarithm, mostly in the doubling scan that
+finds the two lowest set bits of a tracker vector. Only rim_order grows with
+trackers times streams, where each stream selects the entry codes of its head
+and the entry behind it from every tracker. The Large rim_trk report took
+15 min 46 s, and the figures read the RTL of 924e87f.
+
+A rim_order that keeps a head flag and a second flag per tracker, and picks
+the stream heads among the trackers, brings the Large rim_order to 437,557
+weighted bits (17% less) and the Small one to 90,637 (6% more). It passes the
+order unit tests, the Small top-level list and the Large throughput, latency
+and fence tests, but it is not part of the RTL, because the bounded proof
+``order_trackers4`` on it did not reach its depth of 9 within the 600 s limit
+of ``make formal`` (see :doc:`known_issues`).
 
 Reduced build
 ~~~~~~~~~~~~~
