@@ -1189,30 +1189,46 @@ the Large build only, because it needs both banks.
      - Large
      - Small
    * - line reads of stream 1, parked in their rows with ``RREADY`` low
-     - 160
+       (plusarg ``ECC_STUCK_READS``)
+     - 146
      - 24
    * - relaxed full-line writes of stream 0, with every grant held at its
-       home
-     - 192
+       home (plusarg ``ECC_STUCK_WRITES``)
+     - 110
      - 40
+   * - cycles from the first released grant to ``RREADY`` high (plusarg
+       ``ECC_STUCK_READY_DELAY``)
+     - 10
+     - not used
    * - further line reads, queued with ``RREADY`` high
      - none
      - 48
 
-The writes take every tracker that the parked reads leave, and the rest wait
-for trackers to free. The test then lets one held grant go per cycle, from
-the two banks in turn, so the WriteBack data reads also take the banks in
-turn. The home answers every ReadOnce after 20 cycles. In the Large build
-``RREADY`` goes high with the first released grant, so R passes the first
-parked reads before the write-backs begin. In the Small build it goes high
-with the first WriteBack data read, and the further reads are queued then,
-so they refill the R stream as its trackers free. There, WriteBack data and
-R data each read a row once per line, every second cycle. The window
-opens at the first cycle in which every bank is read, R data is among the
-reads, a WriteBack data read was seen within a line's beats, and R has
-passed the last place where two parked reads in a row sit in one bank. Such a place costs R a cycle, because the WriteBack data read
-of that bank comes first. The test reports the number of such places and the
-number of released grants that had to come from the same bank twice.
+The parked reads and the writes take every tracker between them, so every
+write holds its tracker before the first grant is let go. Writes that wait
+for trackers take them while the window is open, and write-backs then come
+late. In a run of seed 114 with 160 parked reads and 192 writes, released
+grants reached their WriteBack data reads after 44 to 47 cycles, the
+write-back stream missed a cycle while 57 grants were still held, and both
+banks were read in 98 of the 100 window cycles. With the sizes of the table,
+every write-back of that seed follows its grant by 44 cycles. The test lets
+one held grant go per cycle, from the two banks in turn, so the WriteBack
+data reads also take the banks in turn. The home answers every ReadOnce
+after 20 cycles. In the Large build ``RREADY`` goes high shortly after the
+first released grant, so R passes the first parked reads before the
+write-backs begin, and R still has parked reads left at the end of the
+window. In the Small build it goes high with the first WriteBack data read,
+and the further reads are queued then, so they refill the R stream as its
+trackers free. There, WriteBack data and R data each read a row once per
+line, every second cycle. The window opens at the first cycle in which every
+bank is read, R data is among the reads, a WriteBack data read was seen
+within a line's beats, and R has passed the last place where two parked
+reads in a row sit in one bank. Such a place costs R a cycle, because the
+WriteBack data read of that bank comes first. The test reports the number of
+such places, the number of released grants that had to come from the same
+bank twice, the range of cycles from a released grant to its WriteBack data
+read, and the state of the R stream and the held grants in the first window
+cycles in which a bank is not read.
 
 While the window is open, ``rim_tb_top`` looks at the read and write ports of
 each bank's RAM before every edge. It flips the chosen bits of one data word

@@ -5,11 +5,11 @@
 // full-line writes of stream 0 then take the other trackers, and their homes
 // keep every grant back. The test lets one grant go per cycle, from the two
 // banks in turn, so the WriteBack data reads leave the banks in turn. RREADY
-// goes high with the first released grant in the Large build, so that R
-// passes the first parked reads before the write-backs begin, and with the
-// first WriteBack data read in the Small build, where more reads are queued
-// to refill the R stream as its trackers free. WriteBack data reads and R
-// data reads then run together. The window opens at the first cycle in
+// goes high a few cycles after the first released grant in the Large build,
+// so that R passes the first parked reads before the write-backs begin, and
+// with the first WriteBack data read in the Small build, where more reads are
+// queued to refill the R stream as its trackers free. WriteBack data reads
+// and R data reads then run together. The window opens at the first cycle in
 // which every bank is read, R data is among the reads and R has passed the
 // last place where two parked reads in a row sit in one bank. For the
 // window's cycles the testbench hook flips the same code bits of one data
@@ -20,11 +20,8 @@ class rim_tb_ecc_stuck_test extends rim_tb_error_test;
   localparam int unsigned ReadId = 3;
   localparam int unsigned WriteStream = 0;
   localparam int unsigned WriteId = 1;
-  localparam int unsigned ReadLines = IsLarge ? 160 : 24;
   localparam int unsigned RefillLines = IsLarge ? 0 : 48;
   localparam bit ReadyAtRelease = IsLarge;
-  localparam int unsigned WriteLines = IsLarge ? 192 : 40;
-  localparam int unsigned FirstWrites = NumTrackers - ReadLines;
   localparam int unsigned ReadLatency = 20;
   localparam int unsigned RowWriteDelay = 20;
   localparam int unsigned AllocationLimit = 400;
@@ -34,6 +31,12 @@ class rim_tb_ecc_stuck_test extends rim_tb_error_test;
 
   bit uncorrectable;
   int unsigned window_cycles;
+  int unsigned read_lines;
+  int unsigned write_lines;
+  int unsigned first_writes;
+  int unsigned ready_delay;
+  bit r_started;
+  cycle_t release_start;
   rim_tb_axi_txn reads[$];
   rim_tb_axi_txn refills[$];
   rim_tb_axi_txn writes[$];
@@ -49,6 +52,10 @@ class rim_tb_ecc_stuck_test extends rim_tb_error_test;
 
   // Grants held at the homes, per bank of the write's row
   rim_tb_piece held[NumBanks][$];
+  cycle_t released_at[int unsigned];
+  int unsigned write_lag_min;
+  int unsigned write_lag_max;
+  int unsigned idle_logged;
   bit releasing;
   int unsigned next_bank;
   int unsigned released;
@@ -67,6 +74,16 @@ class rim_tb_ecc_stuck_test extends rim_tb_error_test;
     this.window_cycles = window_cycles;
     last_break = -1;
     r_position = -1;
+    write_lag_min = '1;
+  endfunction
+
+  // Read one knob from its plusarg
+  function int unsigned knob(string name, int unsigned value);
+    int unsigned given;
+    if ($value$plusargs({name, "=%d"}, given)) begin
+      return given;
+    end
+    return value;
   endfunction
 
   virtual function void configure();
@@ -80,6 +97,15 @@ class rim_tb_ecc_stuck_test extends rim_tb_error_test;
     cfg.max_outstanding_writes = 256;
     cfg.read_latency = ReadLatency;
     ras.check_ecc_counts = 1'b1;
+
+    // Size the traffic
+    // The parked reads and the writes fill every tracker between them, so no
+    // write waits for a tracker. Writes that took trackers in the window made
+    // some write-backs late, and the write-back stream then missed a cycle.
+    read_lines = knob("ECC_STUCK_READS", IsLarge ? 146 : 24);
+    write_lines = knob("ECC_STUCK_WRITES", IsLarge ? 110 : 40);
+    ready_delay = knob("ECC_STUCK_READY_DELAY", IsLarge ? 10 : 0);
+    first_writes = (read_lines + write_lines > NumTrackers) ? NumTrackers - read_lines : write_lines;
   endfunction
 
   // Bursts of whole lines, at most one page each
@@ -128,11 +154,11 @@ class rim_tb_ecc_stuck_test extends rim_tb_error_test;
       env.finish();
       return;
     end
-    make_bursts(1'b0, 0, ReadLines, reads);
+    make_bursts(1'b0, 0, read_lines, reads);
     foreach (reads[i]) begin
       env.axi.push_read(reads[i]);
     end
-    next_phase($sformatf("%0d line reads of stream %0d with RREADY low", ReadLines, ReadStream));
+    next_phase($sformatf("%0d line reads of stream %0d with RREADY low", read_lines, ReadStream));
   endfunction
 
   // Map each tracker to the piece that holds it
@@ -274,6 +300,10 @@ class rim_tb_ecc_stuck_test extends rim_tb_error_test;
       if (piece.is_write()) begin
         write_read = 1'b1;
         last_write_read = env.now;
+        if (released_at.exists(piece.uid)) begin
+          note_lag(env.now - released_at[piece.uid]);
+          released_at.delete(piece.uid);
+        end
       end else begin
         read_read = 1'b1;
         if (read_index.exists(piece.uid) && read_index[piece.uid] > r_position) begin
@@ -281,6 +311,37 @@ class rim_tb_ecc_stuck_test extends rim_tb_error_test;
         end
       end
     end
+  endfunction
+
+  // Keep the range of cycles from a released grant to its WriteBack data read
+  function void note_lag(int unsigned lag);
+    if (lag < write_lag_min) begin
+      write_lag_min = lag;
+    end
+    if (lag > write_lag_max) begin
+      write_lag_max = lag;
+    end
+  endfunction
+
+  // Report a window cycle in which a bank is not read
+  function void report_idle(bit write_read, bit read_read);
+    if (idle_logged >= 8) begin
+      return;
+    end
+    idle_logged++;
+    rim_tb_log::info($sformatf(
+                     {
+                       "ECC window: banks read %b at the next edge (write-back %0b, R %0b), ",
+                       "R at read %0d, %0d and %0d grants held, %0d writes bound"
+                     },
+                     rim_tb_lbuf_inject::bank_reading,
+                     write_read,
+                     read_read,
+                     r_position,
+                     held[0].size(),
+                     held[NumBanks-1].size(),
+                     writes_bound
+                     ));
   endfunction
 
   // Find the last two parked reads in a row whose rows sit in one bank
@@ -323,6 +384,7 @@ class rim_tb_ecc_stuck_test extends rim_tb_error_test;
     end
     piece = held[bank].pop_front();
     env.home.release_grant(piece.line_addr);
+    released_at[piece.uid] = env.now;
     released++;
     next_bank = (bank + 1) % NumBanks;
   endfunction
@@ -340,7 +402,8 @@ class rim_tb_ecc_stuck_test extends rim_tb_error_test;
   // Raise RREADY and queue the reads that refill the R stream
   function void start_r();
     cfg.pct_rready = 100;
-    make_bursts(1'b0, (ReadLines + PagePieces - 1) / PagePieces, RefillLines, refills);
+    r_started = 1'b1;
+    make_bursts(1'b0, (read_lines + PagePieces - 1) / PagePieces, RefillLines, refills);
     foreach (refills[i]) begin
       env.axi.push_read(refills[i]);
     end
@@ -358,24 +421,31 @@ class rim_tb_ecc_stuck_test extends rim_tb_error_test;
     end else if (phase > 5) begin
       release_all();
     end
+    if (ReadyAtRelease && releasing && !r_started && env.now >= release_start + ready_delay) begin
+      start_r();
+    end
+    if (phase == 5 && rim_tb_lbuf_inject::bank_reading != '1) begin
+      report_idle(write_read, read_read);
+    end
     case (phase)
       1:
       if (unbound.size() == 0 && reads_delivered()) begin
         find_breaks();
-        make_bursts(1'b1, 0, WriteLines, writes);
+        make_bursts(1'b1, 0, write_lines, writes);
         foreach (writes[i]) begin
           push(writes[i]);
         end
         next_phase($sformatf(
                    "every read line in its row, %0d relaxed writes of stream %0d with grants held",
-                   WriteLines,
+                   write_lines,
                    WriteStream
                    ));
       end
       2:
-      if (writes_bound >= FirstWrites || env.now > phase_cycle + AllocationLimit) begin
+      if (writes_bound >= first_writes || env.now > phase_cycle + AllocationLimit) begin
         releasing = 1'b1;
-        if (ReadyAtRelease) begin
+        release_start = env.now;
+        if (ReadyAtRelease && ready_delay == 0) begin
           start_r();
         end
         next_phase($sformatf("%0d writes requested, letting one grant go per cycle", writes_bound));
@@ -475,6 +545,11 @@ class rim_tb_ecc_stuck_test extends rim_tb_error_test;
                      "ECC window: %0d grants let go one per cycle, %0d from the bank of the one before",
                      released,
                      bank_repeats
+                     ));
+    rim_tb_log::info($sformatf(
+                     "ECC window: %0d to %0d cycles from a released grant to its WriteBack data read",
+                     write_lag_min,
+                     write_lag_max
                      ));
     rim_tb_log::info($sformatf(
                      {
