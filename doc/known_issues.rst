@@ -13,15 +13,9 @@ and described here, and ``make test`` then reports it as a known failure
 without failing. A listed test that passes is reported with a note and does
 not fail either.
 
-One test of the Large list fails.
+No test of the Small or Large lists is known to fail. Two Large seeds can run
+out of time on a loaded machine.
 
-* test_ecc_stuck_corrected (Large, seed 114) fails its own traffic check.
-  The test needs a row read in both banks in each of its 100 window cycles,
-  and its stimulus reads both banks in 98 of them, because one gap in the
-  write-back stream late in the window leaves a bank idle in two cycles. The
-  counters, the first-error log and the status bits read over APB all match
-  the register model (198 corrected row reads counted for 198 made). The
-  stimulus is at fault, not the design, and it has not yet been changed.
 * Large test_random_stress seeds 91 and 92 can reach the 600 s wall-clock
   limit of ``dv/run_top.sh`` on a machine loaded to about 25. Run without the
   limit, both pass (22,611 and 22,855 cycles). On a machine without other
