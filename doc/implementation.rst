@@ -315,43 +315,39 @@ SYNTH_BUILDS=small SYNTH_UNITS=<unit>``.
      - 37.4
      - 37.4, 0 buffers
    * - rim_order
-     - 9dab6fc
+     - 924e87f
      - 75,766
      - 9,198
-     - 310
+     - 310.0
      - 36.9
      - 36.9, 0 buffers
    * - rim_rd
-     - a858369
+     - 924e87f
      - 86,345
-     - 11,890
-     - 1,164
+     - 11,891
+     - 1,164.4
      - 4.5
      - 4.5, 0 buffers
 
-The ``rim_top`` row reads the landed RTL. Its worst setup path runs over 58
-cells from a rim_order tracker register (``u_order.u_trackers/read_q``) into
-a rim_trk response register (``u_trk/u_rsp/trk_req_retry``). Its worst
-hold path runs from a rim_trk select register (``u_trk/u_select/err_a_idx``)
+Every row reads 924e87f. Later commits changed rim_lbuf and rim_ras, which
+now count ECC errors per row read, and a line of rim_lbuf that loads the
+register taking the banks' uncorrectable errors in turn. The other units
+are unchanged since. The worst setup path of ``rim_top`` runs over 58 cells
+from a rim_order tracker register (``u_order.u_trackers/read_q``) into a
+rim_trk response register (``u_trk/u_rsp/trk_req_retry``). Its worst hold
+path runs from a rim_trk select register (``u_trk/u_select/err_a_idx``)
 straight into the read address of a rim_trk information macro, and its
 worst path from register to register is the setup path above. The hold
 repair found nothing to fix.
 
-The eight unit rows of 924e87f also read the landed RTL. The worst setup
-path of rim_trk runs from a snoop input (``snp_trk_snoop``) to an output
-(``trk_atom_start``) against the port delays, and its worst hold path is the
-one of ``rim_top`` into the information macro. The worst setup path of
-rim_lbuf runs from an atomic write input (``atom_lbuf_write``) into a bank's
-read index register. The rim_snp, rim_axi_in and rim_atom rows of 924e87f
-give the same cells and slacks as their rows of 4a26940, whose RTL of those
-units is the same.
-
-The other rows are older. 9dab6fc carries the RTL of 6cec47a with a rim_lbuf
-fix, and a858369 changes no RTL. The rim_order and rim_rd rows hold for
-the landed RTL of those units, which differs from theirs only by
-declarations added to the common package, the removed rim_list and the RAM
-wrapper's 32-row mapping, which the Small build does not use. rim_order and
-rim_rd have not yet been measured on 924e87f.
+The worst setup path of rim_trk runs from a snoop input (``snp_trk_snoop``)
+to an output (``trk_atom_start``) against the port delays, and its worst
+hold path is the one of ``rim_top`` into the information macro. The worst
+setup path of rim_lbuf runs from an atomic write input (``atom_lbuf_write``)
+into a bank's read index register, and that of rim_rd from a tracker read
+data input (``trk_rd_data``) into the R user register. The rim_order, rim_rd,
+rim_snp, rim_axi_in and rim_atom rows give the same cells and slacks as
+their rows of older commits, whose RTL of those units is the same.
 
 Large build
 ~~~~~~~~~~~
