@@ -556,11 +556,89 @@ against the real ports. Its worst setup path, 105.2 ps at WC, leaves rim_order
 for rim_trk, and its worst hold path, 2.6 ps at BC, lies inside rim_trk (see
 `Small build`_).
 
-``make sta-bottom-up`` has not yet been run on the Small build. It needs the
-netlists of all ten unit runs of one RTL, and the rim_order and rim_rd runs
-of 924e87f had not finished. The glue netlist of 924e87f
-(``make synth-top-blackbox``) holds 5 cells: the two flip-flops of the reset
-synchronizer, two inverters and a tie cell.
+``make sta-bottom-up`` times the Small ``rim_top`` from the ten unit netlists
+of 924e87f and the glue netlist of the same commit, which holds 5 cells (the
+two flip-flops of the reset synchronizer, two inverters and a tie cell). It
+passes. The whole design has a setup slack of 274.3 ps at WC and a hold slack
+of 2.6 ps at BC, and the worst path between units is also its worst setup
+path.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 13 33 13 27
+
+   * - Unit the path leaves
+     - Worst setup slack at WC (ps)
+     - Start and end registers
+     - Worst hold slack at BC (ps)
+     - Start and end
+   * - rim_order
+     - 274.3
+     - ``u_order/u_trackers.resolved_q[47]`` to
+       ``u_trk/u_array.entry_out[842]``
+     - 58.8
+     - ``u_order/u_trackers.order_trk_unlisted_pulse[62]`` to
+       ``u_trk/u_array.entry_out[144]``
+   * - rim_link
+     - 389.3
+     - ``u_link/link_reset`` to ``u_trk/u_array.entry_out[842]``
+     - 43.4
+     - ``u_link/link_req_grant[4]`` to ``u_trk/u_rsp.trk_req_retry[4]``
+   * - rim_axi_in
+     - 688.7
+     - ``u_axi_in/u_rsplit.piece_valid_q`` to
+       ``u_trk/u_array.entry_out[2582]``
+     - 12.7
+     - ``u_axi_in/u_wsplit.axi_atom_operand[0]`` to a rim_atom operand macro
+   * - rim_trk
+     - 748.2
+     - ``u_trk/u_select.trk_lbuf_wb[31]`` to ``u_atom/read_idx_q[4]``
+     - 44.7
+     - ``u_trk/u_select.trk_order_done[0]`` to
+       ``u_order/record_event[16]``
+   * - rim_lbuf
+     - 790.1
+     - ``u_lbuf/wb_hold_valid_q`` to ``u_atom/read_idx_q[4]``
+     - 50.1
+     - ``u_lbuf/lbuf_atom_data[512]`` to
+       ``u_atom/u_alu.select_line_q[512]``
+   * - rim_rd
+     - 889.5
+     - ``u_rd/u_beats.rd_lbuf_read[2]`` to ``u_atom/read_idx_q[4]``
+     - 60.0
+     - ``u_rd/u_records.rd_axi_burst_id[0]`` to
+       ``u_axi_in/u_rsplit.side_split_q[3][19]``
+   * - rim_req
+     - 902.0
+     - ``u_req/req_snp_addr_idx[2]`` to ``u_trk/u_array.entry_out[2582]``
+     - 90.4
+     - ``u_req/pick_q[31]`` to ``u_link/rim_mesh_req_flit[59]``
+   * - rim_atom
+     - 936.7
+     - ``u_atom/head_q[0]`` to ``u_trk/u_array.entry_out[2582]``
+     - 60.4
+     - ``u_atom/result_q[1][527]`` to a rim_lbuf bank macro
+   * - rim_snp
+     - 1,153.8
+     - ``u_snp/snoop_valid_s1_q`` to ``u_atom/read_idx_q[4]``
+     - 37.1
+     - ``u_snp/snoop_idx_s1_q[1]`` to ``u_trk/trk_snp_decision[3]``
+   * - rim_ras
+     - 1,517.2
+     - ``u_ras/hold_down_q`` to ``u_order/u_bursts.chain_head_q[10]``
+     - 53.7
+     - ``u_ras/ras_order_fence_set[11]`` to ``u_order/order_ras_fenced[11]``
+
+The worst hold slack of the whole design, 2.6 ps, lies inside rim_trk, from
+a select register straight into an information macro, as in the unit run.
+The worst setup path inside a unit is rim_trk's, at 295.9 ps, between two
+registers of its tracker array. The run took about 12 minutes on the shared
+machine.
+
+The bottom-up worst setup slack is 169 ps larger than the 105.2 ps of the
+hierarchical run. Both end in rim_trk on a path from rim_order, and the
+difference is what the kept modules inside rim_trk cost, as the comparison
+below shows for other paths.
 
 Both ways of timing ``rim_top`` cross the same unit boundaries on the paths
 between units, and neither optimizes logic across them. They differ inside
@@ -652,11 +730,6 @@ rim_axi_in differs by 482 ps. rim_lbuf, rim_snp and rim_ras agree within
 still differs by 297 ps, so not every difference comes from the inner
 boundaries. The cause of that one was not looked into. The worst hold paths
 agree within 1 ps wherever both runs report a path inside the unit.
-
-The worst path of the hierarchical ``rim_top`` ends at the rim_trk retry
-response register, so its setup slack of 105.2 ps from rim_order into rim_trk
-can be expected to come out larger in the bottom-up timing, by up to what
-the rim_trk boundaries cost on that path.
 
 ``make sta-bottom-up`` was checked on the netlist of the hierarchical run
 itself, with its kept unit modules written out as eight unit netlists

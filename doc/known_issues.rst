@@ -115,10 +115,9 @@ Missed or unmeasured targets
   9dab6fc and a858369. Later commits changed rim_lbuf and rim_ras (the ECC
   counts) and the common package, so those rows read older RTL than the
   landed one. :doc:`implementation` gives every row with its commit.
-* ``make sta-bottom-up`` has not yet timed either build, because the Small
-  rim_order and rim_rd netlists of 924e87f were not ready. It was checked on
-  unit netlists cut from the hierarchical rim_top, where it gives the same
-  slack as the whole netlist.
+* ``make sta-bottom-up`` has timed the Small build of 924e87f (274.3 ps of
+  setup slack between units, 2.6 ps of hold slack inside rim_trk), but not
+  the Large build, whose unit netlists are not all there.
 * The Large rim_order, rim_trk and rim_req and the Large rim_top have not
   been synthesized to the end, so the Large build is not shown to close at
   360 MHz and no path between its units has been timed. None was run again

@@ -108,11 +108,14 @@ and hold at the fast corner:
 
 | build | `rim_top` RTL commit | `rim_top` cells | area (µm²) | worst setup slack (ps) | worst hold slack (ps) | worst unit, setup slack (ps) |
 |---|---|---|---|---|---|---|
-| Small | 924e87f | 472,908 | 64,780 | 105.2 | 2.6 | rim_order, 310 (9dab6fc) |
+| Small | 924e87f | 472,908 | 64,780 | 105.2 | 2.6 | rim_order, 310.0 (924e87f) |
 | Large | | not synthesized | | | | rim_atom, 778 (d98b7d8) |
 
 The Small `rim_top` comes from a hierarchical run
-(`make synth SYNTH_UNITS=top SYNTH_HIERARCHICAL=1`). The worst unit is the
+(`make synth SYNTH_UNITS=top SYNTH_HIERARCHICAL=1`). Timed from the flat
+netlists of its ten unit runs instead (`make sta-bottom-up`), it has 274.3 ps
+of setup slack, on a path from rim_order into rim_trk, and 2.6 ps of hold
+slack. The worst unit is the
 unit run with the smallest setup slack, with the commit of its RTL.
 `doc/implementation.rst` gives every synthesis and layout run.
 
