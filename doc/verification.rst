@@ -1714,6 +1714,11 @@ These testbench faults were found by the runs and fixed.
   came after the Large seeds had started, and Large seed 1 was not run again
   with it.
 
+The Small sweep was then run again on dd4985f, which holds the landed RTL and
+the testbench with all three fixes, with the same settings. All 200 seeds
+passed. The Large sweep has not been run on that state, so Large seeds 108 to
+200 have never run with the fence predictions.
+
 Mutants
 -------
 
