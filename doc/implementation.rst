@@ -944,12 +944,14 @@ estimated parasitics and the propagated clock.
        left, when the time for the run was up
    * - rim_lbuf_bank
      - reduced
-     -
+     - 924e87f
      - 40,667
      - 15
-     -
-     -
-     - not started
+     - 494.2
+     - 34.8
+     - stopped in the first optimization pass of detailed routing, with
+       9,949 violations after the initial pass, when the time for the run was
+       up. It had run 3 h 30 min, with a peak of 13.3 GB in detailed routing
    * - rim_order
      - reduced
      -
@@ -1039,6 +1041,16 @@ on the synthesized netlist alone.
      - before 723f856
      - 1 of 1 passes
      - passes
+   * - rim_lbuf_bank, reduced build
+     - synthesized
+     - 924e87f
+     - 1 of 1 passes
+     - passes
+
+The rim_lbuf_bank netlist runs the bank's own testbench, which writes and
+reads every row through every port against a SECDED encoder and decoder of
+its own, through taps in the macro models, so the same file runs on the RTL
+and on a netlist. Its routed netlist does not exist yet.
 
 The whole bridge is too large to lay out, so its netlist tests run on the
 synthesized Small ``rim_top`` of the hierarchical run (`Small build`_).
