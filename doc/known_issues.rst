@@ -150,8 +150,10 @@ Missed or unmeasured targets
 * ``make pnr`` closes rim_ras only. The layout of the reduced
   rim_lbuf_bank from 924e87f did not finish in the time given to it. Pin
   access took 52 minutes in global routing and was run again in detailed
-  routing on a machine loaded to about 25, and the first detailed routing
-  pass was still running at the end. Its synthesized netlist passes
+  routing on a machine loaded to about 25. The run was stopped after 3 h
+  30 min in the first optimization pass of detailed routing, with 9,949
+  violations left by the initial pass and a peak of 13.3 GB. After global
+  routing it met setup by 494.2 ps and hold by 34.8 ps. Its synthesized netlist passes
   ``make test-netlist`` with the new rim_lbuf_bank testbench and
   ``make test-netlist-reset``.
 * The detailed routing of rim_link on 723f856 was killed by the
