@@ -72,6 +72,11 @@ data files that they leave.
    * - Run
      - Time
      - Conditions
+   * - ``.ci/run`` from a clean clone of 89303bf
+     - 3,142 s
+     - eight cores shared with a layout run, a synthesis run, a stress sweep
+       and other simulation builds, four make jobs. The Large top-level
+       list of 96 tests took 3,003 s with its build.
    * - ``.ci/run`` from a clean clone of c156126
      - 1,246 s
      - eight cores, nothing else running, four make jobs. The Large

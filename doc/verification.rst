@@ -932,8 +932,8 @@ unless ``dv/cover/known_misses.txt`` names it with its count and reason.
 Results
 ~~~~~~~
 
-The figures below come from ``make coverage`` over the data of every target
-of ``make test`` on this branch, 192 data files from 32 targets.
+The figures below come from ``make coverage`` in the ``.ci/run`` of 89303bf,
+over 338 data files from 34 runs.
 
 .. list-table::
    :header-rows: 1
@@ -960,9 +960,9 @@ of ``make test`` on this branch, 192 data files from 32 targets.
      - 30 of 30
      - 100.0
    * - lbuf
-     - 318 of 318
+     - 305 of 305
      - 100.0
-     - 118 of 118
+     - 111 of 111
      - 100.0
    * - link
      - 308 of 310
@@ -975,9 +975,9 @@ of ``make test`` on this branch, 192 data files from 32 targets.
      - 133 of 133
      - 100.0
    * - ras
-     - 170 of 170
+     - 171 of 171
      - 100.0
-     - 88 of 88
+     - 90 of 90
      - 100.0
    * - rd
      - 378 of 378
@@ -1000,9 +1000,9 @@ of ``make test`` on this branch, 192 data files from 32 targets.
      - 203 of 205
      - 99.0
    * - total
-     - 3,537 of 3,541
+     - 3,525 of 3,529
      - 99.9
-     - 1,294 of 1,299
+     - 1,289 of 1,294
      - 99.6
 
 The four missed lines are two in rim_link, where no home sends enough
@@ -1015,9 +1015,9 @@ each of them.
 The line figure is high partly because Verilator counts whole blocks, so a
 line is hit as soon as its block runs, whatever values it sees. The branch
 figure is the better guide. The lcov data counts every instance apart and
-gives 98.8% of 11,845 branch points, and the report prints that figure too.
+gives 98.5% of 12,086 branch points, and the report prints that figure too.
 
-All 167 cover points were hit in the last full run of ``make ci``. The four
+All 168 cover points were hit in the last full run of ``make ci``. The four
 snoops that meet a tracker in ``TRK_FILL``, ``TRK_READ_DATA``,
 ``TRK_WRITE_PTL`` or ``TRK_RETRY_WAIT``, which a home that keeps the protocol
 never sends, are hit by test_stray_snoops in ``make test-trk_snp``, whose

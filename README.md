@@ -89,7 +89,7 @@ target is in the known-issues list (`doc/known_issues.rst`).
 | Large, unloaded AR to REQ flit | 4 cycles | 4 | `make test-top-large` (test_read_latency) |
 | Large, unloaded DAT flit to first R beat | 4 cycles | 4 | `make test-top-large` (test_read_latency) |
 | Large, AR to REQ flit under full write load | none | 8 | `make test-top-large` (test_read_latency_loaded) |
-| Large, NDERR to the stream's fence, polled over APB | 32 cycles | at most 5 | `make test-top-large` (test_fence_target) |
+| Large, NDERR to the stream's fence, polled over APB | 32 cycles | at most 6 | `make test-top-large` (test_fence_target) |
 | Small, NDERR to the stream's fence, polled over APB | 32 cycles | at most 6 | `make test-top-small` (test_fence_target) |
 | Large, rate 1,000 to 2,000 cycles after a fence clear | 0.9 lines per cycle | 0.998 | `make test-top-large` (test_fence_target) |
 | Small, rate 1,000 to 2,000 cycles after a fence clear, as a share of the same traffic's rate without a fence | 0.9 | 1.005 (0.391 against 0.389 lines per cycle) | `make test-top-small` (test_fence_target) |
@@ -99,9 +99,9 @@ target is in the known-issues list (`doc/known_issues.rst`).
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| lines of the design | 90% | 99.9% (3,537 of 3,541) | `make coverage` |
-| branches of the design | 90% | 99.6% (1,294 of 1,299) | `make coverage` |
-| cover points of the test plan | all | 167 of 167 | `make coverage` |
+| lines of the design | 90% | 99.9% (3,525 of 3,529) | `make coverage` |
+| branches of the design | 90% | 99.6% (1,289 of 1,294) | `make coverage` |
+| cover points of the test plan | all | 168 of 168 | `make coverage` |
 
 Synthesis on ASAP7 at 360 MHz, before placement, setup at the slow corner
 and hold at the fast corner:
