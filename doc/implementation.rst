@@ -315,14 +315,14 @@ SYNTH_BUILDS=small SYNTH_UNITS=<unit>``.
      - 37.4
      - 37.4, 0 buffers
    * - rim_lbuf
-     - dd4985f
+     - e6f2ceb
      - 67,933
      - 12,356
      - 1,037.2
      - 20.9
      - 20.9, 0 buffers
    * - rim_ras
-     - dd4985f
+     - e6f2ceb
      - 2,219
      - 287
      - 1,273.7
@@ -346,7 +346,7 @@ SYNTH_BUILDS=small SYNTH_UNITS=<unit>``.
 Every row but two reads 924e87f. Later commits changed rim_lbuf and
 rim_ras, which now count ECC errors per row read, and a line of rim_lbuf that
 loads the register taking the banks' uncorrectable errors in turn. The
-rim_lbuf and rim_ras rows of dd4985f read that RTL, which is the landed RTL
+rim_lbuf and rim_ras rows of e6f2ceb read that RTL, which is the landed RTL
 of every unit. The other units are unchanged since 924e87f. The worst setup path of ``rim_top`` runs over 58 cells
 from a rim_order tracker register (``u_order.u_trackers/read_q``) into a
 rim_trk response register (``u_trk/u_rsp/trk_req_retry``). Its worst hold

@@ -32,7 +32,7 @@ failure was a testbench fault and is fixed. The nine Small seeds pass on the
 fixed testbench. Large seed 1 failed because the stress test restored a
 flipped row before its committed write-back, and it has not been run again
 on the fixed testbench. Large seeds 108 to 200 were not run, for lack of
-time. The Small sweep was run again on dd4985f, which holds the landed RTL, and
+time. The Small sweep was run again on e6f2ceb, which holds the landed RTL, and
 all 200 seeds passed.
 
 Earlier sweeps of test_random_stress_short, on Small seeds 1 to 200 and 401

@@ -72,7 +72,7 @@ data files that they leave.
    * - Run
      - Time
      - Conditions
-   * - ``.ci/run`` from a clean clone of 89303bf
+   * - ``.ci/run`` from a clean clone of 6fc95a7
      - 3,142 s
      - eight cores shared with a layout run, a synthesis run, a stress sweep
        and other simulation builds, four make jobs. The Large top-level

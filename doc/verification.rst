@@ -932,7 +932,7 @@ unless ``dv/cover/known_misses.txt`` names it with its count and reason.
 Results
 ~~~~~~~
 
-The figures below come from ``make coverage`` in the ``.ci/run`` of 89303bf,
+The figures below come from ``make coverage`` in the ``.ci/run`` of 6fc95a7,
 over 338 data files from 34 runs.
 
 .. list-table::
@@ -1714,7 +1714,7 @@ These testbench faults were found by the runs and fixed.
   came after the Large seeds had started, and Large seed 1 was not run again
   with it.
 
-The Small sweep was then run again on dd4985f, which holds the landed RTL and
+The Small sweep was then run again on e6f2ceb, which holds the landed RTL and
 the testbench with all three fixes, with the same settings. All 200 seeds
 passed. The Large sweep has not been run on that state, so Large seeds 108 to
 200 have never run with the fence predictions.
