@@ -86,12 +86,15 @@ mutants:
 include dv/formal/formal.mk
 
 # Random stress on many seeds per build, outside CI
-# JOBS counts parallel simulations here, two unless you give it.
+# JOBS counts parallel simulations here, two unless you give it. BUILDS on
+# the command line names the builds here, Large and Small without it, because
+# the BUILDS of lint and elab also holds the reduced build.
 SEEDS ?= 10
 REGRESS_JOBS = $(if $(filter command line environment,$(origin JOBS)),$(JOBS),2)
+REGRESS_BUILDS = $(if $(filter command line,$(origin BUILDS)),$(BUILDS),large small)
 
 regress:
-	@SEEDS=$(SEEDS) JOBS=$(REGRESS_JOBS) PLUSARGS="$(PLUSARGS)" dv/regress.sh
+	@SEEDS=$(SEEDS) JOBS=$(REGRESS_JOBS) BUILDS="$(REGRESS_BUILDS)" PLUSARGS="$(PLUSARGS)" dv/regress.sh
 
 # Protocol models, outside CI
 model:

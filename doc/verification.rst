@@ -1444,6 +1444,14 @@ beat that the reference did not expect. Seeds 116 and 168 showed a
 testbench fault listed below. With the first runs, every Large seed from 1 to
 200 has run at least once.
 
+On bdb6ecd, with the testbench built without coverage, ``make regress`` ran
+Large seed 1 and Large seeds 108 to 200 at ``+STRESS_TXNS=60``, two
+simulations at a time on a machine loaded to about 25. All 94 passed, in
+435,794 cycles, and the longest took 71 s. The runs held 69 link errors, 21
+hardware resets, 15 NDERR, 128 request and write-back timeouts, 384 one-bit
+and 62 two-bit flips and 332 atomics, 93 of them raced. Small seeds 201 to 260
+ran the same way and all 60 passed, in 317,952 cycles.
+
 Seeds 106, 121, 167, 183 and 192, and Large seed 32 of the first runs, failed
 on testbench faults, which are fixed as listed below, and each of them passes
 now. Large seeds 22, 51 and 56 and Small seed 97 failed in the first runs and
