@@ -131,6 +131,7 @@ Unit testbenches
    * - ``test-ras``
      - the reset value, access type, byte strobes and side effects of every
        register, the first-error log, overflow, counters, fence clears, the
+       fence set of every lost line (test_ras_fences), the
        interrupt, the codes without a status bit, and ``ERR_PARKED`` as the
        parked count passes its threshold (test_ras_parked), the ECC count
        inputs (test_ras_ecc_counts), against a register model, from random

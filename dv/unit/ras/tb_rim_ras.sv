@@ -70,6 +70,9 @@ module tb_rim_ras;
   localparam int SourceProtocol = 1;
   localparam int SourceTracker = 2;
 
+  // A lost line fences its stream within the fence target of the performance table
+  localparam longint FenceBound = 32;
+
   logic                 clk;
   logic                 rst_n;
 
@@ -95,6 +98,7 @@ module tb_rim_ras;
   trk_count_t           parked_count;
   stream_vec_t          order_ras_fenced;
   stream_vec_t          ras_order_fence_clear;
+  stream_vec_t          ras_order_fence_set;
 
   rim_ras u_dut (
       .clk                    (clk),
@@ -121,7 +125,8 @@ module tb_rim_ras;
       .ras_trk_timeout_base   (ras_trk_timeout_base),
       .trk_ras_parked_count   (parked_count),
       .order_ras_fenced       (order_ras_fenced),
-      .ras_order_fence_clear  (ras_order_fence_clear)
+      .ras_order_fence_clear  (ras_order_fence_clear),
+      .ras_order_fence_set    (ras_order_fence_set)
   );
 
   initial begin
@@ -149,9 +154,18 @@ module tb_rim_ras;
   logic        [ 5:0] m_first_stream;
   logic        [47:0] m_first_addr;
   logic               m_overflow;
-  logic        [31:0] m_count            [3];
+  logic        [31:0] m_count            [         3];
   stream_vec_t        m_clear_pending;
   logic               m_out_of_reset;
+
+  // Fence model
+  // A lost line of rim_trk must fence its stream through rim_ras, because its
+  // order entry has long popped. A write timeout fences its stream anyway, so
+  // rim_ras may pass it on. No other event may set a fence, since an NDERR on
+  // the Comp of an Evict has no effect beyond its log entry.
+  longint             m_lost_pending     [NumStreams] [$];
+  longint             m_fence_cause      [NumStreams];
+  bit                 follow_fences;
   bit                 check_first_fields;
 
   string              test_name;
@@ -164,6 +178,9 @@ module tb_rim_ras;
   int                 slverr_seen;
   int                 irq_rises;
   int                 clears_seen;
+  int                 fence_sets_seen;
+  int                 lost_lines_sent;
+  longint             fence_latency_max;
   int                 parked_events;
   longint             ecc_cycles;
 
@@ -237,6 +254,8 @@ module tb_rim_ras;
     end
     m_clear_pending = '0;
     m_out_of_reset  = 1'b0;
+    foreach (m_lost_pending[s]) m_lost_pending[s].delete();
+    foreach (m_fence_cause[s]) m_fence_cause[s] = -FenceBound - 1;
   endtask
 
   // Compare one cycle's outputs with the model, then advance the model
@@ -276,6 +295,39 @@ module tb_rim_ras;
           ras_order_fence_clear == m_clear_pending, $sformatf(
           "cycle %0d: fence clear %h, expected %h", cycle, ras_order_fence_clear, m_clear_pending));
       if (ras_order_fence_clear != '0) clears_seen++;
+
+      // Fence sets of this cycle
+      for (int s = 0; s < NumStreams; s++) begin
+        if (ras_order_fence_set[s]) begin
+          fence_sets_seen++;
+          rim_check::check(
+              cycle - m_fence_cause[s] <= FenceBound, $sformatf(
+              "cycle %0d: fence set of stream %0d without a lost line or write timeout", cycle, s));
+          while (m_lost_pending[s].size() != 0) begin
+            longint latency;
+            latency = cycle - m_lost_pending[s].pop_front();
+            if (latency > fence_latency_max) fence_latency_max = latency;
+          end
+        end else if (m_lost_pending[s].size() != 0) begin
+          longint lost_cycle;
+          lost_cycle = m_lost_pending[s][0];
+          rim_check::check(cycle - lost_cycle < FenceBound, $sformatf(
+                           "cycle %0d: lost line of stream %0d at cycle %0d not fenced in %0d cycles",
+                           cycle,
+                           s,
+                           lost_cycle,
+                           FenceBound
+                           ));
+          // Check a clear from an APB write made after the log showed the lost line
+          rim_check::check(!ras_order_fence_clear[s] || (cycle - 1 < lost_cycle + 2), $sformatf(
+                           "cycle %0d: clear of stream %0d came before the fence of its lost line at cycle %0d",
+                           cycle,
+                           s,
+                           lost_cycle
+                           ));
+          if (cycle - lost_cycle >= FenceBound) m_lost_pending[s].delete();
+        end
+      end
       if (access) begin
         rim_check::check(apb_pslverr == !is_known(apb_paddr), $sformatf(
                          "cycle %0d: PSLVERR %0b at offset %h", cycle, apb_pslverr, apb_paddr));
@@ -318,6 +370,22 @@ module tb_rim_ras;
         end
       end
       first_event = (first_source >= 0) ? source_event[first_source] : '0;
+
+      // Events that fence a stream
+      for (int s = 0; s < NumSources; s++) begin
+        if (source_event[s].valid && (int'(source_event[s].stream) < NumStreams)) begin
+          int stream;
+          stream = int'(source_event[s].stream);
+          if (source_event[s].code == ERR_LOST_LINE) m_fence_cause[stream] = cycle;
+          if ((s == SourceTracker) && (source_event[s].code == ERR_WRITE_TIMEOUT)) begin
+            m_fence_cause[stream] = cycle;
+          end
+          if ((s == SourceTracker) && (source_event[s].code == ERR_LOST_LINE)) begin
+            m_lost_pending[stream].push_back(cycle);
+            lost_lines_sent++;
+          end
+        end
+      end
 
       // Line buffer ECC counts of row reads
       count_amount[0] = int'(ecc_counts.corrected);
@@ -1092,6 +1160,110 @@ module tb_rim_ras;
     rim_check::check(parked_events > 0, "parked: no ERR_PARKED event was modelled");
   endtask
 
+  // Stand in for rim_order, where a set wins over a clear of the same cycle
+  always @(negedge clk) begin
+    if (follow_fences) begin
+      order_ras_fenced = (order_ras_fenced & ~ras_order_fence_clear) | ras_order_fence_set;
+    end
+  end
+
+  // Send one rim_trk event of a given code and stream
+  task automatic send_tracker(int code, int stream);
+    err_event_t events[NumSources];
+    foreach (events[s]) events[s] = '0;
+    events[SourceTracker] = make_event(code);
+    events[SourceTracker].stream = stream_t'(stream);
+    send_events(events);
+  endtask
+
+  // Read both fence registers and compare them with the expected fences
+  task automatic expect_fences(logic [63:0] fenced, string what);
+    apb_expect(OffsetFenceLow, fenced[31:0], $sformatf("%s, RegFenceLow", what));
+    apb_expect(OffsetFenceHigh, (NumStreams > 32) ? fenced[63:32] : 32'd0, $sformatf(
+               "%s, RegFenceHigh", what));
+  endtask
+
+  // Fences set by lost lines and cleared by software
+  task automatic test_fences();
+    logic [63:0] fenced;
+    int          sets_before;
+
+    follow_fences = 1'b1;
+    order_ras_fenced = '0;
+    fenced = '0;
+
+    $display("[%0d] fences: a lost line of rim_trk fences each stream", cycle);
+    for (int stream = 0; stream < NumStreams; stream++) begin
+      send_tracker(int'(ERR_LOST_LINE), stream);
+      repeat (FenceBound) @(negedge clk);
+      fenced[stream] = 1'b1;
+      expect_fences(fenced, $sformatf("fences: lost line of stream %0d", stream));
+    end
+    rim_check::check(fence_sets_seen >= NumStreams, $sformatf(
+                     "fences: %0d fence sets for %0d lost lines", fence_sets_seen, NumStreams));
+    apb_expect(OffsetStatus, {27'd0, 1'b1, 1'b0, 3'(link_state)}, "fences: RegStatus fenced bit");
+
+    $display("[%0d] fences: software clears every fence", cycle);
+    apb_write(OffsetFenceClearLow, 32'hFFFF_FFFF);
+    apb_write(OffsetFenceClearHigh, 32'hFFFF_FFFF);
+    fenced = '0;
+    expect_fences(fenced, "fences: after the clears");
+
+    $display("[%0d] fences: events that do not fence", cycle);
+    sets_before = fence_sets_seen;
+    for (int code = 1; code < 16; code++) begin
+      for (int source = 0; source < NumSources; source++) begin
+        err_event_t events[NumSources];
+        if (code == int'(ERR_LOST_LINE)) continue;
+        if ((source == SourceTracker) && (code == int'(ERR_WRITE_TIMEOUT))) continue;
+        foreach (events[s]) events[s] = '0;
+        events[source] = make_event(code);
+        send_events(events);
+      end
+    end
+    repeat (FenceBound) @(negedge clk);
+    rim_check::check(
+        fence_sets_seen == sets_before, $sformatf(
+        "fences: %0d fence sets from events that do not fence", fence_sets_seen - sets_before));
+    expect_fences(fenced, "fences: after events that do not fence");
+    apb_write(OffsetIrqStatus, 32'hFFFF);
+    apb_write(OffsetFirstError, 32'h8000_0000);
+    apb_write(OffsetOverflow, 32'h1);
+
+    $display("[%0d] fences: lost lines of two streams in consecutive cycles", cycle);
+    send_tracker(int'(ERR_LOST_LINE), 1);
+    send_tracker(int'(ERR_LOST_LINE), NumStreams - 1);
+    repeat (FenceBound) @(negedge clk);
+    fenced[1] = 1'b1;
+    fenced[NumStreams-1] = 1'b1;
+    expect_fences(fenced, "fences: two lost lines");
+
+    $display("[%0d] fences: a lost line in the cycle of a clear of its stream", cycle);
+    fork
+      apb_write(OffsetFenceClearLow, 32'h0000_0002);
+      begin
+        // Send the event in the access phase of the clear
+        @(negedge clk);
+        source_event[SourceTracker] = make_event(int'(ERR_LOST_LINE));
+        source_event[SourceTracker].stream = stream_t'(1);
+        events_sent++;
+        @(negedge clk);
+        source_event[SourceTracker] = '0;
+      end
+    join
+    repeat (FenceBound) @(negedge clk);
+    expect_fences(fenced, "fences: a lost line beside a clear keeps the fence");
+    apb_write(OffsetFenceClearLow, 32'hFFFF_FFFF);
+    apb_write(OffsetFenceClearHigh, 32'hFFFF_FFFF);
+    fenced = '0;
+    expect_fences(fenced, "fences: cleared again");
+
+    $display("[%0d] fences: %0d lost lines, %0d fence sets, longest wait %0d cycles", cycle,
+             lost_lines_sent, fence_sets_seen, fence_latency_max);
+    rim_check::check(lost_lines_sent > 0, "fences: no lost line was sent");
+    follow_fences = 1'b0;
+  endtask
+
   // Random accesses against random events, fences and link states
   task automatic test_random(int count);
     $display("[%0d] random: %0d accesses", cycle, count);
@@ -1132,6 +1304,10 @@ module tb_rim_ras;
     random = new(64'(seed));
     cycle = 0;
     background_on = 1'b0;
+    follow_fences = 1'b0;
+    fence_sets_seen = 0;
+    lost_lines_sent = 0;
+    fence_latency_max = 0;
     check_first_fields = 1'b0;
     order_ras_fenced = '0;
     parked_count = '0;
@@ -1156,11 +1332,14 @@ module tb_rim_ras;
       "test_ras_parked": test_parked();
       "test_ras_ecc_counts": test_ecc_counts();
       "test_ras_random": test_random(4000);
+      "test_ras_fences": test_fences();
       default: rim_check::check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
     repeat (4) @(negedge clk);
     $display("[%0d] %s: %0d reads checked, %0d writes, %0d events, %0d PSLVERR, %0d clears", cycle,
              test_name, reads_checked, writes_done, events_sent, slverr_seen, clears_seen);
+    $display("[%0d] %s: %0d lost lines, %0d fence sets, longest fence wait %0d cycles", cycle,
+             test_name, lost_lines_sent, fence_sets_seen, fence_latency_max);
     rim_check::check(reads_checked > 0, "no register was read");
     rim_check::finish(test_name);
   end
