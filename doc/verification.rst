@@ -227,6 +227,16 @@ second watchdog then fails the test when that many cycles pass without an
 accepted AW, AR or W beat, a B or the last R beat of a burst while an AXI
 transaction is outstanding.
 
+A directed test with CPU traffic gets a third watchdog on AXI answers. It
+fails the test when no B or R beat comes for a number of cycles while an AXI
+transaction is outstanding. A B or R that waits for the testbench's ready
+counts as an answer, and so does a W beat, because the testbench may hold W
+back. The limit is the longest wait that the timeout registers allow: three
+ticks of ``RegTimeoutBase``, the drain timeout and the link's restart
+(``link_up_limit``). At the reset values that is 3,072 + 16,384 + 2,000 =
+21,456 cycles. While either timeout is off nothing bounds the wait, and the
+watchdog stays off. test_random_stress keeps its own watch.
+
 The reference model keeps every version of each line that the accepted writes
 and atomics make. When a write or atomic fails, or a reset abandons it before
 its data reached its home, its home may or may not have taken its bytes. The

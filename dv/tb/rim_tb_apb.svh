@@ -26,6 +26,10 @@ class rim_tb_apb;
   bit access;
   int unsigned wait_cycles;
 
+  // Timeout registers as written, for the answer watchdog
+  int unsigned timeout_base = 'h400;
+  int unsigned drain_timeout = 'h40;
+
   function new(virtual rim_tb_apb_if vif);
     this.vif = vif;
   endfunction
@@ -73,6 +77,8 @@ class rim_tb_apb;
     q.delete();
     cur = null;
     access = 1'b0;
+    timeout_base = 'h400;
+    drain_timeout = 'h40;
   endfunction
 
   function void drive_idle();
@@ -126,6 +132,10 @@ class rim_tb_apb;
                           cur.choices,
                           cur.choice_mask
                           ));
+      end
+      if (cur.write && !cur.slverr && cur.strb[1:0] == 2'b11) begin
+        if (cur.addr == rim_pkg::RegTimeoutBase) timeout_base = int'(cur.wdata[15:0]);
+        if (cur.addr == rim_pkg::RegLinkControl) drain_timeout = int'(cur.wdata[15:0]);
       end
       rim_tb_log::note($sformatf(
                        "APB %s 0x%03h = 0x%08h",

@@ -9,6 +9,7 @@ class rim_tb_cfg;
   cycle_t max_cycles = 100000;
   cycle_t stall_cycles = 8000;
   cycle_t answer_stall_cycles = 0;
+  bit watch_answers = 1'b1;
   cycle_t link_up_limit = 2000;
   cycle_t quiet_cycles = 50;
 

@@ -34,6 +34,10 @@ class rim_tb_env;
   bit link_seen_up;
   cycle_t last_axi_progress;
   int unsigned last_axi_sum;
+  cycle_t last_answer_progress;
+  cycle_t last_answer_seen;
+  int unsigned last_answer_w_beats;
+  bit answer_watch_on;
 
   // End of test
   bit draining;
@@ -156,6 +160,7 @@ class rim_tb_env;
       reset_release_cycle = now;
       last_progress = now;
       last_axi_progress = now;
+      last_answer_progress = now;
     end
 
     // The block leaves reset on the second rising edge after rst_n rises
@@ -208,6 +213,48 @@ class rim_tb_env;
            ));
     end
     axi_watchdog();
+    answer_watchdog();
+  endfunction
+
+  function bit cpu_traffic();
+    return cfg.cpu_snoop_pct != 0 || cfg.cpu_load_pct != 0 || cfg.cpu_store_pct != 0 ||
+        home.cpu_requests != 0 || home.cpu_loads != 0 || home.cpu_stores != 0;
+  endfunction
+
+  // Stop a directed test whose AXI answers stall while CPU traffic goes on
+  // CPU loads, stores and snoops keep the stall watchdog quiet, so a test with
+  // CPU traffic also needs AXI answers. A B or R beat counts, and so do a B or
+  // R that waits for the testbench's ready and a W beat, which the testbench
+  // may hold back. The limit is the longest wait that the timeout registers
+  // allow: a completion timeout at its third tick, a drain timeout and the
+  // link's restart. With either timeout off nothing bounds the wait, so the
+  // watchdog waits until both are on. The random tests keep their own.
+  local function void answer_watchdog();
+    cycle_t limit;
+    if (!cfg.watch_answers || cfg.answer_stall_cycles != 0 || !cpu_traffic() ||
+        apb.timeout_base == 0 || apb.drain_timeout == 0) begin
+      last_answer_progress = now;
+      return;
+    end
+    limit = 3 * cycle_t'(apb.timeout_base) + 256 * cycle_t'(apb.drain_timeout) + cfg.link_up_limit;
+    if (!answer_watch_on) begin
+      answer_watch_on = 1'b1;
+      rim_tb_log::info($sformatf("answer watchdog on, %0d cycles without an AXI answer", limit));
+    end
+    if (axi.outstanding() == 0 || axi.last_answer != last_answer_seen ||
+        axi.w_beats != last_answer_w_beats || axi_vif.bvalid === 1'b1 ||
+        axi_vif.rvalid === 1'b1) begin
+      last_answer_seen = axi.last_answer;
+      last_answer_w_beats = axi.w_beats;
+      last_answer_progress = now;
+    end
+    if (now > last_answer_progress + limit) begin
+      stop($sformatf(
+           "no AXI answer for %0d cycles with %0d AXI transactions outstanding",
+           limit,
+           axi.outstanding()
+           ));
+    end
   endfunction
 
   // Stop a run whose AXI port stalls while other traffic goes on

@@ -170,6 +170,8 @@ class test_random_stress extends rim_tb_test;
     cfg.max_outstanding_writes = 64;
     cfg.max_outstanding_reads = 32;
     cfg.max_cycles = knob("MAX_CYCLES", 150000);
+    // Use its own answer watch, which also covers a link held down
+    cfg.watch_answers = 1'b0;
 
     // Accept a credited WriteBackFull or Evict only when asked, since only
     // a request the home may refuse spends a kept CreditGrant
