@@ -94,9 +94,12 @@ Unit testbenches
        a snoop of the same tracker comes in their cycle (test_fail_snoop),
        snoops from a home that breaks the protocol, sent to trackers in
        ``TRK_FILL``, ``TRK_READ_DATA``, ``TRK_WRITE_PTL`` and
-       ``TRK_RETRY_WAIT`` (test_stray_snoops), and in every test the parked
+       ``TRK_RETRY_WAIT`` (test_stray_snoops), in every test the parked
        count against the trackers whose four generations all wait at the
-       home model (most of all in test_park)
+       home model (most of all in test_park), and the line at the home
+       against the committed writes of the line each time the home takes
+       WriteBack, SnpRespData or WritePtl data, again when a WritePtl's
+       outcome reaches rim_trk, and at the end of the test
    * - ``test-snp``, ``test-req``
      - the line CAM and snoop flow with the snoops still to answer, and the
        oldest-first and kept-grant rules and the placement of new reads and

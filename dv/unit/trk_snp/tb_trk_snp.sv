@@ -311,7 +311,12 @@ module tb_trk_snp;
   longint refused_cycle = -1;
   string refused_name;
   int fails_on_snoop = 0;
+  int home_writes_checked = 0;
   longint protocol_error_cycle = -1;
+
+  // WritePtls whose data reached the home, by piece, until the bridge reports them
+  int ptl_line_of[int];
+  int ptl_epoch_of[int];
 
   function automatic void fail(string message);
     errors++;
@@ -1659,6 +1664,7 @@ module tb_trk_snp;
       order_started[trk_order_fail.idx] = 1'b0;
       fence(pieces[seq].stream);
       pieces[seq].failed = 1'b1;
+      check_ptl_outcome(seq);
     end
     if (trk_order_done.valid) begin
       int seq;
@@ -1672,6 +1678,7 @@ module tb_trk_snp;
         order_committed[trk_order_done.idx] = 1'b1;
         pieces[seq].performed = 1'b1;
       end
+      check_ptl_outcome(seq);
     end
 
     // Requests sent
@@ -1999,8 +2006,12 @@ module tb_trk_snp;
               if (owner_bridge[line] && (owner_tag[line] == tag)) begin
                 memory[line] = data;
                 owner_bridge[line] = 1'b0;
+                check_home_line(line, committed_line(line), $sformatf(
+                                "the WriteBack of tracker %0d", idx), entry.seq);
               end else if (after_snoop) begin
                 memory[line] = data;
+                check_home_line(line, committed_line(line), $sformatf(
+                                "the WriteBack of tracker %0d after its snoop", idx), entry.seq);
               end else begin
                 wb_dropped++;
               end
@@ -2012,8 +2023,17 @@ module tb_trk_snp;
               comp_error = chance(percent_nderr) ? RESP_NDERR : RESP_OK;
               if (comp_error == RESP_OK) begin
                 memory[line] = merge(memory[line], data, entry.mask);
+                check_home_line(line, merge(
+                                committed_line(line), pieces[entry.seq].data, pieces[entry.seq].mask
+                                ), $sformatf("the WritePtl of tracker %0d", idx), entry.seq);
               end else begin
                 write_ptl_failed++;
+                check_home_line(line, committed_line(line), $sformatf(
+                                "the refused WritePtl of tracker %0d", idx), entry.seq);
+              end
+              if (entry.current) begin
+                ptl_line_of[entry.seq]  = line;
+                ptl_epoch_of[entry.seq] = epoch;
               end
               send_rsp(RSP_COMP, comp_error, line, tag, 2);
             end
@@ -2040,7 +2060,8 @@ module tb_trk_snp;
       fail($sformatf("snoop data read of row %0d while its fill is queued", snp_lbuf_read.idx));
     end
     if (snp_lbuf_read.valid) begin
-      snoop_answered(snoop_line[snp_lbuf_read.header.txn_id], 1'b1, row_data[snp_lbuf_read.idx]);
+      snoop_answered(snoop_line[snp_lbuf_read.header.txn_id], 1'b1, row_data[snp_lbuf_read.idx],
+                     snp_lbuf_read.idx);
     end
 
     // Queue snoop lines for the link, which the link reset drops
@@ -2171,7 +2192,7 @@ module tb_trk_snp;
     return latest;
   endfunction
 
-  function automatic void snoop_answered(int line, bit with_data, line_data_t data);
+  function automatic void snoop_answered(int line, bit with_data, line_data_t data, int idx = -1);
     int latency;
     latency = int'(cycle - snoop_sent_cycle[line]);
     stray_answer(line, with_data);
@@ -2182,6 +2203,8 @@ module tb_trk_snp;
     if (with_data) begin
       memory[line] = data;
       owner_bridge[line] = 1'b0;
+      check_home_line(line, committed_line(line), $sformatf("the SnpRespData of tracker %0d", idx),
+                      (idx >= 0) ? trk_seq[idx] : -1);
     end else if ((wait_data_tag[line] >= 0) && !wait_ptl[line] && owner_bridge[line] &&
                  (owner_tag[line] == wait_data_tag[line])) begin
       wb_after_snoop[line] = owner_tag[line];
@@ -2509,6 +2532,95 @@ module tb_trk_snp;
     return value;
   endfunction
 
+  // Fold the writes of one line that are performed or committed
+  // An atomic is committed at its ALU write, so a snoop may take its result
+  // before rim_trk reports the atomic done.
+  function automatic line_data_t committed_line(int line);
+    line_data_t value;
+    value = initial_memory[line];
+    foreach (history[line][position]) begin
+      piece_t piece;
+      piece = pieces[history[line][position]];
+      if (!piece.is_read && !piece.failed &&
+          (piece.performed || ((piece.kind == KIND_ATOMIC) && piece.alu_written))) begin
+        if (piece.kind == KIND_ATOMIC) begin
+          value = atomic_apply(value, piece.offset);
+        end else begin
+          value = merge(value, piece.data, piece.mask);
+        end
+      end
+    end
+    return value;
+  endfunction
+
+  // Compare a line at the home with the committed writes
+  // The home performs a write when it takes WriteBack, SnpRespData or WritePtl
+  // data, and the line must then hold the committed writes of the line in
+  // commit order, which the chain keeps equal to arrival order. Lines of an
+  // earlier link session are left out, as at the end of the test.
+  function automatic void check_home_line(int line, line_data_t expected, string what, int seq);
+    if ((line < line_low) || (line >= line_low + line_span)) begin
+      return;
+    end
+    home_writes_checked++;
+    if (memory[line] != expected) begin
+      fail($sformatf(
+           "line %0d at the home differs from the committed writes after %s, piece %s, %s",
+           line,
+           what,
+           describe_piece(
+               seq
+           ),
+           line_story(
+               line
+           )
+           ));
+    end
+  endfunction
+
+  // Name the last pieces of a line for a failure message
+  function automatic string line_story(int line);
+    string story;
+    int    first;
+    story = "pieces of the line";
+    first = (history[line].size() > 6) ? history[line].size() - 6 : 0;
+    for (int position = first; position < history[line].size(); position++) begin
+      story = {story, " ", describe_piece(history[line][position])};
+    end
+    return story;
+  endfunction
+
+  function automatic string describe_piece(int seq);
+    piece_t piece;
+    string  flags;
+    if ((seq < 0) || (seq >= pieces.size())) begin
+      return "none";
+    end
+    piece = pieces[seq];
+    flags = "";
+    if (piece.performed) flags = {flags, " performed"};
+    if (piece.failed) flags = {flags, " failed"};
+    if (piece.alu_written) flags = {flags, " ALU written"};
+    if (piece.freed) flags = {flags, " freed"};
+    return $sformatf(
+        "%0d (%s line %0d tracker %0d%s)", seq, piece.kind.name(), piece.line, piece.idx, flags
+    );
+  endfunction
+
+  // Check the line of a WritePtl again once its outcome is known
+  // A WritePtl that fails must have left no byte at its home. A link reset
+  // between the data and the outcome leaves it open, so that case is skipped.
+  function automatic void check_ptl_outcome(int seq);
+    if (ptl_line_of.exists(seq)) begin
+      if (ptl_epoch_of[seq] == epoch) begin
+        check_home_line(ptl_line_of[seq], committed_line(ptl_line_of[seq]),
+                        "the outcome of its WritePtl", seq);
+      end
+      ptl_line_of.delete(seq);
+      ptl_epoch_of.delete(seq);
+    end
+  endfunction
+
   // Tracker state for failure messages
   function automatic string describe(int idx);
     rim_trk_pkg::entry_t entry;
@@ -2704,8 +2816,8 @@ module tb_trk_snp;
     if (snoop_latency_max > SnoopAnswerBound) begin
       fail($sformatf("snoop answered after %0d cycles", snoop_latency_max));
     end
-    $display("[%0d] pieces %0d performed %0d failed %0d reads checked %0d", cycle, pieces.size(),
-             performed, failed, reads);
+    $display("[%0d] pieces %0d performed %0d failed %0d reads checked %0d home writes checked %0d",
+             cycle, pieces.size(), performed, failed, reads, home_writes_checked);
     $display("[%0d] snoops %0d decisions checked %0d releases %0d supplies %0d cancels %0d", cycle,
              snoops_sent, decisions_checked, releases, supplies, cancels);
     $display(
