@@ -94,9 +94,12 @@ Unit testbenches
        a snoop of the same tracker comes in their cycle (test_fail_snoop),
        snoops from a home that breaks the protocol, sent to trackers in
        ``TRK_FILL``, ``TRK_READ_DATA``, ``TRK_WRITE_PTL`` and
-       ``TRK_RETRY_WAIT`` (test_stray_snoops), and in every test the parked
+       ``TRK_RETRY_WAIT`` (test_stray_snoops), in every test the parked
        count against the trackers whose four generations all wait at the
-       home model (most of all in test_park)
+       home model (most of all in test_park), and the line at the home
+       against the committed writes of the line each time the home takes
+       WriteBack, SnpRespData or WritePtl data, again when a WritePtl's
+       outcome reaches rim_trk, and at the end of the test
    * - ``test-snp``, ``test-req``
      - the line CAM and snoop flow with the snoops still to answer, and the
        oldest-first and kept-grant rules and the placement of new reads and
@@ -131,6 +134,7 @@ Unit testbenches
    * - ``test-ras``
      - the reset value, access type, byte strobes and side effects of every
        register, the first-error log, overflow, counters, fence clears, the
+       fence set of every lost line (test_ras_fences), the
        interrupt, the codes without a status bit, and ``ERR_PARKED`` as the
        parked count passes its threshold (test_ras_parked), the ECC count
        inputs (test_ras_ecc_counts), against a register model, from random
@@ -225,6 +229,16 @@ tests also set ``answer_stall_cycles`` in the test configuration, and a
 second watchdog then fails the test when that many cycles pass without an
 accepted AW, AR or W beat, a B or the last R beat of a burst while an AXI
 transaction is outstanding.
+
+A directed test with CPU traffic gets a third watchdog on AXI answers. It
+fails the test when no B or R beat comes for a number of cycles while an AXI
+transaction is outstanding. A B or R that waits for the testbench's ready
+counts as an answer, and so does a W beat, because the testbench may hold W
+back. The limit is the longest wait that the timeout registers allow: three
+ticks of ``RegTimeoutBase``, the drain timeout and the link's restart
+(``link_up_limit``). At the reset values that is 3,072 + 16,384 + 2,000 =
+21,456 cycles. While either timeout is off nothing bounds the wait, and the
+watchdog stays off. test_random_stress keeps its own watch.
 
 The reference model keeps every version of each line that the accepted writes
 and atomics make. When a write or atomic fails, or a reset abandons it before
