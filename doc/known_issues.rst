@@ -255,20 +255,25 @@ Testbench weaknesses
   just at the timeout is also excused.
 * test_grant_errors in the tracker testbench runs without the snoop decision
   check, because its late grants leave lines recalled at the home.
-* The tracker testbench compares the lines at its home with the performed
-  writes only at the end of a test. A wrong write that a later full-line
-  write covers is not seen, which is why a WritePtl that the home model
-  performed in spite of its NDERR showed in only one of 30 Large seeds of
-  test_fail_snoop (see :doc:`verification`).
+* The tracker testbench compares the line at its home with the committed
+  writes of that line each time its home takes WriteBack, SnpRespData or
+  WritePtl data, again when a WritePtl's outcome reaches rim_trk, and at the
+  end of the test. Lines of the first link session in the drain tests are
+  compared only until the link reset, and a WritePtl whose outcome comes
+  after a link reset is not compared again.
 * The stall watchdog of the top-level testbench counts CPU loads and stores
   as progress. The random tests (test_random_writes, test_random_mixed,
   test_reset_midtraffic, test_reset_atomics, test_link_parity,
   test_throughput_ordered, test_throughput_snooped and
   test_fill_snoop_bank_conflict) also stop after 10,000 cycles without an
-  AXI handshake while a transaction is outstanding, and test_random_stress
-  after 20,000 cycles without an AXI answer, without an end or with the link
-  down. A directed
-  test with CPU traffic that hangs still runs to its cycle limit.
+  AXI handshake while a transaction is outstanding, and test_random_stress after 20,000 cycles without an AXI answer, without
+  an end or with the link down. A directed test with CPU traffic stops when
+  no B or R beat comes while a transaction is outstanding for three ticks of
+  ``RegTimeoutBase``, plus the drain timeout, plus 2,000 cycles (21,456
+  cycles at the reset values). A B or R waiting for ready counts as an
+  answer, and so does a W beat. Such a test still runs to its cycle limit if
+  that limit is shorter, as the 20,000-cycle limit of most directed tests is,
+  if it turns either timeout off, or if its W beats keep flowing.
 * test_random_stress accepts OKAY or SLVERR for every transaction that an
   injected error can fail: the queued and outstanding transactions of a
   stream from the injection until its fence is cleared, and every
@@ -304,8 +309,14 @@ Testbench weaknesses
   a test marks the grant as late, as test_write_grant_after_timeout does.
   Write timeouts in test_random_stress use grants that never come, which
   only a link reset ends.
-* The rim_ras testbench leaves ``ras_order_fence_set`` unconnected, so
-  neither the unit test nor the netlist test of rim_ras checks that output.
+* The rim_ras unit test and its netlist run expect ``ras_order_fence_set``
+  for every lost-line event of rim_trk within the 32-cycle fence target, and
+  no later than a clear from an APB write made after the log showed the
+  event. They refuse a fence set by any event other than a lost line or a
+  write timeout of rim_trk. The specification gives no cycle for this
+  output, so a set later than the one cycle seen but within the target is not
+  caught, and whether a write timeout also sets the fence through rim_ras is
+  left free.
 
 Surviving mutants
 -----------------
