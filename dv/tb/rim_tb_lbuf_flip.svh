@@ -36,6 +36,9 @@ class rim_tb_lbuf_read;
   int unsigned address;
   int unsigned tracker;
   int unsigned word;
+
+  // The armed row of a pair read, not the other bank's row
+  bit target;
 endclass
 
 // Flips waiting for the testbench top
@@ -72,6 +75,96 @@ class rim_tb_lbuf_inject;
   // Banks that read at the next edge, set by rim_tb_top before each edge
   static bit [rim_pkg::NumBanks-1:0] bank_reading;
   static int unsigned bank_read_address[rim_pkg::NumBanks];
+
+  // Pair read corruption
+  // A test arms one tracker row. rim_tb_top then looks for the first read of
+  // that row. If the other bank reads at the same edge, it flips the chosen
+  // code bits of one word in each of the two rows, records both reads and
+  // undoes both flips after the edge. A first read without a read of the
+  // other bank flips nothing and is counted as a miss. Either way the row is
+  // disarmed at the edge.
+  static bit pair_armed;
+  static bit pair_fired;
+  static int unsigned pair_bank;
+  static int unsigned pair_address;
+  static int unsigned pair_target_word;
+  static int unsigned pair_target_bits[$];
+  static int unsigned pair_other_word;
+  static int unsigned pair_other_bits[$];
+  static rim_tb_lbuf_read pair_reads[$];
+  static int unsigned pair_misses;
+
+  // Arm a tracker row with the bits for it and for the other bank's row
+  static function void arm_pair(int unsigned tracker, int unsigned target_word,
+                                int unsigned target_bits[$], int unsigned other_word,
+                                int unsigned other_bits[$]);
+    pair_bank = tracker % rim_pkg::NumBanks;
+    pair_address = tracker / rim_pkg::NumBanks;
+    pair_target_word = target_word;
+    pair_target_bits = target_bits;
+    pair_other_word = other_word;
+    pair_other_bits = other_bits;
+    pair_armed = 1'b1;
+    rim_tb_log::info($sformatf(
+                     {
+                       "line buffer: row of tracker %0d armed, %0d bits of word %0d in it and ",
+                       "%0d bits of word %0d in the other bank's row if both banks read together"
+                     },
+                     tracker,
+                     target_bits.size(),
+                     target_word,
+                     other_bits.size(),
+                     other_word
+                     ));
+  endfunction
+
+  // Stored bits to flip in one row of a pair read
+  static function lbuf_row_bits_t pair_flip(bit target, output int unsigned word);
+    lbuf_row_bits_t flip;
+    flip = '0;
+    word = target ? pair_target_word : pair_other_word;
+    if (target) begin
+      foreach (pair_target_bits[i]) begin
+        flip[word*rim_pkg::CodeWidth+pair_target_bits[i]] = 1'b1;
+      end
+    end else begin
+      foreach (pair_other_bits[i]) begin
+        flip[word*rim_pkg::CodeWidth+pair_other_bits[i]] = 1'b1;
+      end
+    end
+    return flip;
+  endfunction
+
+  // Record one row of a pair read
+  static function void pair_seen(int unsigned bank, int unsigned address, int unsigned word,
+                                 bit target);
+    rim_tb_lbuf_read read;
+    read = new();
+    read.cycle = rim_tb_log::now;
+    read.bank = bank;
+    read.address = address;
+    read.tracker = address * rim_pkg::NumBanks + bank;
+    read.word = word;
+    read.target = target;
+    pair_reads.push_back(read);
+    rim_tb_log::info($sformatf(
+                     "line buffer: %s row of tracker %0d (bank %0d) read with word %0d flipped",
+                     target ? "armed" : "other",
+                     read.tracker,
+                     bank,
+                     word
+                     ));
+  endfunction
+
+  // Record a first read of the armed row that no read of the other bank met
+  static function void pair_alone(int unsigned bank, int unsigned address);
+    pair_misses++;
+    rim_tb_log::info($sformatf(
+                     "line buffer: armed row of tracker %0d read while bank %0d was idle, nothing flipped",
+                     address * rim_pkg::NumBanks + bank,
+                     rim_pkg::NumBanks - 1 - bank
+                     ));
+  endfunction
 
   // Open the window with the code bits to flip in each read's word
   static function void corrupt_reads(int unsigned word, int unsigned bits[$]);

@@ -215,6 +215,83 @@ module rim_tb_top;
     end
   end
 
+  // Line buffer pair read corruption
+  // Each bank looks at the read ports of both banks before the edge. At the
+  // first read of the armed row, each of the two banks flips the row it
+  // reads if both read, and the armed bank records a miss otherwise. The
+  // flips are undone after the edge as for the read corruption above.
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : gen_pair
+    localparam int unsigned OtherBank = NumBanks - 1 - bank;
+
+    bit             undo_pending;
+    int unsigned    undo_address;
+    lbuf_row_bits_t undo_bits;
+    bit             write_seen;
+    int unsigned    write_address;
+    lbuf_row_bits_t write_mask;
+
+    always @(negedge clk) begin
+      lbuf_row_bits_t flip;
+      bit own_read;
+      int unsigned own_address;
+      bit other_read;
+      int unsigned other_address;
+      bit armed_here;
+      bit armed_read;
+      int unsigned word;
+
+      // Undo the last flip
+      if (undo_pending) begin
+        flip = undo_bits;
+        if (write_seen && write_address == undo_address) begin
+          flip = flip & ~write_mask;
+        end
+        dut.u_lbuf.gen_bank[bank].u_bank.u_ram.gen_array.memory_q[undo_address] =
+            dut.u_lbuf.gen_bank[bank].u_bank.u_ram.gen_array.memory_q[undo_address] ^ flip;
+        undo_pending = 1'b0;
+      end
+
+      // Sample both banks for the next edge
+      own_read = dut.u_lbuf.gen_bank[bank].u_bank.u_ram.rd_enable_in === 1'b1;
+      own_address = int'(dut.u_lbuf.gen_bank[bank].u_bank.u_ram.rd_address_in);
+      other_read = dut.u_lbuf.gen_bank[OtherBank].u_bank.u_ram.rd_enable_in === 1'b1;
+      other_address = int'(dut.u_lbuf.gen_bank[OtherBank].u_bank.u_ram.rd_address_in);
+      write_seen = dut.u_lbuf.gen_bank[bank].u_bank.u_ram.wr_enable_in === 1'b1;
+      write_address = int'(dut.u_lbuf.gen_bank[bank].u_bank.u_ram.wr_address_in);
+      write_mask = dut.u_lbuf.gen_bank[bank].u_bank.u_ram.wr_mask_in;
+
+      // Flip this bank's row of a pair read
+      armed_here = rim_tb_lbuf_inject::pair_bank == bank;
+      if (armed_here) begin
+        armed_read = own_read && own_address == rim_tb_lbuf_inject::pair_address;
+      end else begin
+        armed_read = other_read && other_address == rim_tb_lbuf_inject::pair_address;
+      end
+      if (rim_tb_lbuf_inject::pair_armed && armed_read) begin
+        if (OtherBank != bank && own_read && other_read) begin
+          flip = rim_tb_lbuf_inject::pair_flip(armed_here, word);
+          dut.u_lbuf.gen_bank[bank].u_bank.u_ram.gen_array.memory_q[own_address] =
+              dut.u_lbuf.gen_bank[bank].u_bank.u_ram.gen_array.memory_q[own_address] ^ flip;
+          undo_pending = 1'b1;
+          undo_address = own_address;
+          undo_bits = flip;
+          rim_tb_lbuf_inject::pair_seen(bank, own_address, word, armed_here);
+        end else if (armed_here) begin
+          rim_tb_lbuf_inject::pair_alone(bank, own_address);
+        end
+        rim_tb_lbuf_inject::pair_fired = 1'b1;
+      end
+    end
+  end
+
+  // Disarm the pair read at the edge that made it
+  always @(posedge clk) begin
+    if (rim_tb_lbuf_inject::pair_fired) begin
+      rim_tb_lbuf_inject::pair_armed = 1'b0;
+      rim_tb_lbuf_inject::pair_fired = 1'b0;
+    end
+  end
+
   // Bank read results
   // A test that needs errors found in one cycle by both banks reads these to
   // show that its stimulus reached that cycle.
