@@ -80,6 +80,9 @@ class rim_tb_hline;
 
   // Keep the grant back, once due, until the test releases it
   bit hold_grant;
+
+  // Keep the ReadOnce data back, once due, until the test releases it
+  bit hold_read;
   int unsigned grants;
   int unsigned snoops;
   int unsigned releases;
@@ -306,6 +309,14 @@ class rim_tb_home;
     wake(ln, rim_tb_log::now + 1);
   endfunction
 
+  // Let held ReadOnce data go in the next cycle, or when it falls due
+  function void release_read(rim_pkg::line_addr_t line_addr);
+    rim_tb_hline ln;
+    ln = get_line(line_addr);
+    ln.hold_read = 1'b0;
+    wake(ln, rim_tb_log::now + 1);
+  endfunction
+
   // Per-cycle work
   function void step();
     cycle_t k;
@@ -430,6 +441,9 @@ class rim_tb_home;
           end
           case (op.kind)
             OP_READ_ONCE: begin
+              if (ln.hold_read) begin
+                return;
+              end
               send_comp_data(ln, op.tag, OUT_READ_DATA);
               refm.read_served(op.piece, ln.mem, ln.poison);
               read_onces++;
