@@ -584,7 +584,7 @@ class rim_tb_ecc_stuck_factory;
     case (env.cfg.test_name)
       "test_ecc_stuck_uncorrectable": t = new(env, 1'b1, 64);
       "test_ecc_stuck_corrected": t = new(env, 1'b0, 100);
-      default: t = null;
+      default: return rim_tb_ecc_pairs_factory::create(env);
     endcase
     return t;
   endfunction
