@@ -1256,6 +1256,64 @@ read in every cycle of the window, every read row belongs to a piece of the
 test, and both kinds of read were reached. It reports the number of window
 cycles in which each bank was read.
 
+The tests in ``dv/tests/rim_tb_tests_ecc_pairs.svh`` run in the Large build
+only. Each makes one of the SnpRespData, atomic ALU and R data reads of the
+first table meet a fill read of the other bank in one cycle, with a
+correctable error in one of the two rows and an uncorrectable error in the
+other. The named read's word is word 3 and the fill's word is word 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 28 28
+
+   * - Test
+     - Named read finds
+     - Fill finds
+   * - ``test_ecc_banks_<read>_corrected``
+     - one flipped bit
+     - two flipped bits
+   * - ``test_ecc_banks_<read>_uncorrectable``
+     - two flipped bits
+     - one flipped bit
+
+Here ``<read>`` is one of ``snoop``, ``atomic`` and ``read``. The named read
+is set up as in the first table with these changes. The head before the
+atomic and the first read of the ID are held at their homes until the test
+lets them go. In the snoop tests the bridge gets as many REQ credits as it
+sends requests, and the snooped write waits 300 cycles for its grant, so
+every request has gone out before the commit. Stream 1 has a full-line head
+with its grant held and 80 partial writes behind it that cover words 0 and 1
+and half of word 2. Their grants are held once due, so their fills are the
+only reads of their rows. Once the named row holds its line, the test lets
+the grants of the partial writes in the other bank go one per cycle, and
+their fills read that bank in a run of cycles. At the first such fill read
+the test starts the named read with a CPU load that snoops the line, the
+head's grant or the first read's data.
+
+``rim_tb_top`` looks at the read ports of both banks before every edge. At
+the first read of the named row, if the other bank reads at the same edge,
+it flips the bits of both rows, records both reads and undoes the flips
+after the edge, as for the stuck tests. If the other bank does not read, it
+flips nothing and the test fails. The test also fails unless the bank
+results copied out of rim_lbuf show the correctable and the uncorrectable
+error in their two banks in one cycle and no other error. At the named read
+the snoop must have been sent with no write-back yet, the atomic's head must
+be granted with the atomic's R still to come, and the read must have
+returned no beat.
+
+The expected values come from the record. The register reference counts one
+corrected and one uncorrectable read in that cycle and logs the
+uncorrectable row's tracker with a zero stream and address.
+``RegEccCorrected`` and ``RegEccUncorrected`` must each read one,
+``RegErrorOverflow`` zero and ``RegIrqStatus`` exactly bits 7 and 8. A
+corrected word must leave with its data. An uncorrectable word found by the
+snoop or the atomic ALU reaches the home poisoned (for the atomic, the
+original value on R carries the poison too), one found by R data is poisoned
+on R, and one found by a fill sets the word's W poison and reaches the home
+poisoned with the write-back. The test reads back the named line and the
+fill's line to compare their poison at the home and on R, and every other
+partial write must reach its home without poison.
+
 Random stress
 ~~~~~~~~~~~~~
 
