@@ -37,6 +37,7 @@ class test_random_stress extends rim_tb_test;
   int unsigned pct_long;
   int unsigned flip1_rate;
   int unsigned flip2_rate;
+  bit flip2_fills;
   int unsigned nderr_rate;
   int unsigned read_timeout_rate;
   int unsigned write_timeout_rate;
@@ -101,6 +102,9 @@ class test_random_stress extends rim_tb_test;
   // Feature counts for the summary
   int unsigned count_flip1;
   int unsigned count_flip2;
+  int unsigned count_flip2_fill;
+  int unsigned count_flip2_unwritten;
+  int unsigned count_flip2_refill;
   int unsigned count_nderr;
   int unsigned count_read_timeout;
   int unsigned count_write_timeout;
@@ -139,6 +143,7 @@ class test_random_stress extends rim_tb_test;
     pct_long = knob("PCT_LONG_BURST", 4);
     flip1_rate = knob("FLIP1_RATE", 30);
     flip2_rate = knob("FLIP2_RATE", 10);
+    flip2_fills = knob("FLIP2_FILLS", 0) != 0;
     nderr_rate = knob("NDERR_RATE", 4);
     read_timeout_rate = knob("READ_TIMEOUT_RATE", 3);
     write_timeout_rate = knob("WRITE_TIMEOUT_RATE", 2);
@@ -737,9 +742,28 @@ class test_random_stress extends rim_tb_test;
     count_flip1++;
   endfunction
 
-  // Two flipped data bits in a full-line write that waits for its grant
-  // Its row holds the written line and is read only after the commit, so the
-  // word must leave the bridge poisoned.
+  // Whether a piece may take a two-bit flip that the models predict exactly
+  // A full-line write that waits for its grant is read only after the
+  // commit, by WriteBack data, SnpRespData or WritePtl data, and each of them
+  // sends the word poisoned. With FLIP2_FILLS a partial write that waits for
+  // its grant may be flipped too. Its fill is then the first read, or
+  // WritePtl data after an escalation. Either poisons a word that the byte
+  // mask touches and leaves any other word to the home's bytes, and the fill
+  // writes that word back with fresh check bits, so later reads find no error.
+  function bit two_bit_candidate(rim_tb_tag t);
+    rim_tb_piece p;
+    p = t.piece;
+    if (!t.active || p == null || t.grant_sent || t.refused || p.escalated || p.failed ||
+        p.txn.may_fail || p.txn.must_fail || env.now < p.request_cycle + 30) begin
+      return 1'b0;
+    end
+    if (t.kind == OP_MAKE_UNIQUE && p.kind == KIND_WRITE_FULL) begin
+      return 1'b1;
+    end
+    return flip2_fills && t.kind == OP_READ_UNIQUE && p.kind == KIND_WRITE_PARTIAL;
+  endfunction
+
+  // Two flipped data bits in a write that waits for its grant
   function void flip_two_bits();
     rim_tb_piece candidates[$];
     rim_tb_tag t;
@@ -753,11 +777,8 @@ class test_random_stress extends rim_tb_test;
     end
     foreach (env.home.tags[k]) begin
       t = env.home.tags[k];
-      p = t.piece;
-      if (t.active && p != null && t.kind == OP_MAKE_UNIQUE && !t.grant_sent && !t.refused &&
-          p.kind == KIND_WRITE_FULL && !p.escalated && !p.failed && !p.txn.may_fail &&
-          !p.txn.must_fail && env.now >= p.request_cycle + 30) begin
-        candidates.push_back(p);
+      if (two_bit_candidate(t)) begin
+        candidates.push_back(t.piece);
       end
     end
     if (candidates.size() == 0) begin
@@ -776,7 +797,19 @@ class test_random_stress extends rim_tb_test;
     f.piece = p;
     f.word = word;
     f.flip = rim_tb_lbuf_inject::flip_bits(tracker, word, bits);
-    env.refm.ecc_word_lost(p, word);
+    if (p.kind == KIND_WRITE_PARTIAL) begin
+      count_flip2_fill++;
+    end
+    if (p.kind == KIND_WRITE_PARTIAL && p.losses != 0) begin
+      count_flip2_refill++;
+    end
+
+    // Lose the word unless the fill replaces every byte of it
+    if (p.mask[8*word+:8] != '0) begin
+      env.refm.ecc_word_lost(p, word);
+    end else begin
+      count_flip2_unwritten++;
+    end
     flips.push_back(f);
     capture = f;
     causes[ERR_ECC_UNCORRECTED] = 1'b1;
@@ -1138,7 +1171,7 @@ class test_random_stress extends rim_tb_test;
       if (consumed_since_reset != 0) begin
         expect_true(
             uncorrected_op.rdata != 0, $sformatf(
-            "RegEccUncorrected is 0 after %0d poisoned words left the bridge", consumed_since_reset
+            "RegEccUncorrected is 0 after %0d flipped words left the bridge", consumed_since_reset
             ));
       end
     end
@@ -1149,7 +1182,10 @@ class test_random_stress extends rim_tb_test;
     rim_tb_log::info($sformatf(
                      {
                        "stress summary: %0d generated, %0d atomics (%0d raced), %0d one-bit and ",
-                       "%0d two-bit flips (%0d left poisoned), %0d NDERR, %0d read, %0d write, ",
+                       "%0d two-bit flips (%0d found by a read that left the bridge, %0d in ",
+                       "partial writes, %0d of them in words the fill replaces and %0d before ",
+                       "a fill after a loss), %0d NDERR, ",
+                       "%0d read, %0d write, ",
                        "%0d retry and %0d write-back timeouts, %0d starvations, %0d link errors, ",
                        "%0d fence clears, reset %0b"
                      },
@@ -1159,6 +1195,9 @@ class test_random_stress extends rim_tb_test;
                      count_flip1,
                      count_flip2,
                      consumed_since_reset,
+                     count_flip2_fill,
+                     count_flip2_unwritten,
+                     count_flip2_refill,
                      count_nderr,
                      count_read_timeout,
                      count_write_timeout,
