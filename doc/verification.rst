@@ -1349,12 +1349,21 @@ test watches for a hang itself. It fails a run that goes 20,000 cycles without
 an AXI answer while transactions are outstanding, without an end once every
 transaction is generated, or with the link down.
 
-A flip of two bits is placed only in the row of a full-line write that waits
-for its grant, so its word must leave the bridge poisoned. The reference model
-then stops comparing that word's data and recomputes the line's poison. Once
-the write has left the bridge, the test puts the stored bits back if the row
-still holds them, and no word of any row is flipped twice, so flips never add
-up to an error the test did not intend.
+A flip of two bits is placed only in the row of a write that waits for its
+grant, where the first read of the row is known. For a full-line write that
+read comes after the commit, as WriteBack data, SnpRespData or WritePtl data,
+and each of them sends the word poisoned. The reference model then stops
+comparing that word's data and recomputes the line's poison. With
+``FLIP2_FILLS`` set to 1, partial writes that wait for their grant are flipped
+too. The first read of such a row is its fill, or WritePtl data after an
+escalation. A word that the byte mask touches must then leave poisoned as
+above, and a later SnpRespData or WriteBack data carries that poison too. A
+word that the mask does not touch takes the home's bytes at the fill with
+fresh check bits, and WritePtl data does not send it, so the model predicts
+it unchanged and without poison. Once the write has left the bridge, the
+test puts the stored bits back if the row still holds them, and no word of
+any row is flipped twice, so flips never add up to an error the test did not
+intend.
 
 Each feature has a plusarg. You set them through ``RIM_TOP_PLUSARGS`` for
 ``dv/run_top.sh`` or ``PLUSARGS`` for ``make regress``. Rates are per 10,000
@@ -1394,6 +1403,9 @@ share of the seeds, at a random point of the run.
      - 30, 10
      - line buffer flips of one bit in any live row, and of two bits in a
        waiting full-line write
+   * - ``FLIP2_FILLS``
+     - 0
+     - two-bit flips also in partial writes that wait for their grant
    * - ``NDERR_RATE``
      - 4
      - NDERR on the next grant of a request that waits at its home
