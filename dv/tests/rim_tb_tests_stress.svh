@@ -463,6 +463,26 @@ class test_random_stress extends rim_tb_test;
     env.axi.push_write(t);
     generated++;
     count_atomic++;
+    rim_tb_log::info($sformatf(
+                     "stress: atomic %s of %0d bytes at byte %0d of %s, AXI ID %0d, stream %0d",
+                     atomic_name(
+                         atop
+                     ),
+                     n,
+                     offset,
+                     rim_tb_line_name(
+                         line_addr
+                     ),
+                     t.id,
+                     stream
+                     ));
+  endfunction
+
+  function string atomic_name(axi_atop_t atop);
+    if (atop == AtopSwap) return "AtomicSwap";
+    if (atop == AtopCompare) return "AtomicCompare";
+    if (atop[5:4] == AtopStore) return "AtomicStore";
+    return "AtomicLoad";
   endfunction
 
   // A read of bytes a recent write of the same stream wrote
