@@ -96,9 +96,14 @@ test_random_stress adds single-bit flips in any live row and two-bit flips in
 waiting full-line writes. Every flip goes through a simulation-only hook into
 the RAM wrapper's array. These cases are not covered at the top level:
 
-* The two-bank tests bring together only a WriteBack data read and a fill
-  read, or two fill reads. Snoop, atomic and R data reads meeting a read of
-  the other bank are not forced.
+* The tests of ``dv/tests/rim_tb_tests_ecc_pairs.svh`` make a SnpRespData,
+  an atomic ALU and an R data row read each meet a fill read of the other
+  bank in one cycle in the Large build, with a correctable error in one row
+  and an uncorrectable error in the other, both ways round. Tracker
+  allocation does not change with the seed, so each named read is tested in
+  one bank only (bank 1 for SnpRespData and R data, bank 0 for the atomic
+  ALU), and the other bank's read is always a fill. A WriteBack data,
+  WritePtl data or R data read of the other bank meeting them is not forced.
 * In the one-bank Small build test_ecc_stuck_uncorrectable cannot tell the
   counting rules from the former one event per cycle, because its single
   queue never fills. The Large run of the same test does.
@@ -302,9 +307,21 @@ Testbench weaknesses
   held read of its line is not handled this way and would be reported as a
   request out of order. test_random_stress reads only lines that no other
   stream writes, so it never sends that case.
-* test_random_stress flips two bits only in full-line writes that wait for
-  their grant, and does not model the poison of a two-bit flip that a fill,
-  a snoop of an uncommitted line or the atomic ALU would find.
+* test_random_stress flips two bits in full-line writes that wait for their
+  grant, and with ``+FLIP2_FILLS=1`` also in partial writes that wait for
+  their grant, whose fill or WritePtl data is then the first read of the
+  row. The plusarg is off by default, so the seeds of the lists do not use
+  it. No two-bit flip goes into an atomic's row or into a row after its
+  fill, because the first read there is not known when the flip is placed,
+  so the poison that the atomic ALU finds is not modelled.
+* The reference model and the home model take an atomic's result poison as
+  the line's poison before it. The atomics chapter's rules for an
+  eight-byte AtomicSwap (operand poison only), for AtomicCompare (every
+  compared word poisoned if one is) and for operand poison are not modelled.
+  With ``+FLIP2_FILLS=1 +FLIP2_RATE=40`` at 500 bursts, Large seeds 1 to 20
+  and Small seeds 1 to 15 and 17 to 20 pass. Small seed 16 fails on an
+  eight-byte AtomicSwap of a poisoned word, whose WriteBack data correctly
+  drops the poison that the testbench expects.
 * The home model takes a line back at the CompAck of a late grant only when
   a test marks the grant as late, as test_write_grant_after_timeout does.
   Write timeouts in test_random_stress use grants that never come, which
