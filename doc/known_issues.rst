@@ -248,7 +248,13 @@ Testbench weaknesses
   meet a fill that rim_lbuf still queues, although its fills reach CompAck 5
   to 40 cycles after their CompData. rim_trk now completes a fill only on
   rim_lbuf's report of the row write, and the tracker testbench's
-  test_fill_race drives that race directly.
+  test_fill_race drives that race directly. A home that keeps the protocol
+  sends no snoop between a CompData and its CompAck, so only a home that
+  breaks it can make a snoop meet a queued fill from the ports. A write-back
+  read cannot meet one, because WriteBackFull follows the commit and the
+  commit follows rim_lbuf's report of the row write. A top-level test with
+  such a home was written but did not yet pass (its home model lost CPU loads
+  waiting on early-snooped lines) and is not in the lists.
 * Every test checks that each snoop is answered before the link goes down,
   but of the directed tests that reset the link only test_drain_snoop_at_end
   and test_write_back_retry_ack_snooped send snoops. The check leaves out a
