@@ -2,6 +2,7 @@
 
 module rim_req
   import rim_pkg::*;
+  import rim_req_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -38,12 +39,6 @@ module rim_req
   typedef logic [KeptWidth-1:0] kept_count_t;
   typedef logic [NumHomes-1:0] home_vec_t;
 
-  // Two picks from one request vector
-  typedef struct packed {
-    trk_vec_t first;
-    trk_vec_t second;
-  } pick_pair_t;
-
   // One home picked for a credited resend
   typedef struct packed {
     logic  valid;
@@ -64,43 +59,6 @@ module rim_req
     trk_idx_t       normal_last_idx;
   } pick_t;
 
-  // Find the two lowest requests
-  // A doubling scan carries, for every position, whether one and whether two
-  // requests lie at or below it, so both picks come out of one log-depth pass.
-  function automatic pick_pair_t lowest_two(trk_vec_t request);
-    trk_vec_t   one_or_more;
-    trk_vec_t   two_or_more;
-    pick_pair_t pair;
-    one_or_more = request;
-    two_or_more = '0;
-    for (int unsigned shift = 1; shift < NumTrackers; shift = shift * 2) begin
-      two_or_more = two_or_more | (two_or_more << shift) | (one_or_more & (one_or_more << shift));
-      one_or_more = one_or_more | (one_or_more << shift);
-    end
-    pair.first  = request & ~(one_or_more << 1);
-    pair.second = request & (one_or_more << 1) & ~(two_or_more << 1);
-    return pair;
-  endfunction
-
-  // Pick two in round-robin order
-  // Requests above the pointer come first, then those at or below it.
-  function automatic pick_pair_t round_robin_two(trk_vec_t request, trk_vec_t above);
-    pick_pair_t upper;
-    pick_pair_t lower;
-    pick_pair_t pair;
-    upper = lowest_two(request & above);
-    lower = lowest_two(request & ~above);
-    if (upper.second != '0) begin
-      pair = upper;
-    end else if (upper.first != '0) begin
-      pair.first  = upper.first;
-      pair.second = lower.first;
-    end else begin
-      pair = lower;
-    end
-    return pair;
-  endfunction
-
   // Pick one home in round-robin order
   function automatic head_pick_t round_robin_home(home_vec_t request, home_vec_t above);
     home_vec_t  upper;
@@ -120,21 +78,19 @@ module rim_req
     return pick;
   endfunction
 
-  // Encode a one-hot tracker vector
-  function automatic trk_idx_t encode_tracker(trk_vec_t onehot);
-    trk_idx_t index;
-    index = '0;
-    for (int unsigned trk = 0; trk < NumTrackers; trk++) begin
-      index = index | ({TrkIdxWidth{onehot[trk]}} & TrkIdxWidth'(trk));
-    end
-    return index;
-  endfunction
-
   // Mark the trackers above an index
+  // A tracker is above when its group is, or when it shares the group and its
+  // place is above, so every compare is only half the index wide.
   function automatic trk_vec_t trackers_above(trk_idx_t index);
     trk_vec_t above;
-    for (int unsigned trk = 0; trk < NumTrackers; trk++) begin
-      above[trk] = (trk_idx_t'(trk) > index);
+    group_t   group;
+    place_t   place;
+    {group, place} = index;
+    for (int unsigned group_index = 0; group_index < NumGroups; group_index++) begin
+      for (int unsigned place_index = 0; place_index < GroupSize; place_index++) begin
+        above[group_index*GroupSize+place_index] = (group_t'(group_index) > group) |
+            ((group_t'(group_index) == group) & (place_t'(place_index) > place));
+      end
     end
     return above;
   endfunction
@@ -158,10 +114,10 @@ module rim_req
     logic  normal_first_valid;
     logic  normal_second_valid;
 
-    priority_first_valid = (priority_pick.first != '0);
-    priority_second_valid = (priority_pick.second != '0);
-    normal_first_valid = (normal_pick.first != '0);
-    normal_second_valid = (normal_pick.second != '0);
+    priority_first_valid = priority_pick.first_valid;
+    priority_second_valid = priority_pick.second_valid;
+    normal_first_valid = normal_pick.first_valid;
+    normal_second_valid = normal_pick.second_valid;
 
     pick = '0;
     pick.head = head.valid;
@@ -172,38 +128,38 @@ module rim_req
       pick.idx[0]   = head_idx;
       if (priority_first_valid) begin
         pick.valid[1] = 1'b1;
-        pick.idx[1] = encode_tracker(priority_pick.first);
+        pick.idx[1] = priority_pick.first;
         pick.priority_last_valid = 1'b1;
         pick.priority_last_idx = pick.idx[1];
       end else if (normal_first_valid) begin
         pick.valid[1] = 1'b1;
-        pick.idx[1] = encode_tracker(normal_pick.first);
+        pick.idx[1] = normal_pick.first;
         pick.normal_last_valid = 1'b1;
         pick.normal_last_idx = pick.idx[1];
       end
     end else if (priority_first_valid) begin
       pick.valid[0] = 1'b1;
-      pick.idx[0] = encode_tracker(priority_pick.first);
+      pick.idx[0] = priority_pick.first;
       pick.priority_last_valid = 1'b1;
       pick.priority_last_idx = pick.idx[0];
       if (priority_second_valid) begin
         pick.valid[1] = 1'b1;
-        pick.idx[1] = encode_tracker(priority_pick.second);
+        pick.idx[1] = priority_pick.second;
         pick.priority_last_idx = pick.idx[1];
       end else if (normal_first_valid) begin
         pick.valid[1] = 1'b1;
-        pick.idx[1] = encode_tracker(normal_pick.first);
+        pick.idx[1] = normal_pick.first;
         pick.normal_last_valid = 1'b1;
         pick.normal_last_idx = pick.idx[1];
       end
     end else if (normal_first_valid) begin
       pick.valid[0] = 1'b1;
-      pick.idx[0] = encode_tracker(normal_pick.first);
+      pick.idx[0] = normal_pick.first;
       pick.normal_last_valid = 1'b1;
       pick.normal_last_idx = pick.idx[0];
       if (normal_second_valid) begin
         pick.valid[1] = 1'b1;
-        pick.idx[1] = encode_tracker(normal_pick.second);
+        pick.idx[1] = normal_pick.second;
         pick.normal_last_idx = pick.idx[1];
       end
     end
@@ -346,6 +302,10 @@ module rim_req
   trk_vec_t   normal_above_q;
   head_pick_t head_kept;
   head_pick_t head_next;
+  pick_pair_t priority_kept;
+  pick_pair_t normal_kept;
+  pick_pair_t priority_next;
+  pick_pair_t normal_next;
   pick_t      pick_kept;
   pick_t      pick_next;
 
@@ -355,24 +315,36 @@ module rim_req
   assign head_kept = round_robin_home(head_ready, home_above_q);
   assign head_next = round_robin_home(head_ready & ~head_picked, home_above_q);
 
-  assign pick_kept = fill_slots(
-      head_kept,
-      list_head_node[head_kept.home],
-      round_robin_two(
-          eligible & trk_req_priority, priority_above_q
-      ),
-      round_robin_two(
-          eligible & ~trk_req_priority, normal_above_q)
+  // Pick each class in round-robin order
+  rim_req_pick u_priority_kept_pick (
+      .request_in(eligible & trk_req_priority),
+      .above_in  (priority_above_q),
+      .pick_out  (priority_kept)
   );
 
+  rim_req_pick u_normal_kept_pick (
+      .request_in(eligible & ~trk_req_priority),
+      .above_in  (normal_above_q),
+      .pick_out  (normal_kept)
+  );
+
+  rim_req_pick u_priority_next_pick (
+      .request_in(eligible_next & trk_req_priority),
+      .above_in  (priority_above_q),
+      .pick_out  (priority_next)
+  );
+
+  rim_req_pick u_normal_next_pick (
+      .request_in(eligible_next & ~trk_req_priority),
+      .above_in  (normal_above_q),
+      .pick_out  (normal_next)
+  );
+
+  assign pick_kept = fill_slots(
+      head_kept, list_head_node[head_kept.home], priority_kept, normal_kept
+  );
   assign pick_next = fill_slots(
-      head_next,
-      list_head_node[head_next.home],
-      round_robin_two(
-          eligible_next & trk_req_priority, priority_above_q
-      ),
-      round_robin_two(
-          eligible_next & ~trk_req_priority, normal_above_q)
+      head_next, list_head_node[head_next.home], priority_next, normal_next
   );
 
   // Build stage
