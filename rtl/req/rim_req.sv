@@ -233,32 +233,38 @@ module rim_req
   home_vec_t                  kept_several_q;
 
   // Pick register
+  // Each slot is decoded once, and the members, the cleared wait and the
+  // sent homes all take their trackers from these decodes.
   pick_t                      pick_q;
+  trk_vec_t    [         1:0] pick_onehot;
   trk_vec_t                   pick_member;
 
   always_comb begin
-    pick_member = '0;
     for (int unsigned slot = 0; slot < 2; slot++) begin
-      if (pick_q.valid[slot]) begin
-        pick_member[pick_q.idx[slot]] = 1'b1;
-      end
+      pick_onehot[slot] = trk_vec_t'(1) << pick_q.idx[slot];
     end
   end
+
+  assign pick_member = (pick_q.valid[0] ? pick_onehot[0] : '0) |
+      (pick_q.valid[1] ? pick_onehot[1] : '0);
 
   // Heads ready for a credited send
   // A head in the pick register stays at the head of its list until it is
   // sent, and its kept grant stays unspent until then, so the same home is
   // offered again only in the cycle its pick is not sent.
+  trk_vec_t  resend_ready;
   home_vec_t head_ready;
   home_vec_t head_picked;
   trk_vec_t  head_onehot;
   home_vec_t home_above_q;
 
+  // Combine the tracker flags before the heads read them
+  assign resend_ready = waiting_q & trk_req_retry_wait & opcode_allowed;
+
   always_comb begin
     head_onehot = '0;
     for (int unsigned home = 0; home < NumHomes; home++) begin
-      head_ready[home] = list_head_valid[home] & waiting_q[list_head_node[home]] &
-          trk_req_retry_wait[list_head_node[home]] & opcode_allowed[list_head_node[home]] &
+      head_ready[home] = list_head_valid[home] & resend_ready[list_head_node[home]] &
           kept_any_q[home];
       if (list_head_valid[home]) begin
         head_onehot[list_head_node[home]] = 1'b1;
@@ -351,18 +357,23 @@ module rim_req
   // A picked tracker is checked again before it goes, because its want, its
   // retry wait or the drain may have changed since the pick. When slot 0
   // drops out, slot 1 moves into it.
-  logic       [1:0] slot_still;
-  line_addr_t [1:0] slot_line;
-  home_t      [1:0] slot_line_home;
-  logic       [1:0] slot_credited_alone;
-  logic       [1:0] send_valid;
-  trk_idx_t   [1:0] send_idx;
-  home_t      [1:0] send_home;
-  line_addr_t [1:0] send_line;
-  logic       [1:0] send_credited;
-  logic             send_head;
-  logic             send_fire;
-  logic             head_send;
+  logic        [1:0] slot_still;
+  req_opcode_e [1:0] slot_opcode;
+  gen_t        [1:0] slot_gen;
+  line_addr_t  [1:0] slot_line;
+  home_t       [1:0] slot_line_home;
+  logic        [1:0] slot_credited_alone;
+  logic        [1:0] send_valid;
+  trk_idx_t    [1:0] send_idx;
+  trk_vec_t    [1:0] send_onehot;
+  req_opcode_e [1:0] send_opcode;
+  gen_t        [1:0] send_gen;
+  home_t       [1:0] send_home;
+  line_addr_t  [1:0] send_line;
+  logic        [1:0] send_credited;
+  logic              send_head;
+  logic              send_fire;
+  logic              head_send;
 
   assign req_snp_addr_idx = pick_q.idx;
 
@@ -373,25 +384,37 @@ module rim_req
     return (opcode != REQ_WRITE_BACK_FULL) && (opcode != REQ_EVICT);
   endfunction
 
+  // Read the picked trackers
+  // The opcode and generation are read by the picked index, not by the index
+  // sent, so the reads start from the register and only the slot move follows.
   always_comb begin
     for (int unsigned slot = 0; slot < 2; slot++) begin
+      slot_opcode[slot] = trk_req_opcode[pick_q.idx[slot]];
+      slot_gen[slot] = trk_req_gen[pick_q.idx[slot]];
       slot_line[slot] = snp_req_line_addr[slot];
       slot_line_home[slot] = home_of(slot_line[slot]);
       slot_credited_alone[slot] = kept_any_q[slot_line_home[slot]] &
-          ~home_waiting_q[slot_line_home[slot]] & refusable(trk_req_opcode[pick_q.idx[slot]]);
+          ~home_waiting_q[slot_line_home[slot]] & refusable(slot_opcode[slot]);
     end
   end
 
-  assign slot_still[0] = pick_q.valid[0] & opcode_allowed[pick_q.idx[0]] &
-      (pick_q.head ? (waiting_q[pick_q.idx[0]] & trk_req_retry_wait[pick_q.idx[0]]) :
-       (trk_req_want[pick_q.idx[0]] & ~listed[pick_q.idx[0]]));
-  assign slot_still[1] = pick_q.valid[1] & opcode_allowed[pick_q.idx[1]] &
-      trk_req_want[pick_q.idx[1]] & ~listed[pick_q.idx[1]];
+  // Check the picks again
+  // A held head must still wait for its grant and a new request must still be
+  // eligible, and both flags already carry the drain and the list state.
+  assign slot_still[0] = pick_q.valid[0] &
+      (pick_q.head ? resend_ready[pick_q.idx[0]] : eligible[pick_q.idx[0]]);
+  assign slot_still[1] = pick_q.valid[1] & eligible[pick_q.idx[1]];
 
   assign send_valid[0] = slot_still[0] | slot_still[1];
   assign send_valid[1] = slot_still[0] & slot_still[1];
   assign send_idx[0] = slot_still[0] ? pick_q.idx[0] : pick_q.idx[1];
   assign send_idx[1] = pick_q.idx[1];
+  assign send_onehot[0] = slot_still[0] ? pick_onehot[0] : pick_onehot[1];
+  assign send_onehot[1] = pick_onehot[1];
+  assign send_opcode[0] = slot_still[0] ? slot_opcode[0] : slot_opcode[1];
+  assign send_opcode[1] = slot_opcode[1];
+  assign send_gen[0] = slot_still[0] ? slot_gen[0] : slot_gen[1];
+  assign send_gen[1] = slot_gen[1];
   assign send_home[0] = slot_still[0] ? slot_line_home[0] : slot_line_home[1];
   assign send_home[1] = slot_line_home[1];
   assign send_line[0] = slot_still[0] ? slot_line[0] : slot_line[1];
@@ -417,10 +440,10 @@ module rim_req
     for (int unsigned slot = 0; slot < 2; slot++) begin
       req_link_msg[slot] = '{
           valid: send_valid[slot],
-          opcode: trk_req_opcode[send_idx[slot]],
+          opcode: send_opcode[slot],
           credited: send_credited[slot],
           home: send_home[slot],
-          txn_id: TxnIdWidth'(tag_t'{gen: trk_req_gen[send_idx[slot]], idx: send_idx[slot]}),
+          txn_id: TxnIdWidth'(tag_t'{gen: send_gen[slot], idx: send_idx[slot]}),
           line_addr: send_line[slot]
       };
       req_trk_sent[slot] = '{valid: send_fire & send_valid[slot], idx: send_idx[slot]};
@@ -464,9 +487,9 @@ module rim_req
   // the request it refused.
   always_ff @(posedge clk) begin
     for (int unsigned trk = 0; trk < NumTrackers; trk++) begin
-      if (send_fire & send_valid[0] & (send_idx[0] == trk_idx_t'(trk))) begin
+      if (send_fire & send_valid[0] & send_onehot[0][trk]) begin
         sent_home_q[trk] <= send_home[0];
-      end else if (send_fire & send_valid[1] & (send_idx[1] == trk_idx_t'(trk))) begin
+      end else if (send_fire & send_valid[1] & send_onehot[1][trk]) begin
         sent_home_q[trk] <= send_home[1];
       end
     end
@@ -492,7 +515,7 @@ module rim_req
 
   assign retry_set = (trk_vec_t'(trk_req_retry[0].valid) << trk_req_retry[0].idx) |
       (trk_vec_t'(trk_req_retry[1].valid) << trk_req_retry[1].idx);
-  assign head_clear = trk_vec_t'(head_send) << pick_q.idx[0];
+  assign head_clear = head_send ? pick_onehot[0] : '0;
   assign waiting_next = (waiting_q & ~leaving & ~head_clear) | retry_set;
 
   // Flag homes with a waiting tracker
