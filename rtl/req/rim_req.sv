@@ -2,6 +2,7 @@
 
 module rim_req
   import rim_pkg::*;
+  import rim_req_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -38,12 +39,6 @@ module rim_req
   typedef logic [KeptWidth-1:0] kept_count_t;
   typedef logic [NumHomes-1:0] home_vec_t;
 
-  // Two picks from one request vector
-  typedef struct packed {
-    trk_vec_t first;
-    trk_vec_t second;
-  } pick_pair_t;
-
   // One home picked for a credited resend
   typedef struct packed {
     logic  valid;
@@ -64,43 +59,6 @@ module rim_req
     trk_idx_t       normal_last_idx;
   } pick_t;
 
-  // Find the two lowest requests
-  // A doubling scan carries, for every position, whether one and whether two
-  // requests lie at or below it, so both picks come out of one log-depth pass.
-  function automatic pick_pair_t lowest_two(trk_vec_t request);
-    trk_vec_t   one_or_more;
-    trk_vec_t   two_or_more;
-    pick_pair_t pair;
-    one_or_more = request;
-    two_or_more = '0;
-    for (int unsigned shift = 1; shift < NumTrackers; shift = shift * 2) begin
-      two_or_more = two_or_more | (two_or_more << shift) | (one_or_more & (one_or_more << shift));
-      one_or_more = one_or_more | (one_or_more << shift);
-    end
-    pair.first  = request & ~(one_or_more << 1);
-    pair.second = request & (one_or_more << 1) & ~(two_or_more << 1);
-    return pair;
-  endfunction
-
-  // Pick two in round-robin order
-  // Requests above the pointer come first, then those at or below it.
-  function automatic pick_pair_t round_robin_two(trk_vec_t request, trk_vec_t above);
-    pick_pair_t upper;
-    pick_pair_t lower;
-    pick_pair_t pair;
-    upper = lowest_two(request & above);
-    lower = lowest_two(request & ~above);
-    if (upper.second != '0) begin
-      pair = upper;
-    end else if (upper.first != '0) begin
-      pair.first  = upper.first;
-      pair.second = lower.first;
-    end else begin
-      pair = lower;
-    end
-    return pair;
-  endfunction
-
   // Pick one home in round-robin order
   function automatic head_pick_t round_robin_home(home_vec_t request, home_vec_t above);
     home_vec_t  upper;
@@ -120,21 +78,19 @@ module rim_req
     return pick;
   endfunction
 
-  // Encode a one-hot tracker vector
-  function automatic trk_idx_t encode_tracker(trk_vec_t onehot);
-    trk_idx_t index;
-    index = '0;
-    for (int unsigned trk = 0; trk < NumTrackers; trk++) begin
-      index = index | ({TrkIdxWidth{onehot[trk]}} & TrkIdxWidth'(trk));
-    end
-    return index;
-  endfunction
-
   // Mark the trackers above an index
+  // A tracker is above when its group is, or when it shares the group and its
+  // place is above, so every compare is only half the index wide.
   function automatic trk_vec_t trackers_above(trk_idx_t index);
     trk_vec_t above;
-    for (int unsigned trk = 0; trk < NumTrackers; trk++) begin
-      above[trk] = (trk_idx_t'(trk) > index);
+    group_t   group;
+    place_t   place;
+    {group, place} = index;
+    for (int unsigned group_index = 0; group_index < NumGroups; group_index++) begin
+      for (int unsigned place_index = 0; place_index < GroupSize; place_index++) begin
+        above[group_index*GroupSize+place_index] = (group_t'(group_index) > group) |
+            ((group_t'(group_index) == group) & (place_t'(place_index) > place));
+      end
     end
     return above;
   endfunction
@@ -158,10 +114,10 @@ module rim_req
     logic  normal_first_valid;
     logic  normal_second_valid;
 
-    priority_first_valid = (priority_pick.first != '0);
-    priority_second_valid = (priority_pick.second != '0);
-    normal_first_valid = (normal_pick.first != '0);
-    normal_second_valid = (normal_pick.second != '0);
+    priority_first_valid = priority_pick.first_valid;
+    priority_second_valid = priority_pick.second_valid;
+    normal_first_valid = normal_pick.first_valid;
+    normal_second_valid = normal_pick.second_valid;
 
     pick = '0;
     pick.head = head.valid;
@@ -172,38 +128,38 @@ module rim_req
       pick.idx[0]   = head_idx;
       if (priority_first_valid) begin
         pick.valid[1] = 1'b1;
-        pick.idx[1] = encode_tracker(priority_pick.first);
+        pick.idx[1] = priority_pick.first;
         pick.priority_last_valid = 1'b1;
         pick.priority_last_idx = pick.idx[1];
       end else if (normal_first_valid) begin
         pick.valid[1] = 1'b1;
-        pick.idx[1] = encode_tracker(normal_pick.first);
+        pick.idx[1] = normal_pick.first;
         pick.normal_last_valid = 1'b1;
         pick.normal_last_idx = pick.idx[1];
       end
     end else if (priority_first_valid) begin
       pick.valid[0] = 1'b1;
-      pick.idx[0] = encode_tracker(priority_pick.first);
+      pick.idx[0] = priority_pick.first;
       pick.priority_last_valid = 1'b1;
       pick.priority_last_idx = pick.idx[0];
       if (priority_second_valid) begin
         pick.valid[1] = 1'b1;
-        pick.idx[1] = encode_tracker(priority_pick.second);
+        pick.idx[1] = priority_pick.second;
         pick.priority_last_idx = pick.idx[1];
       end else if (normal_first_valid) begin
         pick.valid[1] = 1'b1;
-        pick.idx[1] = encode_tracker(normal_pick.first);
+        pick.idx[1] = normal_pick.first;
         pick.normal_last_valid = 1'b1;
         pick.normal_last_idx = pick.idx[1];
       end
     end else if (normal_first_valid) begin
       pick.valid[0] = 1'b1;
-      pick.idx[0] = encode_tracker(normal_pick.first);
+      pick.idx[0] = normal_pick.first;
       pick.normal_last_valid = 1'b1;
       pick.normal_last_idx = pick.idx[0];
       if (normal_second_valid) begin
         pick.valid[1] = 1'b1;
-        pick.idx[1] = encode_tracker(normal_pick.second);
+        pick.idx[1] = normal_pick.second;
         pick.normal_last_idx = pick.idx[1];
       end
     end
@@ -277,32 +233,38 @@ module rim_req
   home_vec_t                  kept_several_q;
 
   // Pick register
+  // Each slot is decoded once, and the members, the cleared wait and the
+  // sent homes all take their trackers from these decodes.
   pick_t                      pick_q;
+  trk_vec_t    [         1:0] pick_onehot;
   trk_vec_t                   pick_member;
 
   always_comb begin
-    pick_member = '0;
     for (int unsigned slot = 0; slot < 2; slot++) begin
-      if (pick_q.valid[slot]) begin
-        pick_member[pick_q.idx[slot]] = 1'b1;
-      end
+      pick_onehot[slot] = trk_vec_t'(1) << pick_q.idx[slot];
     end
   end
+
+  assign pick_member = (pick_q.valid[0] ? pick_onehot[0] : '0) |
+      (pick_q.valid[1] ? pick_onehot[1] : '0);
 
   // Heads ready for a credited send
   // A head in the pick register stays at the head of its list until it is
   // sent, and its kept grant stays unspent until then, so the same home is
   // offered again only in the cycle its pick is not sent.
+  trk_vec_t  resend_ready;
   home_vec_t head_ready;
   home_vec_t head_picked;
   trk_vec_t  head_onehot;
   home_vec_t home_above_q;
 
+  // Combine the tracker flags before the heads read them
+  assign resend_ready = waiting_q & trk_req_retry_wait & opcode_allowed;
+
   always_comb begin
     head_onehot = '0;
     for (int unsigned home = 0; home < NumHomes; home++) begin
-      head_ready[home] = list_head_valid[home] & waiting_q[list_head_node[home]] &
-          trk_req_retry_wait[list_head_node[home]] & opcode_allowed[list_head_node[home]] &
+      head_ready[home] = list_head_valid[home] & resend_ready[list_head_node[home]] &
           kept_any_q[home];
       if (list_head_valid[home]) begin
         head_onehot[list_head_node[home]] = 1'b1;
@@ -346,6 +308,10 @@ module rim_req
   trk_vec_t   normal_above_q;
   head_pick_t head_kept;
   head_pick_t head_next;
+  pick_pair_t priority_kept;
+  pick_pair_t normal_kept;
+  pick_pair_t priority_next;
+  pick_pair_t normal_next;
   pick_t      pick_kept;
   pick_t      pick_next;
 
@@ -355,42 +321,59 @@ module rim_req
   assign head_kept = round_robin_home(head_ready, home_above_q);
   assign head_next = round_robin_home(head_ready & ~head_picked, home_above_q);
 
-  assign pick_kept = fill_slots(
-      head_kept,
-      list_head_node[head_kept.home],
-      round_robin_two(
-          eligible & trk_req_priority, priority_above_q
-      ),
-      round_robin_two(
-          eligible & ~trk_req_priority, normal_above_q)
+  // Pick each class in round-robin order
+  rim_req_pick u_priority_kept_pick (
+      .request_in(eligible & trk_req_priority),
+      .above_in  (priority_above_q),
+      .pick_out  (priority_kept)
   );
 
+  rim_req_pick u_normal_kept_pick (
+      .request_in(eligible & ~trk_req_priority),
+      .above_in  (normal_above_q),
+      .pick_out  (normal_kept)
+  );
+
+  rim_req_pick u_priority_next_pick (
+      .request_in(eligible_next & trk_req_priority),
+      .above_in  (priority_above_q),
+      .pick_out  (priority_next)
+  );
+
+  rim_req_pick u_normal_next_pick (
+      .request_in(eligible_next & ~trk_req_priority),
+      .above_in  (normal_above_q),
+      .pick_out  (normal_next)
+  );
+
+  assign pick_kept = fill_slots(
+      head_kept, list_head_node[head_kept.home], priority_kept, normal_kept
+  );
   assign pick_next = fill_slots(
-      head_next,
-      list_head_node[head_next.home],
-      round_robin_two(
-          eligible_next & trk_req_priority, priority_above_q
-      ),
-      round_robin_two(
-          eligible_next & ~trk_req_priority, normal_above_q)
+      head_next, list_head_node[head_next.home], priority_next, normal_next
   );
 
   // Build stage
   // A picked tracker is checked again before it goes, because its want, its
   // retry wait or the drain may have changed since the pick. When slot 0
   // drops out, slot 1 moves into it.
-  logic       [1:0] slot_still;
-  line_addr_t [1:0] slot_line;
-  home_t      [1:0] slot_line_home;
-  logic       [1:0] slot_credited_alone;
-  logic       [1:0] send_valid;
-  trk_idx_t   [1:0] send_idx;
-  home_t      [1:0] send_home;
-  line_addr_t [1:0] send_line;
-  logic       [1:0] send_credited;
-  logic             send_head;
-  logic             send_fire;
-  logic             head_send;
+  logic        [1:0] slot_still;
+  req_opcode_e [1:0] slot_opcode;
+  gen_t        [1:0] slot_gen;
+  line_addr_t  [1:0] slot_line;
+  home_t       [1:0] slot_line_home;
+  logic        [1:0] slot_credited_alone;
+  logic        [1:0] send_valid;
+  trk_idx_t    [1:0] send_idx;
+  trk_vec_t    [1:0] send_onehot;
+  req_opcode_e [1:0] send_opcode;
+  gen_t        [1:0] send_gen;
+  home_t       [1:0] send_home;
+  line_addr_t  [1:0] send_line;
+  logic        [1:0] send_credited;
+  logic              send_head;
+  logic              send_fire;
+  logic              head_send;
 
   assign req_snp_addr_idx = pick_q.idx;
 
@@ -401,25 +384,37 @@ module rim_req
     return (opcode != REQ_WRITE_BACK_FULL) && (opcode != REQ_EVICT);
   endfunction
 
+  // Read the picked trackers
+  // The opcode and generation are read by the picked index, not by the index
+  // sent, so the reads start from the register and only the slot move follows.
   always_comb begin
     for (int unsigned slot = 0; slot < 2; slot++) begin
+      slot_opcode[slot] = trk_req_opcode[pick_q.idx[slot]];
+      slot_gen[slot] = trk_req_gen[pick_q.idx[slot]];
       slot_line[slot] = snp_req_line_addr[slot];
       slot_line_home[slot] = home_of(slot_line[slot]);
       slot_credited_alone[slot] = kept_any_q[slot_line_home[slot]] &
-          ~home_waiting_q[slot_line_home[slot]] & refusable(trk_req_opcode[pick_q.idx[slot]]);
+          ~home_waiting_q[slot_line_home[slot]] & refusable(slot_opcode[slot]);
     end
   end
 
-  assign slot_still[0] = pick_q.valid[0] & opcode_allowed[pick_q.idx[0]] &
-      (pick_q.head ? (waiting_q[pick_q.idx[0]] & trk_req_retry_wait[pick_q.idx[0]]) :
-       (trk_req_want[pick_q.idx[0]] & ~listed[pick_q.idx[0]]));
-  assign slot_still[1] = pick_q.valid[1] & opcode_allowed[pick_q.idx[1]] &
-      trk_req_want[pick_q.idx[1]] & ~listed[pick_q.idx[1]];
+  // Check the picks again
+  // A held head must still wait for its grant and a new request must still be
+  // eligible, and both flags already carry the drain and the list state.
+  assign slot_still[0] = pick_q.valid[0] &
+      (pick_q.head ? resend_ready[pick_q.idx[0]] : eligible[pick_q.idx[0]]);
+  assign slot_still[1] = pick_q.valid[1] & eligible[pick_q.idx[1]];
 
   assign send_valid[0] = slot_still[0] | slot_still[1];
   assign send_valid[1] = slot_still[0] & slot_still[1];
   assign send_idx[0] = slot_still[0] ? pick_q.idx[0] : pick_q.idx[1];
   assign send_idx[1] = pick_q.idx[1];
+  assign send_onehot[0] = slot_still[0] ? pick_onehot[0] : pick_onehot[1];
+  assign send_onehot[1] = pick_onehot[1];
+  assign send_opcode[0] = slot_still[0] ? slot_opcode[0] : slot_opcode[1];
+  assign send_opcode[1] = slot_opcode[1];
+  assign send_gen[0] = slot_still[0] ? slot_gen[0] : slot_gen[1];
+  assign send_gen[1] = slot_gen[1];
   assign send_home[0] = slot_still[0] ? slot_line_home[0] : slot_line_home[1];
   assign send_home[1] = slot_line_home[1];
   assign send_line[0] = slot_still[0] ? slot_line[0] : slot_line[1];
@@ -445,10 +440,10 @@ module rim_req
     for (int unsigned slot = 0; slot < 2; slot++) begin
       req_link_msg[slot] = '{
           valid: send_valid[slot],
-          opcode: trk_req_opcode[send_idx[slot]],
+          opcode: send_opcode[slot],
           credited: send_credited[slot],
           home: send_home[slot],
-          txn_id: TxnIdWidth'(tag_t'{gen: trk_req_gen[send_idx[slot]], idx: send_idx[slot]}),
+          txn_id: TxnIdWidth'(tag_t'{gen: send_gen[slot], idx: send_idx[slot]}),
           line_addr: send_line[slot]
       };
       req_trk_sent[slot] = '{valid: send_fire & send_valid[slot], idx: send_idx[slot]};
@@ -492,9 +487,9 @@ module rim_req
   // the request it refused.
   always_ff @(posedge clk) begin
     for (int unsigned trk = 0; trk < NumTrackers; trk++) begin
-      if (send_fire & send_valid[0] & (send_idx[0] == trk_idx_t'(trk))) begin
+      if (send_fire & send_valid[0] & send_onehot[0][trk]) begin
         sent_home_q[trk] <= send_home[0];
-      end else if (send_fire & send_valid[1] & (send_idx[1] == trk_idx_t'(trk))) begin
+      end else if (send_fire & send_valid[1] & send_onehot[1][trk]) begin
         sent_home_q[trk] <= send_home[1];
       end
     end
@@ -520,7 +515,7 @@ module rim_req
 
   assign retry_set = (trk_vec_t'(trk_req_retry[0].valid) << trk_req_retry[0].idx) |
       (trk_vec_t'(trk_req_retry[1].valid) << trk_req_retry[1].idx);
-  assign head_clear = trk_vec_t'(head_send) << pick_q.idx[0];
+  assign head_clear = head_send ? pick_onehot[0] : '0;
   assign waiting_next = (waiting_q & ~leaving & ~head_clear) | retry_set;
 
   // Flag homes with a waiting tracker
