@@ -32,9 +32,9 @@ failure was a testbench fault and is fixed. The nine Small seeds pass on the
 fixed testbench. Large seed 1 failed because the stress test restored a
 flipped row before its committed write-back. The Small sweep was run again on
 e6f2ceb, which holds the landed RTL, and all 200 seeds passed. On bdb6ecd,
-with the fixed testbench, Large seed 1 and Large seeds 108 to 200 all passed
-(94 seeds), and so did Small seeds 201 to 260. Large seeds 2 to 107 have not
-been run again on the fixed testbench.
+with the fixed testbench, Large seeds 1 to 200 at 60 bursts, Large seeds 201
+to 260 at 120 bursts and Small seeds 201 to 260 at 60 bursts all passed, with
+no seed cut by time.
 
 Earlier sweeps of test_random_stress_short, on Small seeds 1 to 200 and 401
 to 500 and Large seeds 201 to 240 and 301 to 460, found one more design

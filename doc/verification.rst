@@ -1534,7 +1534,10 @@ simulations at a time on a machine loaded to about 25. All 94 passed, in
 435,794 cycles, and the longest took 71 s. The runs held 69 link errors, 21
 hardware resets, 15 NDERR, 128 request and write-back timeouts, 384 one-bit
 and 62 two-bit flips and 332 atomics, 93 of them raced. Small seeds 201 to 260
-ran the same way and all 60 passed, in 317,952 cycles.
+ran the same way and all 60 passed, in 317,952 cycles. Large seeds 2 to 107
+then passed at 60 bursts, with a mean of 4,852 cycles a seed, and Large
+seeds 201 to 260 at 120 bursts (``+STRESS_TXNS=120``), with a mean of 6,654.
+With them every Large seed from 1 to 260 passes on bdb6ecd.
 
 Seeds 106, 121, 167, 183 and 192, and Large seed 32 of the first runs, failed
 on testbench faults, which are fixed as listed below, and each of them passes
