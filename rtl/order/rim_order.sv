@@ -151,18 +151,13 @@ module rim_order
     end
   end
 
-  // Hold the streams being marked
-  stream_vec_t stream_hold;
-  logic        vector_hold;
+  // Hold the vector grants while a stream is being marked
+  logic vector_hold;
 
   always_comb begin
-    stream_hold = '0;
     vector_hold = 1'b0;
     for (int unsigned event_index = 0; event_index < FenceEventCount; event_index++) begin
-      if (fence_event_q[event_index].valid) begin
-        stream_hold[fence_event_q[event_index].stream] = 1'b1;
-        vector_hold = 1'b1;
-      end
+      vector_hold |= fence_event_q[event_index].valid;
     end
   end
 
@@ -176,6 +171,7 @@ module rim_order
   // Stream lists
   logic                           single_slot_q;
   entry_code_e  [NumTrackers-1:0] trk_code;
+  stream_t      [NumTrackers-1:0] trk_stream;
   arrival_t                       join_arrival;
   slot_action_t [  SlotCount-1:0] window_slot;
   stream_vec_t                    stream_occupied_next;
@@ -185,7 +181,8 @@ module rim_order
       .rst_n               (rst_n),
       .link_reset          (link_reset),
       .trk_code            (trk_code),
-      .stream_hold         (stream_hold),
+      .trk_stream          (trk_stream),
+      .fence_event         (fence_event_q),
       .single_slot         (single_slot_q),
       .join_valid          (join_q.valid && join_q.listed),
       .join_idx            (join_q.idx),
@@ -269,6 +266,7 @@ module rim_order
       .vector_hold             (vector_hold),
       .vector_used             (vector_used),
       .trk_code                (trk_code),
+      .trk_stream              (trk_stream),
       .vector_slot             (vector_slot),
       .order_trk_unlisted_pulse(order_trk_unlisted_pulse),
       .done_info               (done_info),

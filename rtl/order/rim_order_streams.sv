@@ -4,18 +4,19 @@ module rim_order_streams
   import rim_pkg::*;
   import rim_order_pkg::*;
 (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic                           link_reset,
-    input  entry_code_e  [NumTrackers-1:0] trk_code,
-    input  stream_vec_t                    stream_hold,
-    input  logic                           single_slot,
-    input  logic                           join_valid,
-    input  trk_idx_t                       join_idx,
-    input  stream_t                        join_stream,
-    output arrival_t                       join_arrival,
-    output slot_action_t [  SlotCount-1:0] window_slot,
-    output stream_vec_t                    stream_occupied_next
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               link_reset,
+    input  entry_code_e  [    NumTrackers-1:0] trk_code,
+    input  stream_t      [    NumTrackers-1:0] trk_stream,
+    input  fence_event_t [FenceEventCount-1:0] fence_event,
+    input  logic                               single_slot,
+    input  logic                               join_valid,
+    input  trk_idx_t                           join_idx,
+    input  stream_t                            join_stream,
+    output arrival_t                           join_arrival,
+    output slot_action_t [      SlotCount-1:0] window_slot,
+    output stream_vec_t                        stream_occupied_next
 );
 
   typedef logic [2:0] code_bits_t;
@@ -23,40 +24,45 @@ module rim_order_streams
   // Per-stream lists
   // Each window holds the first entries of its list in order. Entries beyond
   // the window are reached through the links of the last window entry.
-  window_t                        window_idx_q  [ NumStreams];
-  window_count_t                  window_count_q[ NumStreams];
-  list_length_t                   list_length_q [ NumStreams];
-  trk_idx_t                       tail_q        [ NumStreams];
-  trk_idx_t                       tail_prev_q   [ NumStreams];
-  arrival_t                       arrival_q     [ NumStreams];
+  window_t                       window_idx_q   [ NumStreams];
+  window_count_t                 window_count_q [ NumStreams];
+  list_length_t                  list_length_q  [ NumStreams];
+  trk_idx_t                      tail_q         [ NumStreams];
+  trk_idx_t                      tail_prev_q    [ NumStreams];
+  arrival_t                      arrival_q      [ NumStreams];
 
   // Links to the next entry and to the one after it
   // Links are read only for listed entries whose successors have joined, so
   // they are datapath and stay unreset.
-  trk_idx_t                       next_q        [NumTrackers];
-  trk_idx_t                       next2_q       [NumTrackers];
+  trk_idx_t                      next_q         [NumTrackers];
+  trk_idx_t                      next2_q        [NumTrackers];
 
-  fetch_port_t   [ SlotCount-1:0] port_q;
-  fetch_port_t   [ SlotCount-1:0] port_d;
+  fetch_port_t   [SlotCount-1:0] port_q;
+  fetch_port_t   [SlotCount-1:0] port_d;
+
+  // Window front flags
+  // Each tracker knows whether it is the head or the second entry of its
+  // stream's window, so the stream pick works on tracker vectors. Reading the
+  // entry codes through the window indices would take two tracker-wide
+  // selections per stream.
+  trk_vec_t                      front_head_q;
+  trk_vec_t                      front_second_q;
 
   // Head actions
-  entry_code_e   [NumStreams-1:0] head_code;
-  entry_code_e   [NumStreams-1:0] second_code;
-  stream_vec_t                    head_act;
-  stream_vec_t                    head_pop;
-  stream_vec_t                    second_act;
-  stream_vec_t                    second_pop;
+  // A tracker acts at the head unless its stream is being marked.
+  trk_vec_t                      head_act;
+  trk_vec_t                      second_act;
 
   always_comb begin
-    for (int unsigned stream = 0; stream < NumStreams; stream++) begin
-      head_code[stream] = trk_code[window_idx_q[stream][0]];
-      second_code[stream] = trk_code[window_idx_q[stream][1]];
-      head_act[stream] = !link_reset && !stream_hold[stream] &&
-          (window_count_q[stream] != '0) && (head_code[stream] != CODE_IDLE);
-      head_pop[stream] = code_pops(head_code[stream]);
-      second_act[stream] = head_act[stream] && head_pop[stream] &&
-          (window_count_q[stream] > window_count_t'(1)) && (second_code[stream] != CODE_IDLE);
-      second_pop[stream] = code_pops(second_code[stream]);
+    for (int unsigned trk = 0; trk < NumTrackers; trk++) begin
+      logic hold;
+      hold = 1'b0;
+      for (int unsigned event_index = 0; event_index < FenceEventCount; event_index++) begin
+        hold |= fence_event[event_index].valid &&
+            (fence_event[event_index].stream == trk_stream[trk]);
+      end
+      head_act[trk]   = front_head_q[trk] && !link_reset && !hold && (trk_code[trk] != CODE_IDLE);
+      second_act[trk] = front_second_q[trk] && (trk_code[trk] != CODE_IDLE);
     end
   end
 
@@ -64,63 +70,115 @@ module rim_order_streams
   // The first stream may take both slots, its head and the entry behind it.
   // Otherwise the second slot goes to the head of the last stream in order.
   // In a single-slot cycle the second slot is left to the vector grants.
-  stream_vec_t stream_first;
-  stream_vec_t stream_last;
-  logic        stream_first_valid;
-  logic        stream_last_valid;
-  logic        first_double;
-  logic        last_used;
+  // Every stream has one head at most, so picking among the head trackers
+  // picks among the streams.
+  trk_vec_t head_first;
+  trk_vec_t head_last;
+  logic     stream_first_valid;
+  logic     stream_last_valid;
+  logic     first_double;
+  logic     last_used;
 
   rim_order_pick2 #(
-      .Width(NumStreams)
+      .Width(NumTrackers)
   ) u_stream_pick (
       .clk             (clk),
       .rst_n           (rst_n),
       .request_in      (head_act),
       .advance_first_in(1'b1),
       .advance_last_in (1'b0),
-      .first_out       (stream_first),
+      .first_out       (head_first),
       .first_valid_out (stream_first_valid),
-      .last_out        (stream_last),
+      .last_out        (head_last),
       .last_valid_out  (stream_last_valid)
   );
 
-  assign first_double = |(stream_first & second_act) && !single_slot;
-  assign last_used = stream_last_valid && !first_double && !single_slot;
-
-  // Read out the chosen entries
+  // Read out the chosen heads
   trk_idx_t   first_head_idx;
-  trk_idx_t   first_second_idx;
   trk_idx_t   last_head_idx;
   code_bits_t first_head_bits;
-  code_bits_t first_second_bits;
   code_bits_t last_head_bits;
+  stream_t    first_stream;
+  stream_t    last_stream;
 
   always_comb begin
     first_head_idx = '0;
-    first_second_idx = '0;
     last_head_idx = '0;
     first_head_bits = '0;
-    first_second_bits = '0;
     last_head_bits = '0;
-    for (int unsigned stream = 0; stream < NumStreams; stream++) begin
-      first_head_idx |= {TrkIdxWidth{stream_first[stream]}} & window_idx_q[stream][0];
-      first_second_idx |= {TrkIdxWidth{stream_first[stream]}} & window_idx_q[stream][1];
-      last_head_idx |= {TrkIdxWidth{stream_last[stream]}} & window_idx_q[stream][0];
-      first_head_bits |= {3{stream_first[stream]}} & code_bits_t'(head_code[stream]);
-      first_second_bits |= {3{stream_first[stream]}} & code_bits_t'(second_code[stream]);
-      last_head_bits |= {3{stream_last[stream]}} & code_bits_t'(head_code[stream]);
+    first_stream = '0;
+    last_stream = '0;
+    for (int unsigned trk = 0; trk < NumTrackers; trk++) begin
+      first_head_idx |= {TrkIdxWidth{head_first[trk]}} & trk_idx_t'(trk);
+      last_head_idx |= {TrkIdxWidth{head_last[trk]}} & trk_idx_t'(trk);
+      first_head_bits |= {3{head_first[trk]}} & code_bits_t'(trk_code[trk]);
+      last_head_bits |= {3{head_last[trk]}} & code_bits_t'(trk_code[trk]);
+      first_stream |= {StreamWidth{head_first[trk]}} & trk_stream[trk];
+      last_stream |= {StreamWidth{head_last[trk]}} & trk_stream[trk];
     end
   end
 
+  // Find the entry behind the first head
+  trk_idx_t   first_second_idx;
+  code_bits_t first_second_bits;
+  logic       first_second_act;
+
   always_comb begin
-    window_slot[0] = code_slot(stream_first_valid, first_head_idx, entry_code_e'(first_head_bits));
-    if (first_double) begin
-      window_slot[1] = code_slot(1'b1, first_second_idx, entry_code_e'(first_second_bits));
-    end else begin
-      window_slot[1] = code_slot(last_used, last_head_idx, entry_code_e'(last_head_bits));
+    first_second_idx  = '0;
+    first_second_bits = '0;
+    first_second_act  = 1'b0;
+    for (int unsigned trk = 0; trk < NumTrackers; trk++) begin
+      logic behind;
+      behind = second_act[trk] && (trk_stream[trk] == first_stream);
+      first_second_idx |= {TrkIdxWidth{behind}} & trk_idx_t'(trk);
+      first_second_bits |= {3{behind}} & code_bits_t'(trk_code[trk]);
+      first_second_act |= behind;
     end
   end
+
+  // Decode the chosen codes
+  entry_code_e first_head_code;
+  entry_code_e first_second_code;
+  entry_code_e last_head_code;
+  logic        first_head_pops;
+  logic        first_second_pops;
+  logic        last_head_pops;
+
+  assign first_head_code = entry_code_e'(first_head_bits);
+  assign first_second_code = entry_code_e'(first_second_bits);
+  assign last_head_code = entry_code_e'(last_head_bits);
+  assign first_head_pops = code_pops(first_head_code);
+  assign first_second_pops = code_pops(first_second_code);
+  assign last_head_pops = code_pops(last_head_code);
+
+  assign first_double = stream_first_valid && first_head_pops && first_second_act && !single_slot;
+  assign last_used = stream_last_valid && !first_double && !single_slot;
+
+  always_comb begin
+    window_slot[0] = code_slot(stream_first_valid, first_head_idx, first_head_code);
+    if (first_double) begin
+      window_slot[1] = code_slot(1'b1, first_second_idx, first_second_code);
+    end else begin
+      window_slot[1] = code_slot(last_used, last_head_idx, last_head_code);
+    end
+  end
+
+  // Decode the chosen streams
+  stream_vec_t  stream_first;
+  stream_vec_t  stream_last;
+  fetch_count_t first_pop_count;
+  fetch_count_t last_pop_count;
+
+  always_comb begin
+    for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+      stream_first[stream] = stream_first_valid && (first_stream == stream_t'(stream));
+      stream_last[stream]  = last_used && (last_stream == stream_t'(stream));
+    end
+  end
+
+  assign first_pop_count = fetch_count_t'(first_head_pops) +
+      fetch_count_t'(first_double && first_second_pops);
+  assign last_pop_count = fetch_count_t'(last_head_pops);
 
   // Count the pops of each stream
   fetch_count_t pop_count[NumStreams];
@@ -129,10 +187,9 @@ module rim_order_streams
     for (int unsigned stream = 0; stream < NumStreams; stream++) begin
       pop_count[stream] = '0;
       if (stream_first[stream]) begin
-        pop_count[stream] = fetch_count_t'(head_pop[stream]) +
-            fetch_count_t'(first_double && second_pop[stream]);
-      end else if (last_used && stream_last[stream]) begin
-        pop_count[stream] = fetch_count_t'(head_pop[stream]);
+        pop_count[stream] = first_pop_count;
+      end else if (stream_last[stream]) begin
+        pop_count[stream] = last_pop_count;
       end
     end
   end
@@ -231,23 +288,17 @@ module rim_order_streams
   fetch_count_t last_fetch_count;
   trk_idx_t     first_fetch_addr;
   trk_idx_t     last_fetch_addr;
-  stream_t      first_stream;
-  stream_t      last_stream;
 
   always_comb begin
     first_fetch_count = '0;
-    last_fetch_count = '0;
-    first_fetch_addr = '0;
-    last_fetch_addr = '0;
-    first_stream = '0;
-    last_stream = '0;
+    last_fetch_count  = '0;
+    first_fetch_addr  = '0;
+    last_fetch_addr   = '0;
     for (int unsigned stream = 0; stream < NumStreams; stream++) begin
       first_fetch_count |= {FetchCountWidth{stream_first[stream]}} & fetch_count[stream];
       last_fetch_count |= {FetchCountWidth{stream_last[stream]}} & fetch_count[stream];
       first_fetch_addr |= {TrkIdxWidth{stream_first[stream]}} & fetch_addr[stream];
       last_fetch_addr |= {TrkIdxWidth{stream_last[stream]}} & fetch_addr[stream];
-      first_stream |= {StreamWidth{stream_first[stream]}} & stream_t'(stream);
-      last_stream |= {StreamWidth{stream_last[stream]}} & stream_t'(stream);
     end
 
     port_d[0].valid  = stream_first_valid && (first_fetch_count != '0);
@@ -291,6 +342,94 @@ module rim_order_streams
           list_length_q[stream] <= list_length_next[stream];
         end
       end
+    end
+  end
+
+  // Window fronts of the changed streams
+  // A stream that pops takes new entries into its first two slots by the
+  // shift, its link read or a join. A stream that does not pop keeps at least
+  // two entries whenever a link read delivers to it, so there only a joining
+  // entry can land in the first two slots. The new first two entries set the
+  // front flags, and a pop clears them.
+  localparam int unsigned FrontPorts = 2;
+
+  stream_t       [FrontPorts-1:0] front_stream;
+  logic          [FrontPorts-1:0] front_valid;
+  trk_idx_t      [FrontPorts-1:0] front_head_idx;
+  trk_idx_t      [FrontPorts-1:0] front_second_idx;
+  logic          [FrontPorts-1:0] front_head_valid;
+  logic          [FrontPorts-1:0] front_second_valid;
+  window_count_t                  join_count_next;
+  logic                           join_front_head;
+  logic                           join_front_second;
+
+  always_comb begin
+    front_stream[0] = first_stream;
+    front_valid[0]  = stream_first_valid;
+    front_stream[1] = last_stream;
+    front_valid[1]  = last_used;
+    for (int unsigned port = 0; port < FrontPorts; port++) begin
+      front_head_idx[port] = window_next[front_stream[port]][0];
+      front_second_idx[port] = window_next[front_stream[port]][1];
+      front_head_valid[port] = front_valid[port] && (window_count_next[front_stream[port]] != '0);
+      front_second_valid[port] = front_valid[port] &&
+          (window_count_next[front_stream[port]] > window_count_t'(1));
+    end
+
+    // Place a direct join by the count it leaves
+    join_count_next   = window_count_next[join_stream];
+    join_front_head   = join_direct[join_stream] && (join_count_next == window_count_t'(1));
+    join_front_second = join_direct[join_stream] && (join_count_next == window_count_t'(2));
+  end
+
+  // Front flags
+  trk_vec_t front_head_next;
+  trk_vec_t front_second_next;
+
+  always_comb begin
+    logic popped;
+    logic joining;
+    logic enter_head;
+    logic enter_second;
+    for (int unsigned trk = 0; trk < NumTrackers; trk++) begin
+      popped = 1'b0;
+      for (int unsigned slot = 0; slot < SlotCount; slot++) begin
+        popped |= window_slot[slot].valid && window_slot[slot].pop &&
+            (window_slot[slot].idx == trk_idx_t'(trk));
+      end
+      joining = (join_idx == trk_idx_t'(trk));
+      enter_head = joining && join_front_head;
+      enter_second = joining && join_front_second;
+      for (int unsigned port = 0; port < FrontPorts; port++) begin
+        enter_head |= front_head_valid[port] && (front_head_idx[port] == trk_idx_t'(trk));
+        enter_second |= front_second_valid[port] && (front_second_idx[port] == trk_idx_t'(trk));
+      end
+      if (enter_head) begin
+        front_head_next[trk]   = 1'b1;
+        front_second_next[trk] = 1'b0;
+      end else if (enter_second) begin
+        front_head_next[trk]   = 1'b0;
+        front_second_next[trk] = 1'b1;
+      end else if (popped) begin
+        front_head_next[trk]   = 1'b0;
+        front_second_next[trk] = 1'b0;
+      end else begin
+        front_head_next[trk]   = front_head_q[trk];
+        front_second_next[trk] = front_second_q[trk];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      front_head_q   <= '0;
+      front_second_q <= '0;
+    end else if (link_reset) begin
+      front_head_q   <= '0;
+      front_second_q <= '0;
+    end else begin
+      front_head_q   <= front_head_next;
+      front_second_q <= front_second_next;
     end
   end
 

@@ -20,6 +20,7 @@ module rim_order_trackers
     input  logic                                vector_hold,
     input  logic         [       SlotCount-1:0] vector_used,
     output entry_code_e  [     NumTrackers-1:0] trk_code,
+    output stream_t      [     NumTrackers-1:0] trk_stream,
     output slot_action_t [       SlotCount-1:0] vector_slot,
     output trk_vec_t                            order_trk_unlisted_pulse,
     output entry_info_t                         done_info,
@@ -361,14 +362,20 @@ module rim_order_trackers
 
   assign order_trk_unlisted_pulse = unlisted_pulse_q;
 
+  always_comb begin
+    for (int unsigned trk = 0; trk < NumTrackers; trk++) begin
+      trk_stream[trk] = stream_q[trk];
+    end
+  end
+
   // Look up the entries named by events
-  assign done_info.stream = stream_q[done_ref.idx];
-  assign done_info.arrival = arrival_q[done_ref.idx];
-  assign done_info.listed = stream_listed_q[done_ref.idx];
+  assign done_info.stream   = stream_q[done_ref.idx];
+  assign done_info.arrival  = arrival_q[done_ref.idx];
+  assign done_info.listed   = stream_listed_q[done_ref.idx];
   assign done_info.resolved = resolved_q[done_ref.idx];
-  assign fail_info.stream = stream_q[fail_ref.idx];
-  assign fail_info.arrival = arrival_q[fail_ref.idx];
-  assign fail_info.listed = stream_listed_q[fail_ref.idx];
+  assign fail_info.stream   = stream_q[fail_ref.idx];
+  assign fail_info.arrival  = arrival_q[fail_ref.idx];
+  assign fail_info.listed   = stream_listed_q[fail_ref.idx];
   assign fail_info.resolved = resolved_q[fail_ref.idx];
 
   // Streams with an unfinished write or atomic

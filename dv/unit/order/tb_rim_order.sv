@@ -538,12 +538,22 @@ module tb_rim_order;
     fork
       random_traffic(60, 4, 3, 60, 2);
     join_none
-    run_cycles(200);
+    // Reset while a write burst still has pieces to allocate
+    // The bursts cut off there are the ones whose last W beat is held back.
+    run_cycles(100);
+    for (
+        int wait_cycles = 0; (wait_cycles < 100) && (env.open_write_count() == 0); wait_cycles++
+    ) begin
+      run_cycles(1);
+    end
+    $display("[%0d] link_reset: second reset requested with %0d open write bursts", env.now,
+             env.open_write_count());
     env.reset_request = 1'b1;
     run_cycles(1);
     wait fork;
     run_until_idle("link_reset second", 100000);
-    rim_check::check(env.held_wlast_count > 0, "link_reset: no burst had its last W beat held back");
+    rim_check::check(env.held_wlast_count > 0,
+                     "link_reset: no burst had its last W beat held back");
     $display("[%0d] link_reset: %0d bursts answered before their last W beat", env.now,
              env.held_wlast_count);
     finish_checks("link_reset");

@@ -709,6 +709,16 @@ package tb_rim_order_pkg;
       return -1;
     endfunction
 
+    // Write bursts with a record whose pieces are not all allocated
+    function int open_write_count();
+      int count;
+      count = 0;
+      foreach (transfers[position]) begin
+        if (transfers[position].is_write && transfers[position].opened) count++;
+      end
+      return count;
+    endfunction
+
     // Let held pieces become ready
     function void release_holds();
       foreach (piece_of[idx]) begin
