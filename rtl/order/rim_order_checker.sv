@@ -43,6 +43,7 @@ module rim_order_checker
     input fetch_count_t                         fetch_count             [    NumStreams],
     input fetch_port_t   [       SlotCount-1:0] fetch_port,
     input trk_vec_t                             front_head,
+    input list_length_t                         open_count              [    NumStreams],
     input trk_vec_t                             front_second,
     input logic          [  NumWriteBursts-1:0] record_open,
     input piece_count_t                         record_pending          [NumWriteBursts],
@@ -309,6 +310,31 @@ module rim_order_checker
       s_axi_bvalid |-> (s_axi_bresp == AXI_RESP_OKAY) || (s_axi_bresp == AXI_RESP_SLVERR))
   else $error("rim_order: BRESP %0d", s_axi_bresp);
 
+  // Unfinished write counts
+  // Each stream's count equals its listed writes and atomics not resolved.
+  for (genvar stream = 0; stream < NumStreams; stream++) begin : gen_open_count
+    list_length_t open_found;
+
+    always_comb begin
+      open_found = '0;
+      for (int unsigned trk = 0; trk < NumTrackers; trk++) begin
+        if (stream_listed[trk] && !resolved[trk] && !is_read[trk] &&
+            (entry_stream[trk] == stream_t'(stream))) begin
+          open_found = open_found + list_length_t'(1);
+        end
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) open_count[stream] == open_found)
+    else
+      $error(
+          "rim_order: stream %0d counts %0d unfinished writes, %0d listed",
+          stream,
+          open_count[stream],
+          open_found
+      );
+  end
+
   // Link reset fences
   // Every listed write or atomic that the reset finds unresolved fences its
   // stream, and a lost-line fence request always sets its fence.
@@ -492,6 +518,7 @@ bind rim_order rim_order_checker u_order_checker (
     .fetch_count             (u_streams.fetch_count),
     .fetch_port              (u_streams.port_q),
     .front_head              (u_streams.front_head_q),
+    .open_count              (u_trackers.open_count_q),
     .front_second            (u_streams.front_second_q),
     .record_open             (u_bursts.open_q),
     .record_pending          (u_bursts.pending_q),

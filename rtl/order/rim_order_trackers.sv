@@ -378,18 +378,87 @@ module rim_order_trackers
   assign fail_info.listed   = stream_listed_q[fail_ref.idx];
   assign fail_info.resolved = resolved_q[fail_ref.idx];
 
+  // Unfinished writes per stream
+  // Each stream counts its listed writes and atomics that are not resolved.
+  // A join adds one and every event that resolves such an entry takes one
+  // off, so a link reset finds the streams to fence without a search of the
+  // trackers. An event naming a tracker that an earlier event of the cycle
+  // names too is counted once.
+  localparam int unsigned CloseEventCount = SlotCount + 2;
+
+  trk_idx_t     [CloseEventCount-1:0] close_idx;
+  logic         [CloseEventCount-1:0] close_request;
+  logic         [CloseEventCount-1:0] close_valid;
+  stream_t      [CloseEventCount-1:0] close_stream;
+  list_length_t                       open_count_q      [NumStreams];
+  list_length_t                       open_count_next   [NumStreams];
+  stream_vec_t                        open_count_enable;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < SlotCount; slot++) begin
+      close_idx[slot] = final_slot[slot].idx;
+      close_request[slot] = final_slot[slot].valid && final_slot[slot].grant &&
+          (final_slot[slot].kind != GRANT_START);
+    end
+    close_idx[SlotCount] = done_ref.idx;
+    close_request[SlotCount] = done_ref.valid;
+    close_idx[SlotCount+1] = fail_ref.idx;
+    close_request[SlotCount+1] = fail_ref.valid;
+
+    for (int unsigned event_index = 0; event_index < CloseEventCount; event_index++) begin
+      logic repeated;
+      repeated = 1'b0;
+      for (int unsigned earlier = 0; earlier < event_index; earlier++) begin
+        repeated |= close_request[earlier] && (close_idx[earlier] == close_idx[event_index]);
+      end
+      close_valid[event_index] = close_request[event_index] && !repeated &&
+          stream_listed_q[close_idx[event_index]] && !resolved_q[close_idx[event_index]] &&
+          !read_q[close_idx[event_index]];
+      close_stream[event_index] = stream_q[close_idx[event_index]];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+      logic joined;
+      joined = join_pair && (join_entry.stream == stream_t'(stream));
+      open_count_next[stream] = open_count_q[stream] + list_length_t'(joined);
+      open_count_enable[stream] = joined;
+      for (int unsigned event_index = 0; event_index < CloseEventCount; event_index++) begin
+        if (close_valid[event_index] && (close_stream[event_index] == stream_t'(stream))) begin
+          open_count_next[stream]   = open_count_next[stream] - list_length_t'(1);
+          open_count_enable[stream] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+        open_count_q[stream] <= '0;
+      end
+    end else if (link_reset) begin
+      for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+        open_count_q[stream] <= '0;
+      end
+    end else begin
+      for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+        if (open_count_enable[stream]) begin
+          open_count_q[stream] <= open_count_next[stream];
+        end
+      end
+    end
+  end
+
   // Streams with an unfinished write or atomic
   // An entry joining in the reset cycle counts too, because the reset fails
   // it before it is listed.
   always_comb begin
-    reset_fence = '0;
-    for (int unsigned trk = 0; trk < NumTrackers; trk++) begin
-      if (stream_listed_q[trk] && !resolved_q[trk] && !read_q[trk]) begin
-        reset_fence[stream_q[trk]] = 1'b1;
-      end
-    end
-    if (join_entry.valid && join_entry.listed && (join_entry.kind != KIND_READ)) begin
-      reset_fence[join_entry.stream] = 1'b1;
+    for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+      reset_fence[stream] = (open_count_q[stream] != '0) ||
+          (join_entry.valid && join_entry.listed && (join_entry.kind != KIND_READ) &&
+           (join_entry.stream == stream_t'(stream)));
     end
   end
 
