@@ -44,7 +44,6 @@ module rim_order_checker
     input fetch_port_t   [       SlotCount-1:0] fetch_port,
     input trk_vec_t                             front_head,
     input list_length_t                         open_count              [    NumStreams],
-    input trk_vec_t                             front_second,
     input logic          [  NumWriteBursts-1:0] record_open,
     input piece_count_t                         record_pending          [NumWriteBursts],
     input record_event_t [RecordEventCount-1:0] record_event
@@ -164,34 +163,28 @@ module rim_order_checker
   end
 
   // Link reads land behind the first two slots
-  // The front flags of a stream that does not pop rely on this.
+  // The head flags of a stream that does not pop rely on this.
   for (genvar port = 0; port < SlotCount; port++) begin : gen_fetch_front
     assert property (@(posedge clk) disable iff (!rst_n)
         fetch_port[port].valid |-> (window_count[fetch_port[port].stream] > window_count_t'(1)))
     else $error("rim_order: link read %0d delivers into the first two slots", port);
   end
 
-  // Window front flags
-  // A tracker's head and second flags name exactly the first two entries of
-  // its stream's window.
+  // Window head flags
+  // A tracker's head flag names exactly the first entry of its stream's
+  // window.
   for (genvar trk = 0; trk < NumTrackers; trk++) begin : gen_front
     logic    listed;
     stream_t stream;
     logic    is_head;
-    logic    is_second;
 
     assign listed = stream_listed[trk];
     assign stream = entry_stream[trk];
     assign is_head = listed && (window_count[stream] != '0) &&
         (window_idx[stream][0] == trk_idx_t'(trk));
-    assign is_second = listed && (window_count[stream] > window_count_t'(1)) &&
-        (window_idx[stream][1] == trk_idx_t'(trk));
 
     assert property (@(posedge clk) disable iff (!rst_n) front_head[trk] == is_head)
     else $error("rim_order: head flag of tracker %0d is %0b", trk, front_head[trk]);
-
-    assert property (@(posedge clk) disable iff (!rst_n) front_second[trk] == is_second)
-    else $error("rim_order: second flag of tracker %0d is %0b", trk, front_second[trk]);
   end
 
   // Pair lists
@@ -519,7 +512,6 @@ bind rim_order rim_order_checker u_order_checker (
     .fetch_port              (u_streams.port_q),
     .front_head              (u_streams.front_head_q),
     .open_count              (u_trackers.open_count_q),
-    .front_second            (u_streams.front_second_q),
     .record_open             (u_bursts.open_q),
     .record_pending          (u_bursts.pending_q),
     .record_event            (record_event)

@@ -24,34 +24,31 @@ module rim_order_streams
   // Per-stream lists
   // Each window holds the first entries of its list in order. Entries beyond
   // the window are reached through the links of the last window entry.
-  window_t                       window_idx_q   [ NumStreams];
-  window_count_t                 window_count_q [ NumStreams];
-  list_length_t                  list_length_q  [ NumStreams];
-  trk_idx_t                      tail_q         [ NumStreams];
-  trk_idx_t                      tail_prev_q    [ NumStreams];
-  arrival_t                      arrival_q      [ NumStreams];
+  window_t                       window_idx_q  [ NumStreams];
+  window_count_t                 window_count_q[ NumStreams];
+  list_length_t                  list_length_q [ NumStreams];
+  trk_idx_t                      tail_q        [ NumStreams];
+  trk_idx_t                      tail_prev_q   [ NumStreams];
+  arrival_t                      arrival_q     [ NumStreams];
 
   // Links to the next entry and to the one after it
   // Links are read only for listed entries whose successors have joined, so
   // they are datapath and stay unreset.
-  trk_idx_t                      next_q         [NumTrackers];
-  trk_idx_t                      next2_q        [NumTrackers];
+  trk_idx_t                      next_q        [NumTrackers];
+  trk_idx_t                      next2_q       [NumTrackers];
 
   fetch_port_t   [SlotCount-1:0] port_q;
   fetch_port_t   [SlotCount-1:0] port_d;
 
-  // Window front flags
-  // Each tracker knows whether it is the head or the second entry of its
-  // stream's window, so the stream pick works on tracker vectors. Reading the
-  // entry codes through the window indices would take two tracker-wide
-  // selections per stream.
+  // Window head flags
+  // Each tracker knows whether it is the head of its stream's window, so the
+  // stream pick works on a tracker vector. Reading the entry codes through
+  // the window indices would take a tracker-wide selection per stream.
   trk_vec_t                      front_head_q;
-  trk_vec_t                      front_second_q;
 
   // Head actions
   // A tracker acts at the head unless its stream is being marked.
   trk_vec_t                      head_act;
-  trk_vec_t                      second_act;
 
   always_comb begin
     for (int unsigned trk = 0; trk < NumTrackers; trk++) begin
@@ -61,8 +58,7 @@ module rim_order_streams
         hold |= fence_event[event_index].valid &&
             (fence_event[event_index].stream == trk_stream[trk]);
       end
-      head_act[trk]   = front_head_q[trk] && !link_reset && !hold && (trk_code[trk] != CODE_IDLE);
-      second_act[trk] = front_second_q[trk] && (trk_code[trk] != CODE_IDLE);
+      head_act[trk] = front_head_q[trk] && !link_reset && !hold && (trk_code[trk] != CODE_IDLE);
     end
   end
 
@@ -118,34 +114,26 @@ module rim_order_streams
     end
   end
 
-  // Find the entry behind the first head
-  trk_idx_t   first_second_idx;
-  code_bits_t first_second_bits;
-  logic       first_second_act;
+  // Read the entry behind the first head
+  // Only the first stream may take two slots, so one selection through its
+  // window serves every stream.
+  trk_idx_t    first_second_idx;
+  entry_code_e first_second_code;
+  logic        first_second_act;
 
-  always_comb begin
-    first_second_idx  = '0;
-    first_second_bits = '0;
-    first_second_act  = 1'b0;
-    for (int unsigned trk = 0; trk < NumTrackers; trk++) begin
-      logic behind;
-      behind = second_act[trk] && (trk_stream[trk] == first_stream);
-      first_second_idx |= {TrkIdxWidth{behind}} & trk_idx_t'(trk);
-      first_second_bits |= {3{behind}} & code_bits_t'(trk_code[trk]);
-      first_second_act |= behind;
-    end
-  end
+  assign first_second_idx = window_idx_q[first_stream][1];
+  assign first_second_code = trk_code[first_second_idx];
+  assign first_second_act = (window_count_q[first_stream] > window_count_t'(1)) &&
+      (first_second_code != CODE_IDLE);
 
   // Decode the chosen codes
   entry_code_e first_head_code;
-  entry_code_e first_second_code;
   entry_code_e last_head_code;
   logic        first_head_pops;
   logic        first_second_pops;
   logic        last_head_pops;
 
   assign first_head_code = entry_code_e'(first_head_bits);
-  assign first_second_code = entry_code_e'(first_second_bits);
   assign last_head_code = entry_code_e'(last_head_bits);
   assign first_head_pops = code_pops(first_head_code);
   assign first_second_pops = code_pops(first_second_code);
@@ -345,23 +333,18 @@ module rim_order_streams
     end
   end
 
-  // Window fronts of the changed streams
-  // A stream that pops takes new entries into its first two slots by the
-  // shift, its link read or a join. A stream that does not pop keeps at least
-  // two entries whenever a link read delivers to it, so there only a joining
-  // entry can land in the first two slots. The new first two entries set the
-  // front flags, and a pop clears them.
+  // Window heads of the changed streams
+  // A stream that pops takes a new head by the shift, its link read or a
+  // join. A stream that does not pop keeps its head whenever a link read
+  // delivers to it, so there only a joining entry can become the head. The
+  // new heads set their flags, and a pop clears them.
   localparam int unsigned FrontPorts = 2;
 
-  stream_t       [FrontPorts-1:0] front_stream;
-  logic          [FrontPorts-1:0] front_valid;
-  trk_idx_t      [FrontPorts-1:0] front_head_idx;
-  trk_idx_t      [FrontPorts-1:0] front_second_idx;
-  logic          [FrontPorts-1:0] front_head_valid;
-  logic          [FrontPorts-1:0] front_second_valid;
-  window_count_t                  join_count_next;
-  logic                           join_front_head;
-  logic                           join_front_second;
+  stream_t  [FrontPorts-1:0] front_stream;
+  logic     [FrontPorts-1:0] front_valid;
+  trk_idx_t [FrontPorts-1:0] front_head_idx;
+  logic     [FrontPorts-1:0] front_head_valid;
+  logic                      join_front_head;
 
   always_comb begin
     front_stream[0] = first_stream;
@@ -369,67 +352,42 @@ module rim_order_streams
     front_stream[1] = last_stream;
     front_valid[1]  = last_used;
     for (int unsigned port = 0; port < FrontPorts; port++) begin
-      front_head_idx[port] = window_next[front_stream[port]][0];
-      front_second_idx[port] = window_next[front_stream[port]][1];
+      front_head_idx[port]   = window_next[front_stream[port]][0];
       front_head_valid[port] = front_valid[port] && (window_count_next[front_stream[port]] != '0);
-      front_second_valid[port] = front_valid[port] &&
-          (window_count_next[front_stream[port]] > window_count_t'(1));
     end
 
-    // Place a direct join by the count it leaves
-    join_count_next   = window_count_next[join_stream];
-    join_front_head   = join_direct[join_stream] && (join_count_next == window_count_t'(1));
-    join_front_second = join_direct[join_stream] && (join_count_next == window_count_t'(2));
+    // Make a direct join into an empty window the head
+    join_front_head = join_direct[join_stream] &&
+        (window_count_next[join_stream] == window_count_t'(1));
   end
 
-  // Front flags
+  // Head flags
   trk_vec_t front_head_next;
-  trk_vec_t front_second_next;
 
   always_comb begin
     logic popped;
-    logic joining;
     logic enter_head;
-    logic enter_second;
     for (int unsigned trk = 0; trk < NumTrackers; trk++) begin
       popped = 1'b0;
       for (int unsigned slot = 0; slot < SlotCount; slot++) begin
         popped |= window_slot[slot].valid && window_slot[slot].pop &&
             (window_slot[slot].idx == trk_idx_t'(trk));
       end
-      joining = (join_idx == trk_idx_t'(trk));
-      enter_head = joining && join_front_head;
-      enter_second = joining && join_front_second;
+      enter_head = join_front_head && (join_idx == trk_idx_t'(trk));
       for (int unsigned port = 0; port < FrontPorts; port++) begin
         enter_head |= front_head_valid[port] && (front_head_idx[port] == trk_idx_t'(trk));
-        enter_second |= front_second_valid[port] && (front_second_idx[port] == trk_idx_t'(trk));
       end
-      if (enter_head) begin
-        front_head_next[trk]   = 1'b1;
-        front_second_next[trk] = 1'b0;
-      end else if (enter_second) begin
-        front_head_next[trk]   = 1'b0;
-        front_second_next[trk] = 1'b1;
-      end else if (popped) begin
-        front_head_next[trk]   = 1'b0;
-        front_second_next[trk] = 1'b0;
-      end else begin
-        front_head_next[trk]   = front_head_q[trk];
-        front_second_next[trk] = front_second_q[trk];
-      end
+      front_head_next[trk] = enter_head || (front_head_q[trk] && !popped);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      front_head_q   <= '0;
-      front_second_q <= '0;
+      front_head_q <= '0;
     end else if (link_reset) begin
-      front_head_q   <= '0;
-      front_second_q <= '0;
+      front_head_q <= '0;
     end else begin
-      front_head_q   <= front_head_next;
-      front_second_q <= front_second_next;
+      front_head_q <= front_head_next;
     end
   end
 
