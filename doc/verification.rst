@@ -1838,8 +1838,9 @@ ends undecided or runs past 600 seconds. Work folders and logs are placed in
 
    python3 dv/formal/run_formal.py snp_bound trk_alloc
 
-The target needs ``sby`` and Yosys with ``read_slang`` on the path, and the
-``yices-smt2`` solver for the induction proofs. A missing tool fails the run.
+The target needs ``sby`` and Yosys with ``read_slang`` on the path, the
+``yices-smt2`` solver for the induction proofs and the ``bitwuzla`` solver for
+``order_trackers4``. A missing tool fails the run.
 
 Formal configuration
 ~~~~~~~~~~~~~~~~~~~~
@@ -1916,7 +1917,7 @@ Results
      - the tagged item leaves at its turn with its data, and no pop returns the
        tag value at another turn
      - ``abc pdr``, proved
-     - 1 s, 4 s
+     - 2 s, 4 s
    * - ``lbuf_queue_depth2``, ``4``, ``8``
      - ``rim_lbuf_queue``, depth 2, 4 and 8
      - the tagged item stays in the occupied entry the pops predict, with its
@@ -1933,19 +1934,19 @@ Results
        for at most
        ``WriteStarveLimit`` cycles
      - ``abc pdr``, proved
-     - 14 s
+     - 15 s
    * - ``snp_holder``
      - ``rim_snp``, 4 trackers
      - at most one active unchained tracker holds any line, and a chained
        allocation names an active tracker of its own line
      - ``smtbmc yices``, k-induction, proved at depth 4
-     - 15 s
+     - 11 s
    * - ``snp_bound``
      - ``rim_snp``, 4 trackers
      - every snoop leaves the unit within ``UnitAnswerBound`` counted cycles of
        its arrival, and is answered exactly once
      - ``smtbmc yices``, k-induction, proved at depth 4
-     - 2 s
+     - 3 s
    * - ``order_trackers2``
      - ``rim_order``, 2 trackers
      - an ordered write, atomic or read of a stream is granted only after every
@@ -1953,15 +1954,17 @@ Results
        is committed, released or failed twice, and only listed trackers are
        granted
      - ``abc pdr``, proved
-     - 29 s
+     - 48 s
    * - ``order_trackers4``
      - ``rim_order``, 4 trackers
      - the same properties
-     - ``abc bmc3``, bounded, no failure within 9 cycles of reset
-     - 40 s
+     - ``smtbmc bitwuzla`` on the memories mapped to flops, bounded, no
+       failure within 9 cycles of reset
+     - 177 s
 
 The times were measured with ``make formal`` on a shared machine and vary with
-its load. The whole target took 77 s with two proofs at a time.
+its load. The whole target took 197 s with two proofs at a time, on a machine
+loaded about three and a half times over its eight cores.
 
 The snoop bound counts, as the coherent port chapter does, every cycle after
 the snoop arrives at ``rim_snp`` except those in which a SnpResp waits for an
