@@ -462,8 +462,8 @@ to see which logic grows with which build size in minutes instead of hours.
      - Large (weighted bits)
    * - rim_order
      - not measured
-     - 85,129
-     - 512,031
+     - 88,251
+     - 426,311
    * - rim_trk
      - 177,003
      - 355,345
@@ -476,18 +476,18 @@ to see which logic grows with which build size in minutes instead of hours.
 rim_trk grows with the tracker count alone, at about 5,550 weighted bits per
 tracker, and ``rim_trk_array`` holds 92% of the Large figure. rim_req grows
 with the tracker count times its logarithm, mostly in the doubling scan that
-finds the two lowest set bits of a tracker vector. Only rim_order grows with
-trackers times streams, where each stream selects the entry codes of its head
-and the entry behind it from every tracker. The Large rim_trk report took
-15 min 46 s, and the figures read the RTL of 924e87f.
+finds the two lowest set bits of a tracker vector. The Large rim_trk report
+took 15 min 46 s. The rim_trk and rim_req figures read the RTL of 924e87f.
 
-A rim_order that keeps a head flag and a second flag per tracker, and picks
-the stream heads among the trackers, brings the Large rim_order to 437,557
-weighted bits (17% less) and the Small one to 90,637 (6% more). It passes the
-order unit tests, the Small top-level list and the Large throughput, latency
-and fence tests, but it is not part of the RTL, because the bounded proof
-``order_trackers4`` on it did not reach its depth of 9 within the 600 s limit
-of ``make formal`` (see :doc:`known_issues`).
+rim_order keeps a head flag per tracker and picks the stream heads among the
+trackers. Only the first stream of a cycle may take two slots, so the entry
+behind its head is read through that one stream's window. Before, each stream
+selected the entry codes of its head and of the entry behind it from every
+tracker, and rim_order weighed 85,129 weighted bits in the Small build and
+512,031 in the Large one. The head flags take 17% off the Large figure and add
+4% to the Small one. One line of rim_order still grows with trackers times
+streams: each tracker selects the fence clear bit of its stream, which weighs
+16,384 weighted bits in the Large build.
 
 Reduced build
 ~~~~~~~~~~~~~

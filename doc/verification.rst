@@ -1813,7 +1813,7 @@ proved row carries the proof as its waiver, and the table waives at most two
 rows. Both proofs were run on the Small build. The proof of M21 was run
 before later changes to rim_atom moved its line and has not been run again.
 The proof of M16 was run again after the stream pick of rim_order_streams
-moved to per-tracker window flags. The Large build has not been proved.
+moved to per-tracker head flags. The Large build has not been proved.
 
 .. code-block:: sh
 
