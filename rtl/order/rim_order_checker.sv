@@ -42,6 +42,8 @@ module rim_order_checker
     input fetch_count_t                         pop_count               [    NumStreams],
     input fetch_count_t                         fetch_count             [    NumStreams],
     input fetch_port_t   [       SlotCount-1:0] fetch_port,
+    input trk_vec_t                             front_head,
+    input list_length_t                         open_count              [    NumStreams],
     input logic          [  NumWriteBursts-1:0] record_open,
     input piece_count_t                         record_pending          [NumWriteBursts],
     input record_event_t [RecordEventCount-1:0] record_event
@@ -160,6 +162,31 @@ module rim_order_checker
     end
   end
 
+  // Link reads land behind the first two slots
+  // The head flags of a stream that does not pop rely on this.
+  for (genvar port = 0; port < SlotCount; port++) begin : gen_fetch_front
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fetch_port[port].valid |-> (window_count[fetch_port[port].stream] > window_count_t'(1)))
+    else $error("rim_order: link read %0d delivers into the first two slots", port);
+  end
+
+  // Window head flags
+  // A tracker's head flag names exactly the first entry of its stream's
+  // window.
+  for (genvar trk = 0; trk < NumTrackers; trk++) begin : gen_front
+    logic    listed;
+    stream_t stream;
+    logic    is_head;
+
+    assign listed = stream_listed[trk];
+    assign stream = entry_stream[trk];
+    assign is_head = listed && (window_count[stream] != '0) &&
+        (window_idx[stream][0] == trk_idx_t'(trk));
+
+    assert property (@(posedge clk) disable iff (!rst_n) front_head[trk] == is_head)
+    else $error("rim_order: head flag of tracker %0d is %0b", trk, front_head[trk]);
+  end
+
   // Pair lists
   assert property (@(posedge clk) disable iff (!rst_n)
       ((pair_head | pair_tail) & ~pair_listed) == '0)
@@ -275,6 +302,31 @@ module rim_order_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       s_axi_bvalid |-> (s_axi_bresp == AXI_RESP_OKAY) || (s_axi_bresp == AXI_RESP_SLVERR))
   else $error("rim_order: BRESP %0d", s_axi_bresp);
+
+  // Unfinished write counts
+  // Each stream's count equals its listed writes and atomics not resolved.
+  for (genvar stream = 0; stream < NumStreams; stream++) begin : gen_open_count
+    list_length_t open_found;
+
+    always_comb begin
+      open_found = '0;
+      for (int unsigned trk = 0; trk < NumTrackers; trk++) begin
+        if (stream_listed[trk] && !resolved[trk] && !is_read[trk] &&
+            (entry_stream[trk] == stream_t'(stream))) begin
+          open_found = open_found + list_length_t'(1);
+        end
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) open_count[stream] == open_found)
+    else
+      $error(
+          "rim_order: stream %0d counts %0d unfinished writes, %0d listed",
+          stream,
+          open_count[stream],
+          open_found
+      );
+  end
 
   // Link reset fences
   // Every listed write or atomic that the reset finds unresolved fences its
@@ -458,6 +510,8 @@ bind rim_order rim_order_checker u_order_checker (
     .pop_count               (u_streams.pop_count),
     .fetch_count             (u_streams.fetch_count),
     .fetch_port              (u_streams.port_q),
+    .front_head              (u_streams.front_head_q),
+    .open_count              (u_trackers.open_count_q),
     .record_open             (u_bursts.open_q),
     .record_pending          (u_bursts.pending_q),
     .record_event            (record_event)
