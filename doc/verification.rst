@@ -448,6 +448,19 @@ current design is named in ``dv/cases/known_failures.txt``.
        the head of their stream. Every SnpRespData and WriteBack line must
        equal the granted line merged with the piece. The test reports the
        cycles from each fill to its CompAck.
+   * - ``test_fill_race_snoop``
+     - Small
+     - The traffic of ``test_fill_snoop_bank_conflict``, but the home
+       breaks the protocol and snoops three of every four relaxed partial
+       writes 2 to 9 cycles after their CompData, before their CompAck. The
+       offset moves with the seed and the write. A snoop that arrives
+       between a CompData and the CompAck of that grant is counted as a
+       race, and fewer than two races fail the test. A race answered with
+       SnpResp must be followed by a new ReadUnique for the line, one
+       answered with SnpRespData must carry the granted line merged with
+       the piece, and B must not come before the write is visible. The
+       fourth relaxed write is not snooped early, and the test reports how
+       soon its WriteBackFull and WriteBack data follow its fill.
    * - ``test_drain_snoop_at_end``
      - Large, Small
      - A software drain waits for the Evict of one failed write in each of

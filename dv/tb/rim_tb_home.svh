@@ -53,6 +53,8 @@ class rim_tb_tag;
   bit evict_seen;
   bit refused;
   bit dbid_bad;
+  bit ack_owed;
+  bit cpu_waits_for_wb;
 endclass
 
 // Directory entry of one line
@@ -77,6 +79,11 @@ class rim_tb_hline;
   int unsigned snoop_on_ack;
   int unsigned snoop_on_ack_delay;
   bit snoop_on_ack_store;
+
+  // Snoop the line this many cycles after its grant reaches the bridge
+  // This breaks the rule that no snoop comes before the CompAck.
+  int unsigned snoop_on_grant;
+  int unsigned snoop_on_grant_delay;
 
   // Keep the grant back, once due, until the test releases it
   bit hold_grant;
@@ -113,6 +120,7 @@ class rim_tb_snoop;
   int unsigned id;
   rim_pkg::line_addr_t line_addr;
   bit probe;
+  bit early;
   bit delivered;
   cycle_t arrival;
   int unsigned no_rsp_credit;
@@ -194,6 +202,11 @@ class rim_tb_home;
   int unsigned link_resets;
   cycle_t last_activity;
   int unsigned probes_answered;
+  int unsigned early_snoops;
+  int unsigned early_snoop_releases;
+  int unsigned early_snoop_supplies;
+  cycle_t early_snoop_due[$];
+  rim_pkg::line_addr_t early_snoop_lines[$];
   int unsigned unanswered_at_link_reset;
   int unsigned error_grants;
   int unsigned error_grants_delivered;
@@ -332,6 +345,15 @@ class rim_tb_home;
       end
     end
 
+    // Send the early snoops that fall due
+    for (int i = early_snoop_due.size() - 1; i >= 0; i--) begin
+      if (early_snoop_due[i] <= rim_tb_log::now) begin
+        send_early_snoop(early_snoop_lines[i]);
+        early_snoop_due.delete(i);
+        early_snoop_lines.delete(i);
+      end
+    end
+
     // Count cycles without response credit for the snoop bound
     foreach (snoops[key]) begin
       if (snoops[key].delivered) begin
@@ -430,7 +452,7 @@ class rim_tb_home;
             return;
           end
           if (ln.bridge_owned) begin
-            send_snoop(ln, op);
+            void'(send_snoop(ln, op));
             op.stage = STAGE_WAIT_SNOOP;
             return;
           end
@@ -569,7 +591,7 @@ class rim_tb_home;
     end
   endfunction
 
-  local function void send_snoop(rim_tb_hline ln, rim_tb_op op);
+  local function rim_tb_snoop send_snoop(rim_tb_hline ln, rim_tb_op op);
     rim_tb_snp_out o;
     rim_tb_snoop s;
     rim_tb_port port;
@@ -596,6 +618,7 @@ class rim_tb_home;
     link.snp_q.push_back(o);
     ln.snoops++;
     snoops_sent++;
+    return s;
   endfunction
 
   // Snoop a line for the test alone, with no CPU operation behind it
@@ -624,6 +647,25 @@ class rim_tb_home;
     o.msg.line_addr = line_addr;
     link.snp_q.push_back(o);
     snoops_sent++;
+  endfunction
+
+  // Snoop a line that the bridge was just granted, with no CPU operation behind it
+  // The home takes the answer as it takes a CPU snoop's, so a SnpResp
+  // releases the line and a SnpRespData supplies it.
+  local function void send_early_snoop(rim_pkg::line_addr_t line_addr);
+    rim_tb_hline ln;
+    rim_tb_snoop s;
+    ln = get_line(line_addr);
+    s = send_snoop(ln, null);
+    s.early = 1'b1;
+    early_snoops++;
+    rim_tb_log::info($sformatf(
+                     "home: early snoop of %s sent %0d cycles after its grant",
+                     rim_tb_line_name(
+                         line_addr
+                     ),
+                     ln.snoop_on_grant_delay
+                     ));
   endfunction
 
   // Finish a CPU load or store at the home
@@ -972,6 +1014,9 @@ class rim_tb_home;
                 m.line_addr
             )) begin
           early_releases++;
+          if (tags[tag].granted && !tags[tag].acked) begin
+            tags[tag].ack_owed = 1'b1;
+          end
           release_line(ln, tags[tag]);
         end
         if (tags.exists(
@@ -1035,6 +1080,11 @@ class rim_tb_home;
           rim_pkg::REQ_MAKE_UNIQUE: t.kind = OP_MAKE_UNIQUE;
           default: t.kind = OP_WRITE_PTL;
         endcase
+
+        // Keep a CompAck still owed for the line's earlier grant
+        if (tags.exists(tag) && tags[tag].ack_owed) begin
+          t.ack_owed = 1'b1;
+        end
         tags[tag] = t;
 
         // Refuse it, and grant a credit later
@@ -1221,6 +1271,17 @@ class rim_tb_home;
     tag = int'(m.txn_id);
     case (m.opcode)
       rim_pkg::RSP_COMP_ACK: begin
+        // Take the CompAck that a line released to an early snoop still owes
+        if (tags.exists(tag) && tags[tag].ack_owed && !tags[tag].granted) begin
+          t = tags[tag];
+          t.ack_owed = 1'b0;
+          ln = get_line(t.line_addr);
+          if (ln.ops.size() != 0 && ln.ops[0].stage == STAGE_WAIT_ACK && ln.ops[0].tag == tag) begin
+            void'(ln.ops.pop_front());
+          end
+          process_line(ln);
+          return;
+        end
         if (!tags.exists(tag) || !tags[tag].granted || tags[tag].acked) begin
           rim_tb_log::error("home", $sformatf(
                             "CompAck tag 0x%0h without a grant delivered to it", tag));
@@ -1274,6 +1335,9 @@ class rim_tb_home;
         end
         ln = get_line(s.line_addr);
         release_snoops++;
+        if (s.early) begin
+          early_snoop_releases++;
+        end
         if (ln.bridge_owned) begin
           t = tags[ln.owner_tag];
 
@@ -1282,7 +1346,15 @@ class rim_tb_home;
           // snoop inside the bridge, so the CPU operation waits for it.
           if (t.wbf_seen && t.dbid_delivered) begin
             t.released_at_wb = 1'b1;
+            if (!s.early) begin
+              t.cpu_waits_for_wb = 1'b1;
+            end
             return;
+          end
+
+          // Expect the CompAck that a line released before it still owes
+          if (s.early && t.granted && !t.acked) begin
+            t.ack_owed = 1'b1;
           end
           if (t.wbf_seen) begin
             rim_tb_log::error("snoop", $sformatf(
@@ -1297,6 +1369,10 @@ class rim_tb_home;
           if (t.piece.failed) begin
             finish_tag(ln.owner_tag);
           end
+        end
+        if (s.early) begin
+          process_line(ln);
+          return;
         end
         snoop_done(ln);
       end
@@ -1394,6 +1470,11 @@ class rim_tb_home;
             finish_tag(ln.owner_tag);
           end
         end
+        if (s.early) begin
+          early_snoop_supplies++;
+          process_line(ln);
+          return;
+        end
         snoop_done(ln);
       end
       rim_pkg::DAT_WRITE_BACK, rim_pkg::DAT_WRITE_BACK_CANCEL: begin
@@ -1435,7 +1516,11 @@ class rim_tb_home;
             refm.mark_visible(t.piece, "WriteBack");
             if (t.released_at_wb) begin
               finish_tag(tag);
-              snoop_done(ln);
+              if (t.cpu_waits_for_wb) begin
+                snoop_done(ln);
+              end else begin
+                process_line(ln);
+              end
               return;
             end
           end else begin
@@ -1459,7 +1544,11 @@ class rim_tb_home;
           refm.release_without_data(t.piece, "cancelled WriteBack");
           if (t.released_at_wb) begin
             finish_tag(tag);
-            snoop_done(ln);
+            if (t.cpu_waits_for_wb) begin
+              snoop_done(ln);
+            end else begin
+              process_line(ln);
+            end
             return;
           end
         end
@@ -1557,10 +1646,19 @@ class rim_tb_home;
   endfunction
 
   local function void grant_delivered(int unsigned tag);
+    rim_tb_hline ln;
     if (tags.exists(tag)) begin
       tags[tag].granted = 1'b1;
       if (tags[tag].piece != null) begin
         tags[tag].piece.granted = 1'b1;
+      end
+
+      // Schedule the early snoop of a line that asks for one
+      ln = get_line(tags[tag].line_addr);
+      if (ln.snoop_on_grant > 0) begin
+        ln.snoop_on_grant--;
+        early_snoop_due.push_back(rim_tb_log::now + ln.snoop_on_grant_delay);
+        early_snoop_lines.push_back(ln.line_addr);
       end
     end
   endfunction

@@ -156,7 +156,7 @@ class test_fill_snoop_bank_conflict extends rim_tb_gap_test;
   endfunction
 
   // One page write, relaxed partial writes snooped after their CompAck, one ordered pair
-  function void push_round(int unsigned r);
+  virtual function void push_round(int unsigned r);
     rim_tb_hline ln;
     line_addr_t  line_addr;
     int unsigned index;
@@ -276,6 +276,250 @@ class test_fill_snoop_bank_conflict extends rim_tb_gap_test;
     foreach (reads[k]) begin
       expect_resp(reads[k], AXI_RESP_OKAY, "fill snoop");
     end
+  endfunction
+endclass
+
+// Snoops that meet a partial write's fill still queued in the line buffer
+// The traffic of test_fill_snoop_bank_conflict keeps the banks busy, and the
+// home breaks the protocol by snooping three of every four relaxed partial
+// writes 2 to 9 cycles after their CompData reaches the bridge, before their
+// CompAck. The offset moves with the seed and the write. A snoop decided
+// while the fill is still queued must be answered with SnpResp, the line is
+// requested again and the write is performed on the new fill. A snoop decided
+// after the commit gets SnpRespData with the merged line. The fourth relaxed
+// write is not snooped early, so that its write-back reads the row as soon
+// after its fill as the bridge allows. The test counts the snoops that
+// arrived after the CompData and before the CompAck of the same grant and
+// fails if fewer than two did.
+class test_fill_race_snoop extends test_fill_snoop_bank_conflict;
+  localparam int unsigned EarlyOffsets = 8;
+  localparam int unsigned EarlyOffsetMin = 2;
+  localparam int unsigned MinRaces = 2;
+
+  int unsigned offset_base;
+
+  function new(rim_tb_env env);
+    super.new(env);
+  endfunction
+
+  // Draw the first snoop offset from the test's seed
+  virtual function void built();
+    super.built();
+    offset_base = env.rng.below(EarlyOffsets);
+  endfunction
+
+  // Move the base round's snoops to the fill window
+  virtual function void push_round(int unsigned r);
+    rim_tb_hline ln;
+    int unsigned index;
+    super.push_round(r);
+    for (int unsigned k = 0; k < PartialsPerRound; k++) begin
+      index = r * PartialsPerRound + k;
+      if (index % 4 == 3) begin
+        continue;
+      end
+      ln = env.home.get_line(relaxed[relaxed.size()-PartialsPerRound+k].pieces[0].line_addr);
+      ln.snoop_on_grant = 1;
+      ln.snoop_on_grant_delay = EarlyOffsetMin + (offset_base + 3 * index) % EarlyOffsets;
+    end
+  endfunction
+
+  // Latest message of a kind for a line or tag before a cycle
+  function rim_tb_wire_event latest_before(rim_tb_wire_e kind, int unsigned opcode, bit by_line,
+                                           line_addr_t line_addr, int unsigned txn_id,
+                                           cycle_t last_cycle);
+    rim_tb_wire_event found;
+    found = null;
+    foreach (watch.events[i]) begin
+      if (watch.events[i].cycle >= last_cycle) begin
+        break;
+      end
+      if (watch.events[i].kind == kind && watch.events[i].opcode == opcode &&
+          (by_line ? watch.events[i].line_addr == line_addr : watch.events[i].txn_id == txn_id)) begin
+        found = watch.events[i];
+      end
+    end
+    return found;
+  endfunction
+
+  // Answer to a snoop, SnpResp on RSP or SnpRespData on DAT
+  function rim_tb_wire_event snoop_answer(rim_tb_wire_event snoop);
+    foreach (watch.events[i]) begin
+      if (watch.events[i].cycle < snoop.cycle || watch.events[i].home != snoop.home ||
+          watch.events[i].txn_id != snoop.txn_id) begin
+        continue;
+      end
+      if ((watch.events[i].kind == WIRE_RSP_OUT && watch.events[i].opcode == RSP_SNP_RESP) ||
+          (watch.events[i].kind == WIRE_DAT_OUT && watch.events[i].opcode == DAT_SNP_RESP_DATA)) begin
+        return watch.events[i];
+      end
+    end
+    return null;
+  endfunction
+
+  virtual function void check_end();
+    rim_tb_wire_event snoops[$];
+    rim_tb_wire_event more[$];
+    rim_tb_wire_event request;
+    rim_tb_wire_event data;
+    rim_tb_wire_event ack;
+    rim_tb_wire_event answer;
+    rim_tb_wire_event write_back;
+    rim_tb_wire_event wb_data;
+    line_addr_t line_addr;
+    int unsigned races;
+    int unsigned released;
+    int unsigned supplied;
+    int unsigned after_ack;
+    int unsigned offsets[int unsigned];
+    int unsigned requests;
+    int unsigned wb_count;
+    int unsigned wb_before_ack;
+    int unsigned ack_to_wbf_min;
+    int unsigned data_to_wb_min;
+    string offset_list;
+    super.check_end();
+
+    // Snoops of the early-snooped lines against the grant they followed
+    races = 0;
+    released = 0;
+    supplied = 0;
+    after_ack = 0;
+    foreach (relaxed[k]) begin
+      if (k % 4 == 3) begin
+        continue;
+      end
+      line_addr = relaxed[k].pieces[0].line_addr;
+      snoops.delete();
+      for (int unsigned op = 0; op < 4; op++) begin
+        watch.all_line(WIRE_SNP_IN, op, line_addr, 0, more);
+        snoops = {snoops, more};
+      end
+      foreach (snoops[i]) begin
+        request = latest_before(WIRE_REQ, REQ_READ_UNIQUE, 1'b1, line_addr, 0, snoops[i].cycle);
+        if (request == null) begin
+          continue;
+        end
+        data = latest_before(WIRE_DAT_IN, DAT_COMP_DATA, 1'b0, '0, request.txn_id, snoops[i].cycle);
+        if (data == null || data.cycle < request.cycle || data.beat != BeatsPerLine - 1) begin
+          continue;
+        end
+        ack = watch.find_tag(WIRE_RSP_OUT, RSP_COMP_ACK, request.txn_id, data.cycle);
+        answer = snoop_answer(snoops[i]);
+        expect_true(answer != null, $sformatf(
+                    "the snoop of line 0x%0h at cycle %0d got no answer", line_addr, snoops[i].cycle
+                    ));
+        if (ack == null || answer == null) begin
+          continue;
+        end
+        if (ack.cycle <= snoops[i].cycle) begin
+          after_ack++;
+          continue;
+        end
+
+        // Count a snoop inside the fill window, and how it was answered
+        races++;
+        if (offsets.exists(snoops[i].cycle - data.cycle)) begin
+          offsets[snoops[i].cycle-data.cycle]++;
+        end else begin
+          offsets[snoops[i].cycle-data.cycle] = 1;
+        end
+        if (answer.kind == WIRE_RSP_OUT) begin
+          released++;
+
+          // Expect the line requested again after the release
+          expect_true(watch.find_line(WIRE_REQ, REQ_READ_UNIQUE, line_addr, answer.cycle) != null,
+                      $sformatf(
+                      "line 0x%0h was released at cycle %0d inside its fill window and never requested again",
+                      line_addr,
+                      answer.cycle
+                      ));
+        end else begin
+          supplied++;
+        end
+        rim_tb_log::info($sformatf(
+                         "fill race: line 0x%0h tag 0x%0h CompData at %0d, snoop at %0d (+%0d), CompAck at %0d, %s at %0d",
+                         line_addr,
+                         request.txn_id,
+                         data.cycle,
+                         snoops[i].cycle,
+                         snoops[i].cycle - data.cycle,
+                         ack.cycle,
+                         answer.kind == WIRE_RSP_OUT ? "SnpResp" : "SnpRespData",
+                         answer.cycle
+                         ));
+      end
+    end
+    offset_list = "";
+    foreach (offsets[o]) begin
+      offset_list = {offset_list, $sformatf(" +%0d:%0d", o, offsets[o])};
+    end
+    rim_tb_log::info($sformatf(
+                     "fill race: %0d of %0d early snoops arrived between CompData and CompAck (%0d released, %0d supplied), %0d after the CompAck, offsets%s",
+                     races,
+                     env.home.early_snoops,
+                     released,
+                     supplied,
+                     after_ack,
+                     offset_list
+                     ));
+    expect_true(env.home.early_snoops == relaxed.size() - relaxed.size() / 4, $sformatf(
+                "set-up: %0d early snoops sent for %0d early-snooped writes",
+                env.home.early_snoops,
+                relaxed.size() - relaxed.size() / 4
+                ));
+    expect_true(races >= MinRaces, $sformatf(
+                "only %0d snoops arrived between a CompData and its CompAck, at least %0d needed",
+                races,
+                MinRaces
+                ));
+
+    // Write-back reads of the writes that were not snooped early
+    wb_count = 0;
+    wb_before_ack = 0;
+    ack_to_wbf_min = ~0;
+    data_to_wb_min = ~0;
+    foreach (relaxed[k]) begin
+      if (k % 4 != 3) begin
+        continue;
+      end
+      line_addr = relaxed[k].pieces[0].line_addr;
+      request   = watch.find_line(WIRE_REQ, REQ_READ_UNIQUE, line_addr, 0);
+      if (request == null) begin
+        continue;
+      end
+      data = watch.find_tag(WIRE_DAT_IN, DAT_COMP_DATA, request.txn_id, request.cycle);
+      if (data == null) begin
+        continue;
+      end
+      ack = watch.find_tag(WIRE_RSP_OUT, RSP_COMP_ACK, request.txn_id, data.cycle);
+      write_back = watch.find_line(WIRE_REQ, REQ_WRITE_BACK_FULL, line_addr, data.cycle);
+      if (ack == null || write_back == null) begin
+        continue;
+      end
+      wb_data = watch.find_tag(WIRE_DAT_OUT, DAT_WRITE_BACK, write_back.txn_id, write_back.cycle);
+      if (wb_data == null) begin
+        continue;
+      end
+      wb_count++;
+      if (write_back.cycle < ack.cycle) begin
+        wb_before_ack++;
+      end else if (write_back.cycle - ack.cycle < ack_to_wbf_min) begin
+        ack_to_wbf_min = write_back.cycle - ack.cycle;
+      end
+      if (wb_data.cycle - data.cycle < data_to_wb_min) begin
+        data_to_wb_min = wb_data.cycle - data.cycle;
+      end
+    end
+    rim_tb_log::info($sformatf(
+                     "fill race: %0d write-backs after a fill, %0d with WriteBackFull before the CompAck, CompAck to WriteBackFull at least %0d cycles, CompData to WriteBack data at least %0d cycles",
+                     wb_count,
+                     wb_before_ack,
+                     ack_to_wbf_min,
+                     data_to_wb_min
+                     ));
+    expect_true(wb_count != 0,
+                "set-up: no write-back of a relaxed partial write followed its fill");
   endfunction
 endclass
 
@@ -1193,6 +1437,10 @@ class rim_tb_gaps_factory;
     case (env.cfg.test_name)
       "test_fill_snoop_bank_conflict": begin
         test_fill_snoop_bank_conflict t = new(env);
+        return t;
+      end
+      "test_fill_race_snoop": begin
+        test_fill_race_snoop t = new(env);
         return t;
       end
       "test_drain_snoop_at_end": begin
