@@ -1279,6 +1279,9 @@ class rim_tb_home;
           if (ln.ops.size() != 0 && ln.ops[0].stage == STAGE_WAIT_ACK && ln.ops[0].tag == tag) begin
             void'(ln.ops.pop_front());
           end
+          if (t.supplied) begin
+            finish_tag(tag);
+          end
           process_line(ln);
           return;
         end
@@ -1466,7 +1469,12 @@ class rim_tb_home;
           ln.supplies++;
           t.supplied = 1'b1;
           refm.mark_visible(t.piece, "SnpRespData");
-          if (!t.wbf_seen) begin
+
+          // Keep the tag of a line supplied before its CompAck until the CompAck
+          if (!t.wbf_seen && s.early && t.granted && !t.acked) begin
+            t.ack_owed = 1'b1;
+            t.granted  = 1'b0;
+          end else if (!t.wbf_seen) begin
             finish_tag(ln.owner_tag);
           end
         end
@@ -1551,6 +1559,17 @@ class rim_tb_home;
             end
             return;
           end
+        end else if (t.supplied && t.released_at_wb) begin
+          // Resume the CPU operation whose SnpResp overtook another snoop's SnpRespData
+          // The SnpRespData took the line first inside the bridge, so the
+          // SnpResp of the later snoop does not mean that valid data follows.
+          finish_tag(tag);
+          if (t.cpu_waits_for_wb) begin
+            snoop_done(ln);
+          end else begin
+            process_line(ln);
+          end
+          return;
         end
         finish_tag(tag);
       end
