@@ -182,7 +182,7 @@ half the time of one flat ``rim_top``. The timing reads the whole netlist, so
 every path between units is timed against the real ports. Logic is not
 optimized across a kept boundary, so the netlist is larger than a flat one
 and its paths between units are longer. The kept modules include the large
-parts of the units (for example ``rim_trk_array`` and ``rim_order_streams``),
+parts of the units (for example ``rim_trk_group`` and ``rim_order_streams``),
 so the boundaries are finer than the units.
 
 Bottom-up timing of rim_top
@@ -469,15 +469,35 @@ to see which logic grows with which build size in minutes instead of hours.
      - 355,345
      - 1,437,035
    * - rim_req
-     - 24,616
-     - 50,160
-     - 223,936
+     - 21,848
+     - 42,016
+     - 177,776
 
 rim_trk grows with the tracker count alone, at about 5,550 weighted bits per
-tracker, and ``rim_trk_array`` holds 92% of the Large figure. rim_req grows
-with the tracker count times its logarithm, mostly in the doubling scan that
-finds the two lowest set bits of a tracker vector. The Large rim_trk report
-took 15 min 46 s. The rim_trk and rim_req figures read the RTL of 924e87f.
+tracker, and its tracker registers and next-state logic hold 92% of the Large
+figure. The rim_trk figures read the RTL of 924e87f, in which one module held
+every tracker. Each group of eight trackers is now an instance of
+``rim_trk_group``, so a hierarchical run maps 32 modules of eight trackers in
+the Large build instead of one module of 256, and simulation still runs one
+rolled loop per group. A module per tracker maps smaller pieces, but
+Verilator then generates the next-state code once per tracker, which cost
+about 50% more simulation time in the Small build, so the groups keep eight.
+The Large rim_trk report took 15 min 46 s.
+
+rim_req picks each request class in ``rim_req_pick``, which finds the two
+lowest requests inside each group of trackers (16 groups of 16 in the Large
+build) with ``rim_req_lowest_two`` and then ranks the groups the same way. The
+picks are those of one scan over the whole tracker vector, which rim_req used
+before, when it weighed 223,936 weighted bits in the Large build, 157,151 of
+them its own logic. Its own logic now weighs 44,143, and the largest module is
+``rim_req_retry_list`` (61,921), mostly the writes of its per-node links and
+listed flags. The rim_req figures read the RTL of 2b4ab36.
+
+The front end gives every instance a module of its own, named after its path,
+so each copy of ``rim_trk_group``, ``rim_req_pick`` and ``rim_req_lowest_two``
+is mapped separately. Its ``--disable-instance-caching=false`` option would
+share one module among identical instances, but the front end calls it
+experimental, and ``syn/config.mk`` does not use it.
 
 rim_order keeps a head flag per tracker and picks the stream heads among the
 trackers. Only the first stream of a cycle may take two slots, so the entry

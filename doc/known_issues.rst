@@ -246,15 +246,21 @@ Testbench weaknesses
 
 * test_fill_snoop_bank_conflict does not make a snoop or a write-back read
   meet a fill that rim_lbuf still queues, although its fills reach CompAck 5
-  to 40 cycles after their CompData. rim_trk now completes a fill only on
+  to 40 cycles after their CompData. rim_trk completes a fill only on
   rim_lbuf's report of the row write, and the tracker testbench's
   test_fill_race drives that race directly. A home that keeps the protocol
   sends no snoop between a CompData and its CompAck, so only a home that
   breaks it can make a snoop meet a queued fill from the ports. A write-back
   read cannot meet one, because WriteBackFull follows the commit and the
-  commit follows rim_lbuf's report of the row write. A top-level test with
-  such a home was written but did not yet pass (its home model lost CPU loads
-  waiting on early-snooped lines) and is not in the lists.
+  commit follows rim_lbuf's report of the row write. test_fill_race_snoop
+  (Small list only) uses such a home. It snoops three of every four relaxed
+  partial writes 3 to 10 cycles after their last CompData beat, and 13 to 21
+  of its 24 early snoops per run arrive before the CompAck (Small seeds 1 to
+  10). Almost all of them arrive after the commit and are answered with
+  SnpRespData. Only seeds 2, 4 and 6 have one snoop each that meets an
+  uncommitted row, gets SnpResp and is followed by a new ReadUnique, so the
+  test reaches a queued fill only now and then. It has not been run in the
+  Large build.
 * Every test checks that each snoop is answered before the link goes down,
   but of the directed tests that reset the link only test_drain_snoop_at_end
   and test_write_back_retry_ack_snooped send snoops. The check leaves out a

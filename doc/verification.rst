@@ -452,7 +452,7 @@ current design is named in ``dv/cases/known_failures.txt``.
      - Small
      - The traffic of ``test_fill_snoop_bank_conflict``, but the home
        breaks the protocol and snoops three of every four relaxed partial
-       writes 2 to 9 cycles after their CompData, before their CompAck. The
+       writes 3 to 10 cycles after their last CompData beat, before their CompAck. The
        offset moves with the seed and the write. A snoop that arrives
        between a CompData and the CompAck of that grant is counted as a
        race, and fewer than two races fail the test. A race answered with
@@ -803,7 +803,7 @@ netlist", in which ``entry_view()`` leaves ``ack_current`` and
    * - ``make elab-small``
      - fails with two places, the ``ev.ack_load && !v.ack_current`` and
        ``ev.wb_load && !v.wb_current`` arguments of ``mark_next()`` in
-       ``rtl/trk/rim_trk_array.sv``
+       the tracker next-state function, then in ``rtl/trk/rim_trk_array.sv``
    * - ``make elab-reduced``
      - fails with the same two places
    * - ``make elab-large``
@@ -2291,7 +2291,7 @@ cell model, as in ``make test-netlist``. It inlines each instance into the
 module that holds it, in a time that grows roughly with the square of the
 number of cells in that module. A netlist module of 10,368 cells took 3 s in
 that step and one of 32,924 cells 33 s, and the largest module of the Small
-``rim_top``, ``rim_trk_array``, holds 85,350 cells. A build of the whole
+``rim_top`` of 924e87f, ``rim_trk_array``, holds 85,350 cells. A build of the whole
 netlist with the cell models was still in that step after 20 minutes. The
 runner therefore writes a copy of the netlist,
 ``build/netlist/top/rim_top_cells.v``, in which
