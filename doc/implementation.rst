@@ -545,13 +545,13 @@ per-record fields.
      - 16.9
      - 16.9, 0 buffers
    * - rim_lbuf_bank
-     - 6aa085a
-     - 40,667
-     - 6,904
+     - bdb6ecd
+     - 40,216
+     - 6,861
      - 15 ``fakeregfile_32x46``
-     - 966.4
-     - 20.8
-     - 20.8, 0 buffers
+     - 968.2
+     - 24.4
+     - 24.4, 0 buffers
    * - rim_order
      - d67d162
      - 31,417
@@ -577,11 +577,14 @@ per-record fields.
      - 4.5
      - 4.5, 0 buffers
 
-The five commits carry the same RTL. The rim_order and rim_rd rows hold for
-the landed RTL. The rim_lbuf, rim_lbuf_bank and rim_trk rows read older RTL,
-from before the full byte mask of WritePtl data in rim_lbuf_bank and the
-tracker view fix in rim_trk. ``python3 syn/report.py build/synth reduced --
-lbuf lbuf_bank order trk rd`` prints the table from the reports.
+The rim_lbuf_bank row of bdb6ecd holds for the landed RTL of the bank, and
+its netlist is the one of 924e87f that the layout read, line for line apart
+from the source file names in its attributes. The rim_rd row holds for the
+landed RTL. The rim_lbuf, rim_order and rim_trk rows read older RTL, from
+before the full byte mask of WritePtl data in rim_lbuf, the head flags of
+rim_order and the tracker view fix and tracker groups of rim_trk.
+``python3 syn/report.py build/synth reduced -- lbuf lbuf_bank order trk rd``
+prints the table from the reports.
 
 Paths between units
 ~~~~~~~~~~~~~~~~~~~
@@ -913,14 +916,40 @@ The script fails on a missing report, an unparsed line or a miss.
      - 0
      - 0
      - ``make pnr PNR_UNITS=ras``
+   * - rim_lbuf_bank
+     - reduced
+     - 924e87f
+     - 43,179
+     - 7,445
+     - 42%
+     - 524.3
+     - 55.2
+     - 1,225.5
+     - 43.4
+     - 0
+     - 0
+     - ``make pnr PNR_BUILD=reduced PNR_UNITS=lbuf_bank``
 
 ``syn/pnr_summary.py`` prints each row with the commit whose RTL the run
 read, which ``make pnr`` records. The cell count includes tap, tie, clock and
 repair buffer cells and leaves out the filler cells. rim_link is laid out at
 22% core utilization, so that its 3,402 pins fit on the die edge, and every
-other unit at 40%. The runs in these tables used three cores
-(``PNR_CORES=3``). rim_ras, rim_link and rim_atom have not changed since
-723f856, so their rows hold for the landed RTL.
+other unit at 40%. rim_ras, rim_link and rim_atom have not changed since
+723f856, so their rows hold for the landed RTL. The rim_lbuf_bank layout
+read the netlist of 924e87f, which synthesis of the landed RTL gives again
+line for line apart from source file names, so its row holds for the landed
+RTL too.
+
+The rim_lbuf_bank layout holds the 15 ``fakeregfile_32x46`` macros of the
+reduced line buffer's bank, which makes it the layout of the line buffer in
+the PDK's macros. It ran in two parts on a machine shared with simulation and
+synthesis. The first part ran synthesis, floorplan, placement, clock tree
+synthesis and global routing, and was stopped in detailed routing. The
+second part resumed at detailed routing with five cores (``PNR_CORES=5``),
+which took 2 h 43 min and a peak of 15.3 GB. The first pass left 9,949
+violations, and the next four passes left 1,354, 755, 7 and none. The final
+report and the routed timing took 10 min more. The earlier runs in these
+tables used three cores.
 
 Hold is repaired to a margin of 20 ps after clock tree synthesis and after
 global routing (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``). The fakeregfile
@@ -962,16 +991,6 @@ estimated parasitics and the propagated clock.
      - -3.7
      - detailed routing was stopped in its fourth pass, with 421 violations
        left, when the time for the run was up
-   * - rim_lbuf_bank
-     - reduced
-     - 924e87f
-     - 40,667
-     - 15
-     - 494.2
-     - 34.8
-     - stopped in the first optimization pass of detailed routing, with
-       9,949 violations after the initial pass, when the time for the run was
-       up. It had run 3 h 30 min, with a peak of 13.3 GB in detailed routing
    * - rim_order
      - reduced
      -

@@ -153,15 +153,9 @@ Missed or unmeasured targets
   operand macro pin 3.7 ps short at the fast corner after global routing.
   Layout now repairs hold to a 20 ps margin, which no routed run has used
   yet.
-* ``make pnr`` closes rim_ras only. The layout of the reduced
-  rim_lbuf_bank from 924e87f did not finish in the time given to it. Pin
-  access took 52 minutes in global routing and was run again in detailed
-  routing on a machine loaded to about 25. The run was stopped after 3 h
-  30 min in the first optimization pass of detailed routing, with 9,949
-  violations left by the initial pass and a peak of 13.3 GB. After global
-  routing it met setup by 494.2 ps and hold by 34.8 ps. Its synthesized netlist passes
-  ``make test-netlist`` with the new rim_lbuf_bank testbench and
-  ``make test-netlist-reset``.
+* ``make pnr`` closes rim_ras (Small) and rim_lbuf_bank (reduced) only. The
+  rim_lbuf_bank layout took two runs, the second resumed at detailed
+  routing, and its routed netlist is tested as :doc:`implementation` gives.
 * The detailed routing of rim_link on 723f856 was killed by the
   out-of-memory killer in its second pass. After global routing it met setup
   by 827.3 ps and hold by 25.1 ps. rim_atom stopped in its fourth detailed
@@ -190,7 +184,8 @@ Missed or unmeasured targets
 * The testbenches name the build Large or Small from ``IsLarge`` alone, so
   the logs of the reduced build call it the Small build.
 * ``make test-netlist`` and ``make test-netlist-reset`` fail for every unit
-  without a routed netlist, which is every unit but rim_ras.
+  without a routed netlist, which is every unit but rim_ras and
+  rim_lbuf_bank.
 * The top-level netlist tests have run only on the synthesized Small
   rim_top. They leave out the bound checkers, the cover modules and the line
   buffer bit flips, so the ECC tests and test_random_stress cannot run on a
@@ -228,10 +223,15 @@ Formal proofs
 -------------
 
 * The stream order of ``rim_order`` is proved only with two trackers. With four
-  trackers it is checked to 9 cycles after reset (``order_trackers4``).
-  ``abc pdr`` did not decide the four-tracker proof within 10 minutes on a
-  loaded shared machine, and the bounded check takes several times longer for
-  each cycle added, so 9 cycles is what fits in the time of ``make formal``.
+  trackers it is checked to 9 cycles after reset (``order_trackers4``), with
+  ``smtbmc bitwuzla`` on the memories mapped to flops. On the rim_order with
+  head flags it took 159 s to 360 s against its 600 s limit on a loaded
+  machine, and ``abc bmc3``, the engine before, took 502 s. ``abc pdr`` did
+  not decide the four-tracker proof within 10 minutes on the rim_order before
+  the head flags, nor within 20 minutes on a version that also kept a second
+  flag per tracker, and the bounded check
+  takes several times longer for each cycle added, so 9 cycles is what fits in
+  the time of ``make formal``.
 * The snoop bound proof covers the 5 cycles that ``rim_snp`` takes of the 16.
   The link register, the row read and the DAT flits of a SnpRespData are
   checked only by the top-level snoop-bound monitor.
