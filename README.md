@@ -74,7 +74,10 @@ simulation models of the ASAP7 register-file macros.
   rumur protocol models pass (`make model`, outside CI).
 - The synthesized Small `rim_top` of 924e87f passes the eight tests of
   `make test-netlist-top`, among them the four late-grant tests, and
-  `make test-netlist-top-reset`. rim_ras passes `make pnr`.
+  `make test-netlist-top-reset`. rim_ras (Small) and the line buffer bank
+  rim_lbuf_bank with its 15 register-file macros (reduced build) pass
+  `make pnr`: every net routed, no DRC violation and positive setup and hold
+  slack at both corners.
 
 The bridge is not yet at release. The Large build has not been timed as a
 whole, most units are not yet laid out, and every failing test and missed
