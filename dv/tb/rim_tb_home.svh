@@ -1104,7 +1104,7 @@ class rim_tb_home;
     end
     if (p.kind == rim_pkg::KIND_ATOMIC) begin
       expected = p.txn.atomic_result(ln.grant_data);
-      expected_poison = ln.grant_poison;
+      expected_poison = p.txn.atomic_result_poison(ln.grant_poison);
     end else begin
       expected = rim_tb_merge(ln.grant_data, p.data, p.mask);
       expected_poison = rim_tb_merge_poison(ln.grant_poison, p.wpoison, p.mask);

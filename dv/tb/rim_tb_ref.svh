@@ -112,12 +112,15 @@ class rim_tb_ref;
     return bytes;
   endfunction
 
-  // Words whose poison a write sets whatever the line's poison was
+  // Words whose poison a write or atomic sets whatever the line's poison was
   function rim_pkg::line_poison_t known_poison_words(rim_tb_piece p);
     rim_pkg::line_poison_t words;
     words = '0;
-    if (p == null || p.kind == rim_pkg::KIND_ATOMIC) begin
+    if (p == null) begin
       return words;
+    end
+    if (p.kind == rim_pkg::KIND_ATOMIC) begin
+      return p.txn.atomic_poison_known();
     end
     for (int w = 0; w < rim_pkg::WordsPerLine; w++) begin
       words[w] = p.mask[8*w+:8] == 8'hFF || (p.mask[8*w+:8] != 8'h00 && p.wpoison[w]);
@@ -125,17 +128,43 @@ class rim_tb_ref;
     return words;
   endfunction
 
-  // Words whose poison a write may change
+  // Words whose poison a write or atomic may change
   function rim_pkg::line_poison_t touched_poison_words(rim_tb_piece p);
     rim_pkg::line_poison_t words;
     words = '0;
     if (p.kind == rim_pkg::KIND_ATOMIC) begin
-      return words;
+      return p.txn.atomic_words();
     end
     for (int w = 0; w < rim_pkg::WordsPerLine; w++) begin
       words[w] = p.mask[8*w+:8] != 8'h00;
     end
     return words;
+  endfunction
+
+  // Words of unknown poison after a piece, from those before it
+  // An AtomicCompare poisons all its words when one of them is poisoned, so
+  // one word of unknown poison makes all of them unknown.
+  function rim_pkg::line_poison_t next_poison_unknown(rim_tb_piece p,
+                                                      rim_pkg::line_poison_t unknown);
+    rim_pkg::line_poison_t words;
+    if (p != null && p.kind == rim_pkg::KIND_ATOMIC) begin
+      words = p.txn.atomic_words();
+      if (p.txn.atop == rim_pkg::AtopCompare && (unknown & words) != '0) begin
+        unknown = unknown | words;
+      end
+    end
+    return unknown & ~known_poison_words(p);
+  endfunction
+
+  // Line poison after a piece, from the poison before it
+  function rim_pkg::line_poison_t next_poison(rim_tb_piece p, rim_pkg::line_poison_t poison);
+    if (p == null) begin
+      return poison;
+    end
+    if (p.kind == rim_pkg::KIND_ATOMIC) begin
+      return p.txn.atomic_result_poison(poison);
+    end
+    return rim_tb_merge_poison(poison, p.wpoison, p.mask);
   endfunction
 
   // Stop comparing the bytes of a write or atomic that may not have happened
@@ -167,7 +196,7 @@ class rim_tb_ref;
     for (int v = p.version; v <= ln.last_version(); v++) begin
       if (v > p.version) begin
         bytes = next_unknown(ln.ver_piece[v], bytes);
-        words = words & ~known_poison_words(ln.ver_piece[v]);
+        words = next_poison_unknown(ln.ver_piece[v], words);
       end
       if (bytes == '0 && words == '0) begin
         break;
@@ -196,13 +225,12 @@ class rim_tb_ref;
       ln.pieces.push_back(p);
       if (p.kind == rim_pkg::KIND_ATOMIC) begin
         ln.ver_data.push_back(txn.atomic_result(ln.ver_data[$]));
-        ln.ver_poison.push_back(ln.ver_poison[$]);
       end else begin
         ln.ver_data.push_back(rim_tb_merge(ln.ver_data[$], p.data, p.mask));
-        ln.ver_poison.push_back(rim_tb_merge_poison(ln.ver_poison[$], p.wpoison, p.mask));
       end
+      ln.ver_poison.push_back(next_poison(p, ln.ver_poison[$]));
       ln.ver_unknown.push_back(next_unknown(p, ln.ver_unknown[$]));
-      ln.ver_poison_unknown.push_back(ln.ver_poison_unknown[$] & ~known_poison_words(p));
+      ln.ver_poison_unknown.push_back(next_poison_unknown(p, ln.ver_poison_unknown[$]));
       ln.ver_piece.push_back(p);
       p.version = ln.last_version();
       pending[p.stream].push_back(p);
@@ -800,38 +828,24 @@ class rim_tb_ref;
   // The word leaves the bridge poisoned with unknown data, so its lanes are no
   // longer compared and the poison of every later version is recomputed.
   function void ecc_word_lost(rim_tb_piece p, int unsigned word);
-    rim_tb_line  ln;
-    rim_tb_piece q;
+    rim_tb_line ln;
     ln = get_line(p.line_addr);
     p.ecc_poison[word] = 1'b1;
     p.ecc_unknown[word] = 1'b1;
     ln.lanes = ln.lanes & ~rim_tb_word_lanes(rim_pkg::line_poison_t'(1) << word);
     ln.ver_poison[p.version][word] = 1'b1;
     for (int v = p.version + 1; v <= ln.last_version(); v++) begin
-      q = ln.ver_piece[v];
-      if (q == null || q.kind == rim_pkg::KIND_ATOMIC) begin
-        ln.ver_poison[v] = ln.ver_poison[v-1];
-      end else begin
-        ln.ver_poison[v] = rim_tb_merge_poison(ln.ver_poison[v-1], q.wpoison, q.mask);
-      end
+      ln.ver_poison[v] = next_poison(ln.ver_piece[v], ln.ver_poison[v-1]);
     end
   endfunction
 
   // A write's fill came with more poisoned words than its home held
   function void fill_poisoned(rim_tb_piece p, rim_pkg::line_poison_t extra);
-    rim_tb_line  ln;
-    rim_tb_piece q;
+    rim_tb_line ln;
     ln = get_line(p.line_addr);
-    for (int v = p.version; v <= ln.last_version(); v++) begin
-      q = ln.ver_piece[v];
-      if (v == p.version) begin
-        ln.ver_poison[v] = q.kind == rim_pkg::KIND_ATOMIC ? ln.ver_poison[v-1] | extra :
-            rim_tb_merge_poison(ln.ver_poison[v-1] | extra, q.wpoison, q.mask);
-      end else if (q == null || q.kind == rim_pkg::KIND_ATOMIC) begin
-        ln.ver_poison[v] = ln.ver_poison[v-1];
-      end else begin
-        ln.ver_poison[v] = rim_tb_merge_poison(ln.ver_poison[v-1], q.wpoison, q.mask);
-      end
+    ln.ver_poison[p.version] = next_poison(p, ln.ver_poison[p.version-1] | extra);
+    for (int v = p.version + 1; v <= ln.last_version(); v++) begin
+      ln.ver_poison[v] = next_poison(ln.ver_piece[v], ln.ver_poison[v-1]);
     end
 
     // Keep the new poison unknown if the piece has already failed

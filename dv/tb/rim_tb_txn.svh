@@ -213,6 +213,68 @@ class rim_tb_axi_txn;
     end
   endfunction
 
+  // Line words that hold the value an atomic compares, loads or swaps
+  function rim_pkg::line_poison_t atomic_words();
+    rim_pkg::line_poison_t words;
+    int unsigned o;
+    int unsigned n;
+    words = '0;
+    atomic_value(o, n);
+    for (int unsigned k = 0; k < n; k++) begin
+      words[(o+k)/8] = 1'b1;
+    end
+    return words;
+  endfunction
+
+  // Whether any W-beat word of the atomic's outbound data is poisoned
+  // The operand words are the AWSIZE bytes at AWADDR aligned down to AWSIZE.
+  function bit atomic_operand_poisoned();
+    int unsigned window;
+    window = int'(addr % data_bytes()) & ~((1 << size) - 1);
+    for (int unsigned k = 0; k < (1 << size); k++) begin
+      if (wuser[0][(window+k)/8]) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Line words whose poison after the atomic does not depend on the line's
+  // An eight-byte AtomicSwap replaces its word with the operand, and a
+  // poisoned operand poisons every result word.
+  function rim_pkg::line_poison_t atomic_poison_known();
+    if (atomic_operand_poisoned() || (atop == rim_pkg::AtopSwap && size == 3)) begin
+      return atomic_words();
+    end
+    return '0;
+  endfunction
+
+  // Line poison after the atomic from the line poison before it
+  function rim_pkg::line_poison_t atomic_result_poison(rim_pkg::line_poison_t original);
+    rim_pkg::line_poison_t words;
+    rim_pkg::line_poison_t result;
+    bit operand;
+    words   = atomic_words();
+    operand = atomic_operand_poisoned();
+    result  = original;
+
+    // Drop the original poison of a whole swapped word
+    if (atop == rim_pkg::AtopSwap && size == 3) begin
+      return (original & ~words) | (operand ? words : '0);
+    end
+
+    // Poison every compared word if one of them is
+    if (atop == rim_pkg::AtopCompare) begin
+      if (operand || (original & words) != '0) begin
+        result = result | words;
+      end
+      return result;
+    end
+
+    // Keep the original poison and add the operand's
+    return operand ? result | words : result;
+  endfunction
+
   // Operand byte k of the atomic's W beat, counted from a line offset
   local function byte operand_byte(int unsigned line_offset);
     rim_pkg::addr_t byte_addr;
