@@ -251,6 +251,40 @@ result depends on them. The producer-consumer check skips a load whose line
 holds an unknown byte in the version it returned or a later one, since the
 load cannot then show which writes it saw.
 
+Each version also holds the poison of every 64-bit word. A write's version
+follows the fill rule of the line buffer chapter: a word takes the W poison
+where the byte mask covers all of it, the line's poison where the mask covers
+none of it, and the OR of both otherwise. An atomic's version follows the
+Poison rules of the atomics chapter, from the line's poison before it and the
+poison of its operand words, which are the W-beat words of the AWSIZE bytes at
+AWADDR aligned down to AWSIZE.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Atomic
+     - Poison of the words that hold its value
+   * - AtomicStore, AtomicLoad, AtomicSwap of 1, 2 or 4 bytes
+     - the word's poison before it OR any operand word
+   * - AtomicSwap of 8 bytes
+     - any operand word only
+   * - AtomicCompare
+     - every compared word is poisoned if any of them was or any operand
+       word is, whether the compare succeeds or not
+
+Every other word keeps its poison. The home model checks the WriteBack and
+SnpRespData data of an atomic against the same rules, applied to the poison
+of the line that it granted. When a fill brings more poison than the home
+held, or an uncorrectable error poisons a word, the model applies these rules
+again to every later version of the line. A word whose poison is unknown
+stays unknown through an atomic unless the atomic sets it whatever the line
+held, as an eight-byte AtomicSwap or a poisoned operand does. One compared
+word of unknown poison makes the poison of every compared word of an
+AtomicCompare unknown. The testbench drives no atomic with a poisoned
+operand word yet, so the operand part of these rules is modelled but not
+exercised.
+
 Error tests
 ~~~~~~~~~~~
 
