@@ -326,14 +326,24 @@ Testbench weaknesses
   it. No two-bit flip goes into an atomic's row or into a row after its
   fill, because the first read there is not known when the flip is placed,
   so the poison that the atomic ALU finds is not modelled.
-* The reference model and the home model take an atomic's result poison as
-  the line's poison before it. The atomics chapter's rules for an
-  eight-byte AtomicSwap (operand poison only), for AtomicCompare (every
-  compared word poisoned if one is) and for operand poison are not modelled.
-  With ``+FLIP2_FILLS=1 +FLIP2_RATE=40`` at 500 bursts, Large seeds 1 to 20
-  and Small seeds 1 to 15 and 17 to 20 pass. Small seed 16 fails on an
-  eight-byte AtomicSwap of a poisoned word, whose WriteBack data correctly
-  drops the poison that the testbench expects.
+* The reference model and the home model work out an atomic's result poison
+  per 64-bit word by the Poison rules of the atomics chapter, from the
+  line's poison before the atomic and its operand words' poison. No test
+  sends an atomic with a poisoned operand word, so that part of the rules is
+  modelled but not exercised. With ``+FLIP2_FILLS=1 +FLIP2_RATE=40`` at 500
+  bursts, Small seeds 1 to 6 and 16 to 20 pass on the testbench with the
+  rules. Seeds 7, 8, 9 and 13 reached the 600 s wall-clock limit of
+  ``dv/run_top.sh`` without an error on a loaded machine, and seeds 10, 11,
+  12, 14 and 15 and the Large build have not been run with these plusargs on
+  that testbench. Small seed 16 used to fail on an eight-byte AtomicSwap of a
+  poisoned word, whose WriteBack data correctly drops the poison, and now
+  passes.
+* An uncorrectable ECC error in an atomic's row is modelled as leaving its
+  word poisoned with unknown data, whatever the atomic. That is right for the
+  eight-byte AtomicLoad of the ECC tests. It is not right for an eight-byte
+  AtomicSwap, whose result word does not depend on the bad word, nor for an
+  AtomicCompare of 32 bytes, where both compared words must be poisoned. No
+  test flips a word under those atomics.
 * The home model takes a line back at the CompAck of a late grant only when
   a test marks the grant as late, as test_write_grant_after_timeout does.
   Write timeouts in test_random_stress use grants that never come, which
