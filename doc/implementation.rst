@@ -859,6 +859,18 @@ the largest process.
      - stopped after 17 min of elaboration and 1 h 16 min of synthesis, in the
        optimization after the generic techmap and before any cell mapping,
        with its memory still growing
+   * - Reduced rim_lbuf_bank
+     - bdb6ecd
+     - 27 min for ``make synth``
+     - 0.5 GB
+     - finished
+   * - Large rim_order, hierarchical, second run
+     - bdb6ecd, before the head flags
+     - 2 h, the limit set for the run
+     - 2.5 GB in Yosys
+     - stopped at the limit, after about 1 h of elaboration and generic
+       synthesis and 57 min of ABC, in ABC on rim_order_streams with
+       rim_order_trackers still to map
 
 A flat Small ``rim_top`` takes about twice as long as a
 hierarchical one, and a Large ``rim_top`` run needs a machine with several
