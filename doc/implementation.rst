@@ -1093,15 +1093,17 @@ on the synthesized netlist alone.
      - 1 of 1 passes
      - passes
    * - rim_lbuf_bank, reduced build
-     - synthesized
+     - synthesized and routed
      - 924e87f
-     - 1 of 1 passes
-     - passes
+     - 1 of 1 passes on each netlist
+     - passes on each netlist
 
 The rim_lbuf_bank netlist runs the bank's own testbench, which writes and
 reads every row through every port against a SECDED encoder and decoder of
 its own, through taps in the macro models, so the same file runs on the RTL
-and on a netlist. Its routed netlist does not exist yet.
+and on a netlist. Its routed netlist ran with
+``make test-netlist PNR_BUILD=reduced PNR_UNITS=lbuf_bank`` and the same
+``make test-netlist-reset``.
 
 The whole bridge is too large to lay out, so its netlist tests run on the
 synthesized Small ``rim_top`` of the hierarchical run (`Small build`_).
