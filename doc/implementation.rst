@@ -439,8 +439,37 @@ count of corrected words and the full byte mask of WritePtl data when the
 stored mask is uncorrectable, and rim_link has changed as well, and those
 rows have not been measured again.
 
-The Large rim_order, rim_trk and rim_req and the Large ``rim_top`` have no
-row, because their runs did not finish (see `Run times and memory`_).
+The Large rim_req row comes from ``make synth SYNTH_BUILDS=large
+SYNTH_UNITS=req SYNTH_HIERARCHICAL=1`` on 481d3f3, which holds the landed
+RTL of rim_req.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 14 14 14 14
+
+   * - Unit
+     - RTL commit
+     - Cells
+     - Area (µm²)
+     - Worst setup slack at WC (ps)
+     - Worst hold slack at BC (ps)
+     - Hold slack after hold repair (ps)
+   * - rim_req, hierarchical
+     - 481d3f3
+     - 108,883
+     - 12,155
+     - -337.5
+     - 37.1
+     - 37.1, 0 buffers
+
+The Large rim_req misses setup. Its worst path runs from a tracker request
+input (``trk_req_want``) into a previous-node link register of
+``rim_req_retry_list`` (``node_prev_q``), and its worst path from register to
+register, -238.0 ps, from the retry list's head node register into the same
+link registers. :doc:`known_issues` lists the miss.
+
+The Large rim_order and rim_trk and the Large ``rim_top`` have no row,
+because their runs did not finish (see `Run times and memory`_).
 
 Sizes before mapping
 ~~~~~~~~~~~~~~~~~~~~
@@ -864,6 +893,11 @@ the largest process.
      - 27 min for ``make synth``
      - 0.5 GB
      - finished
+   * - Large rim_req, hierarchical
+     - 481d3f3
+     - 55 min for ``make synth``, of which 51 min in Yosys and ABC
+     - 0.6 GB, loading the netlist into OpenDB (Yosys 0.4 GB)
+     - finished, setup missed
    * - Large rim_order, hierarchical, second run
      - bdb6ecd, before the head flags
      - 2 h, the limit set for the run

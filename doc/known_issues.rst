@@ -116,27 +116,37 @@ the RAM wrapper's array. These cases are not covered at the top level:
 Missed or unmeasured targets
 ----------------------------
 
-* The Small units rim_trk, rim_lbuf, rim_ras, rim_link, rim_snp, rim_axi_in,
-  rim_atom and rim_req and the Small rim_top are synthesized from 924e87f
-  and meet both corners. The Small rim_order and rim_rd rows still read
-  9dab6fc and a858369. Later commits changed rim_lbuf and rim_ras (the ECC
-  counts) and the common package, so those rows read older RTL than the
-  landed one. :doc:`implementation` gives every row with its commit.
+* The Small units and the Small rim_top were synthesized from 924e87f and
+  met both corners, and rim_lbuf and rim_ras again from e6f2ceb. Since then
+  rim_order (head flags), rim_trk (tracker groups) and rim_req (grouped
+  pickers) have changed, so the Small rows of those three units and of
+  rim_top read older RTL than the landed one, no commit has every unit
+  synthesized, and the new paths through the head flags and the grouped
+  pickers have not been timed in any build. :doc:`implementation` gives every
+  row with its commit.
 * ``make sta-bottom-up`` has timed the Small build of 924e87f (274.3 ps of
   setup slack between units, 2.6 ps of hold slack inside rim_trk), but not
   the Large build, whose unit netlists are not all there.
 * The Large rim_order, rim_trk and rim_req and the Large rim_top have not
   been synthesized to the end, so the Large build is not shown to close at
-  360 MHz and no path between its units has been timed. None was run again
-  with the landed RTL. ``make synth-stat`` sizes each unit before mapping.
-  Only rim_order holds logic that grows with trackers times streams, the
-  selection of each stream's head entries from the tracker codes. rim_trk
-  grows with the tracker count alone, at about 5,550 weighted bits per
-  tracker, and rim_req with the tracker count times its logarithm. A
-  restructured rim_order that picks the heads from per-tracker window flags
-  is 17% smaller in the Large build before mapping and passes the order unit
-  tests and the Small list, but it has not landed, because the bounded proof
-  ``order_trackers4`` then no longer finishes within its 600 s limit.
+  360 MHz and no path between its units has been timed. The Large rim_order
+  has run twice, hierarchically, and stopped both times in ABC on
+  rim_order_streams with rim_order_trackers still to map, the second time at
+  its two-hour limit on bdb6ecd, before the head flags. The Large rim_req
+  with its grouped pickers finished for the first time, hierarchically on
+  481d3f3 in 55 minutes, and misses setup at WC by 337.5 ps. Its worst path
+  runs from a tracker request input (``trk_req_want``) into a previous-node
+  link register of ``rim_req_retry_list``, and its worst path from register
+  to register misses by 238.0 ps, from the retry list's head node register
+  to the same kind of link register. The retry list did not change with the
+  grouped pickers, so the miss was in the Large build before too. It is not
+  fixed. The Large rim_trk with its tracker groups and the Large rim_order with its
+  head flags have not been run. ``make synth-stat`` sizes each unit before
+  mapping. The head flags take 17% off the Large rim_order, whose one
+  remaining line that grows with trackers times streams is each tracker's
+  selection of its stream's fence clear bit (16,384 weighted bits). The
+  grouped pickers take 21% off the Large rim_req, and rim_trk grows with the
+  tracker count alone.
 * The Small rim_top is synthesized hierarchically, so no logic is optimized
   across the kept module boundaries. Its setup slack before placement is
   105.2 ps, on a path of 58 cells from a rim_order tracker register into a
