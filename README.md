@@ -112,7 +112,7 @@ and hold at the fast corner:
 | build | `rim_top` RTL commit | `rim_top` cells | area (µm²) | worst setup slack (ps) | worst hold slack (ps) | worst unit, setup slack (ps) |
 |---|---|---|---|---|---|---|
 | Small | 924e87f | 472,908 | 64,780 | 105.2 | 2.6 | rim_order, 310.0 (924e87f) |
-| Large | | not synthesized | | | | rim_atom, 778 (d98b7d8) |
+| Large | | not synthesized | | | | rim_req, -337.5, missed (481d3f3) |
 
 The Small `rim_top` comes from a hierarchical run
 (`make synth SYNTH_UNITS=top SYNTH_HIERARCHICAL=1`). Timed from the flat
