@@ -72,6 +72,12 @@ data files that they leave.
    * - Run
      - Time
      - Conditions
+   * - ``.ci/run`` from a clean clone of 2b4ab36
+     - 3,166 s
+     - eight cores shared with a layout run, a synthesis run and other
+       simulation builds, three make jobs. The Large top-level list of 102
+       tests took 3,158 s with its build, most of it compiling the
+       testbench classes with coverage.
    * - ``.ci/run`` from a clean clone of 6fc95a7
      - 3,142 s
      - eight cores shared with a layout run, a synthesis run, a stress sweep

@@ -993,8 +993,8 @@ unless ``dv/cover/known_misses.txt`` names it with its count and reason.
 Results
 ~~~~~~~
 
-The figures below come from ``make coverage`` in the ``.ci/run`` of 6fc95a7,
-over 338 data files from 34 runs.
+The figures below come from ``make coverage`` in the ``.ci/run`` of 2b4ab36,
+over 346 data files from 34 runs.
 
 .. list-table::
    :header-rows: 1
@@ -1031,9 +1031,9 @@ over 338 data files from 34 runs.
      - 141 of 143
      - 98.6
    * - order
-     - 543 of 543
+     - 599 of 599
      - 100.0
-     - 133 of 133
+     - 137 of 137
      - 100.0
    * - ras
      - 171 of 171
@@ -1046,29 +1046,29 @@ over 338 data files from 34 runs.
      - 167 of 167
      - 100.0
    * - req
-     - 319 of 319
+     - 327 of 327
      - 100.0
-     - 101 of 102
-     - 99.0
+     - 109 of 110
+     - 99.1
    * - snp
      - 153 of 153
      - 100.0
      - 80 of 80
      - 100.0
    * - trk
-     - 704 of 706
+     - 701 of 703
      - 99.7
      - 203 of 205
      - 99.0
    * - total
-     - 3,525 of 3,529
+     - 3,586 of 3,590
      - 99.9
-     - 1,289 of 1,294
+     - 1,301 of 1,306
      - 99.6
 
 The four missed lines are two in rim_link, where no home sends enough
 RetryAcks to fill rim_link's refusal count of a home, and two in
-rim_trk_array, where no read was refused by a RetryAck during a link drain in
+rim_trk_group, where no read was refused by a RetryAck during a link drain in
 this run. The five missed branches are the two ``if`` branches of those lines and single arms of ``?:`` in
 rim_link, rim_req and rim_trk_select. ``build/coverage/missed.txt`` names
 each of them.
@@ -1076,7 +1076,7 @@ each of them.
 The line figure is high partly because Verilator counts whole blocks, so a
 line is hit as soon as its block runs, whatever values it sees. The branch
 figure is the better guide. The lcov data counts every instance apart and
-gives 98.5% of 12,086 branch points, and the report prints that figure too.
+gives 98.6% of 12,166 branch points, and the report prints that figure too.
 
 All 168 cover points were hit in the last full run of ``make ci``. The four
 snoops that meet a tracker in ``TRK_FILL``, ``TRK_READ_DATA``,

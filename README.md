@@ -102,8 +102,8 @@ target is in the known-issues list (`doc/known_issues.rst`).
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| lines of the design | 90% | 99.9% (3,525 of 3,529) | `make coverage` |
-| branches of the design | 90% | 99.6% (1,289 of 1,294) | `make coverage` |
+| lines of the design | 90% | 99.9% (3,586 of 3,590) | `make coverage` |
+| branches of the design | 90% | 99.6% (1,301 of 1,306) | `make coverage` |
 | cover points of the test plan | all | 168 of 168 | `make coverage` |
 
 Synthesis on ASAP7 at 360 MHz, before placement, setup at the slow corner
