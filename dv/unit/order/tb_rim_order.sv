@@ -78,9 +78,12 @@ module tb_rim_order;
   int double_pops = 0;
   int single_slot_cycles = 0;
   int hold_cycles = 0;
+  int batch_clear_cycles = 0;
 
   always @(negedge clk) begin
     if (running) begin
+      batch_clear_cycles += int'(($countones(u_dut.ras_order_fence_clear & u_dut.fence_q) > 2) &&
+                                 (u_dut.u_trackers.mark_q != '0));
       vector_grants += $countones(u_dut.vector_used);
       double_pops += int'(u_dut.window_slot[0].valid && u_dut.window_slot[0].pop &&
                           u_dut.window_slot[1].valid && u_dut.window_slot[1].pop);
@@ -636,6 +639,27 @@ module tb_rim_order;
     finish_checks("random");
   endtask
 
+  // Clears of every fence at once
+  // Failures on many streams leave marked entries on several fenced streams
+  // when one clear names all of them. Fences mostly stand until such a clear,
+  // which comes in about one cycle in a hundred.
+  task automatic test_fence_batch();
+    int stream_count;
+    stream_count = (NumStreams < 16) ? NumStreams : 16;
+    $display("fence_batch: %0d streams, clears of every fence at once", stream_count);
+    env.bready_percent = 90;
+    env.clear_after = 300;
+    env.clear_all_percent = 1;
+    env.free_delay_max = 4;
+    random_traffic(IsLarge ? 1500 : 1000, stream_count, 2, 60, 15);
+    run_until_idle("fence_batch", 400000);
+    $display("fence_batch: %0d cycles clear more than two fenced streams with marks standing",
+             batch_clear_cycles);
+    rim_check::check(batch_clear_cycles != 0,
+                     "fence_batch: no clear named more than two fenced streams with marks standing");
+    finish_checks("fence_batch");
+  endtask
+
   // Chip reset in mid traffic, then an access in the first cycle after it
   task automatic test_reset();
     random_traffic(40, 4, 3, 60, 2, 1000);
@@ -689,6 +713,7 @@ module tb_rim_order;
       "test_order_throughput": test_throughput();
       "test_order_catch_up": test_catch_up();
       "test_order_random": test_random();
+      "test_order_fence_batch": test_fence_batch();
       "test_order_reset": test_reset();
       default: rim_check::check(1'b0, $sformatf("unknown test %s", test_name));
     endcase

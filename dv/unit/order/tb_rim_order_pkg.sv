@@ -614,6 +614,7 @@ package tb_rim_order_pkg;
     int            loss_percent;
     int            free_delay_max;
     int            clear_after;
+    int            clear_all_percent;
     int            tracker_limit;
     bit            reset_request;
     bit            clear_request;
@@ -639,6 +640,7 @@ package tb_rim_order_pkg;
       loss_percent = 0;
       free_delay_max = 2;
       clear_after = 100;
+      clear_all_percent = 0;
       tracker_limit = NumTrackers;
       reset_request = 1'b0;
       clear_request = 1'b0;
@@ -1096,6 +1098,8 @@ package tb_rim_order_pkg;
       if (clear_request) begin
         clear_request = 1'b0;
         drive.fence_clear = '1;
+      end else if (auto_clear && clear_all_due()) begin
+        drive.fence_clear = '1;
       end else if (auto_clear) begin
         for (int stream = 0; stream < NumStreams; stream++) begin
           if ((fenced_since[stream] >= 0) && (now - fenced_since[stream] >= clear_after) &&
@@ -1106,6 +1110,13 @@ package tb_rim_order_pkg;
           end
         end
       end
+    endfunction
+
+    // Draw a clear of every fence
+    // A test that leaves the knob at zero draws no random number, so its
+    // stimulus does not change.
+    function bit clear_all_due();
+      return (clear_all_percent != 0) && random.chance(clear_all_percent);
     endfunction
 
     // Plan the first cycle after a reset, before any sample exists
