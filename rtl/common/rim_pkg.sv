@@ -79,6 +79,12 @@ package rim_pkg;
   // APB
   localparam int unsigned ApbAddrWidth = 12;
   localparam int unsigned ApbDataWidth = 32;
+  localparam int unsigned ApbStrbWidth = ApbDataWidth / 8;
+  localparam int unsigned ApbProtWidth = 3;
+
+  // Programmable timeouts
+  localparam int unsigned TimeoutBaseWidth = 16;
+  localparam int unsigned DrainTimeoutWidth = 16;
 
   // Scalar types
   typedef logic [AddrWidth-1:0] addr_t;
@@ -110,6 +116,8 @@ package rim_pkg;
   typedef logic [TxnIdWidth-1:0] txn_id_t;
   typedef logic [NumTrackers-1:0] trk_vec_t;
   typedef logic [NumStreams-1:0] stream_vec_t;
+  typedef logic [TimeoutBaseWidth-1:0] timeout_base_t;
+  typedef logic [DrainTimeoutWidth-1:0] drain_timeout_t;
 
   // Tag on the mesh
   typedef struct packed {
@@ -562,7 +570,7 @@ package rim_pkg;
   typedef struct packed {
     logic hold_down;
     logic drain_request;
-    logic [15:0] drain_timeout;
+    drain_timeout_t drain_timeout;
   } link_control_t;
 
   // Register offsets
