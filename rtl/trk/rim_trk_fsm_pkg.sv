@@ -549,8 +549,8 @@ package rim_trk_fsm_pkg;
               rsp_used = 1'b1;
               d.state = TRK_DONE;
               act_done_report = 1'b1;
-              done_error_new = (v.rsp_err == RESP_NDERR);
-              if (v.rsp_err == RESP_NDERR) begin
+              done_error_new = grant_refused_of(1'b1, v.rsp_err);
+              if (grant_refused_of(1'b1, v.rsp_err)) begin
                 d.failed = 1'b1;
                 new_err  = ERR_NDERR;
               end

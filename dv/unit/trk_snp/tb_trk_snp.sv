@@ -33,6 +33,7 @@ module tb_trk_snp;
   int                                percent_retry;
   int                                percent_nderr;
   int                                percent_derr;
+  int                                percent_ptl_derr;
   int                                percent_late;
   int                                percent_commit_hold;
   int                                percent_commit_on_snoop;
@@ -2018,9 +2019,15 @@ module tb_trk_snp;
             end
             DAT_WRITE_PTL: begin
               // Perform the write only if its Comp carries no error
-              // A Comp with NDERR says that the request failed, so the bridge
-              // answers the write with SLVERR and the line must keep its data.
+              // A Comp with NDERR, or with DERR, which a Comp carries as NDERR,
+              // says that the request failed, so the bridge answers the write
+              // with SLVERR and the line must keep its data.
               comp_error = chance(percent_nderr) ? RESP_NDERR : RESP_OK;
+              if ((comp_error == RESP_OK) && (percent_ptl_derr != 0) && chance(
+                      percent_ptl_derr
+                  )) begin
+                comp_error = RESP_DERR;
+              end
               if (comp_error == RESP_OK) begin
                 memory[line] = merge(memory[line], data, entry.mask);
                 check_home_line(line, merge(
@@ -2238,6 +2245,7 @@ module tb_trk_snp;
     percent_retry = 0;
     percent_nderr = 0;
     percent_derr = 0;
+    percent_ptl_derr = 0;
     percent_late = 0;
     percent_commit_hold = 0;
     percent_commit_on_snoop = 0;
@@ -2415,6 +2423,17 @@ module tb_trk_snp;
         fill_delay_max = 12;
         latency_min = 4;
         latency_max = 16;
+      end
+      "test_ptl_errors": begin
+        num_pieces = 1500;
+        percent_partial = 30;
+        percent_atomic = 20;
+        percent_snoop = 90;
+        percent_commit_hold = 90;
+        cpu_hold = 5;
+        num_lines = 4;
+        percent_ptl_derr = 30;
+        expect_escalation = 1'b1;
       end
       "test_stray_snoops": begin
         num_pieces = 2000;
@@ -2753,6 +2772,11 @@ module tb_trk_snp;
       end
       "test_stray_snoops": begin
         stray_final_checks();
+      end
+      "test_ptl_errors": begin
+        if (write_ptl_failed == 0) begin
+          fail("no WritePtl Comp carried an error");
+        end
       end
       "test_evict_retry": begin
         if ((evict_retries == 0) || (protocol_error_cycle < 0)) begin
