@@ -103,16 +103,16 @@ module rim_trk
     output logic trk_link_lost_pending,
 
     // Registers and errors
-    input  logic       [15:0] ras_trk_timeout_base,
-    output trk_count_t        trk_ras_parked_count,
-    output err_event_t        trk_ras_error
+    input  timeout_base_t ras_trk_timeout_base,
+    output trk_count_t    trk_ras_parked_count,
+    output err_event_t    trk_ras_error
 );
 
   // Completion timer tick
   // One shared prescaler divides the clock by ras_trk_timeout_base, so each
   // tracker needs only a two-bit count of ticks.
-  logic [15:0] prescale_q;
-  logic        tick_q;
+  timeout_base_t prescale_q;
+  logic          tick_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -121,11 +121,11 @@ module rim_trk
     end else if (ras_trk_timeout_base == '0) begin
       prescale_q <= '0;
       tick_q <= 1'b0;
-    end else if (prescale_q >= (ras_trk_timeout_base - 16'd1)) begin
+    end else if (prescale_q >= (ras_trk_timeout_base - 1'b1)) begin
       prescale_q <= '0;
       tick_q <= 1'b1;
     end else begin
-      prescale_q <= prescale_q + 16'd1;
+      prescale_q <= prescale_q + 1'b1;
       tick_q <= 1'b0;
     end
   end
