@@ -12,8 +12,8 @@ module rim_ras
     input  logic                    apb_pwrite,
     input  logic [ApbAddrWidth-1:0] apb_paddr,
     input  logic [ApbDataWidth-1:0] apb_pwdata,
-    input  logic [             3:0] apb_pstrb,
-    input  logic [             2:0] apb_pprot,
+    input  logic [ApbStrbWidth-1:0] apb_pstrb,
+    input  logic [ApbProtWidth-1:0] apb_pprot,
     output logic                    apb_pready,
     output logic [ApbDataWidth-1:0] apb_prdata,
     output logic                    apb_pslverr,
@@ -34,18 +34,18 @@ module rim_ras
     input  link_state_e   link_ras_state,
 
     // Timeouts, parked trackers and fences
-    output logic        [15:0] ras_trk_timeout_base,
-    input  trk_count_t         trk_ras_parked_count,
-    input  stream_vec_t        order_ras_fenced,
-    output stream_vec_t        ras_order_fence_clear,
-    output stream_vec_t        ras_order_fence_set
+    output timeout_base_t ras_trk_timeout_base,
+    input  trk_count_t    trk_ras_parked_count,
+    input  stream_vec_t   order_ras_fenced,
+    output stream_vec_t   ras_order_fence_clear,
+    output stream_vec_t   ras_order_fence_set
 );
 
   localparam int unsigned NumSources = 6;
   localparam int unsigned NumCodes = 16;
   localparam int unsigned CounterWidth = 32;
-  localparam logic [15:0] TimeoutBaseReset = 16'h0400;
-  localparam logic [15:0] DrainTimeoutReset = 16'h0040;
+  localparam timeout_base_t TimeoutBaseReset = 16'h0400;
+  localparam drain_timeout_t DrainTimeoutReset = 16'h0040;
 
   // Status and enable bits exist only for the defined codes, ERR_AXI_PROTOCOL to ERR_LOST_LINE
   localparam logic [NumCodes-1:0] DefinedCodes =
@@ -56,6 +56,46 @@ module rim_ras
       NumCodes'((1 << int'(ERR_ECC_CORRECTED)) | (1 << int'(ERR_ECC_UNCORRECTED)));
 
   typedef logic [CounterWidth-1:0] counter_t;
+
+  // Register layouts
+  localparam int unsigned ByteFieldWidth = 8;
+  localparam int unsigned ControlFieldWidth = 16;
+
+  typedef logic [ByteFieldWidth-1:0] byte_field_t;
+  typedef logic [ControlFieldWidth-1:0] control_field_t;
+
+  typedef struct packed {
+    byte_field_t    beat_bytes;
+    byte_field_t    streams;
+    control_field_t trackers;
+  } reg_build_t;
+
+  typedef struct packed {
+    logic [29:0] reserved;
+    logic        drain_request;
+    logic        hold_down;
+  } reg_control_t;
+
+  typedef struct packed {
+    logic [26:0] reserved;
+    logic        fenced;
+    logic        irq;
+    link_state_e link_state;
+  } reg_status_t;
+
+  typedef struct packed {
+    logic                      valid;
+    logic [8:0]                reserved_high;
+    logic [AxiStreamWidth-1:0] stream;
+    byte_field_t               tracker;
+    logic [3:0]                reserved_low;
+    err_code_e                 code;
+  } reg_first_error_t;
+
+  typedef struct packed {
+    logic [30:0] reserved;
+    logic        overflow;
+  } reg_overflow_t;
 
   // Error sources, most severe first
   err_event_t [NumSources-1:0] source_error;
@@ -153,10 +193,11 @@ module rim_ras
   end
 
   // Apply the byte strobes of a write to a register value
-  function automatic logic [ApbDataWidth-1:0] strobe_merge(
-      logic [ApbDataWidth-1:0] old_value, logic [ApbDataWidth-1:0] new_value, logic [3:0] strobe);
+  function automatic logic [ApbDataWidth-1:0] strobe_merge(logic [ApbDataWidth-1:0] old_value,
+                                                           logic [ApbDataWidth-1:0] new_value,
+                                                           logic [ApbStrbWidth-1:0] strobe);
     logic [ApbDataWidth-1:0] merged;
-    for (int b = 0; b < 4; b++) begin
+    for (int b = 0; b < ApbStrbWidth; b++) begin
       merged[8*b+:8] = strobe[b] ? new_value[8*b+:8] : old_value[8*b+:8];
     end
     return merged;
@@ -164,36 +205,54 @@ module rim_ras
 
   // Only the low half of a control register is writable
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [ApbDataWidth-1:0] write_merged;
+  logic           [ApbDataWidth-1:0] write_merged;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [            15:0] write_data;
-  logic [ApbDataWidth-1:0] write_ones;
+  control_field_t                    write_data;
+  logic           [ApbDataWidth-1:0] write_ones;
 
   assign write_ones = strobe_merge('0, apb_pwdata, apb_pstrb);
 
   // Control registers
-  logic                hold_down_q;
-  logic                drain_request_q;
-  logic [        15:0] drain_timeout_q;
-  logic [        15:0] timeout_base_q;
-  logic [        15:0] parked_threshold_q;
-  logic [NumCodes-1:0] irq_enable_q;
+  logic                          hold_down_q;
+  logic                          drain_request_q;
+  drain_timeout_t                drain_timeout_q;
+  timeout_base_t                 timeout_base_q;
+  control_field_t                parked_threshold_q;
+  logic           [NumCodes-1:0] irq_enable_q;
+  reg_control_t                  control_value;
+
+  assign control_value = '{reserved: '0, drain_request: drain_request_q, hold_down: hold_down_q};
 
   // Merge a write into the writable low half of a control register
   always_comb begin
     unique case (apb_paddr)
-      RegControl:
-      write_merged = strobe_merge({30'd0, drain_request_q, hold_down_q}, apb_pwdata, apb_pstrb);
-      RegLinkControl: write_merged = strobe_merge({16'd0, drain_timeout_q}, apb_pwdata, apb_pstrb);
-      RegIrqEnable: write_merged = strobe_merge({16'd0, irq_enable_q}, apb_pwdata, apb_pstrb);
-      RegTimeoutBase: write_merged = strobe_merge({16'd0, timeout_base_q}, apb_pwdata, apb_pstrb);
+      RegControl: write_merged = strobe_merge(control_value, apb_pwdata, apb_pstrb);
+      RegLinkControl:
+      write_merged = strobe_merge(ApbDataWidth'(drain_timeout_q), apb_pwdata, apb_pstrb);
+      RegIrqEnable: write_merged = strobe_merge(ApbDataWidth'(irq_enable_q), apb_pwdata, apb_pstrb);
+      RegTimeoutBase:
+      write_merged = strobe_merge(ApbDataWidth'(timeout_base_q), apb_pwdata, apb_pstrb);
       RegParkedThreshold:
-      write_merged = strobe_merge({16'd0, parked_threshold_q}, apb_pwdata, apb_pstrb);
+      write_merged = strobe_merge(ApbDataWidth'(parked_threshold_q), apb_pwdata, apb_pstrb);
       default: write_merged = apb_pwdata;
     endcase
   end
 
-  assign write_data = write_merged[15:0];
+  assign write_data = control_field_t'(write_merged);
+
+  // Written and one bits in the register layouts
+  // Each register takes only its writable fields from them.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg_control_t     control_written;
+  reg_control_t     control_ones;
+  reg_first_error_t first_error_ones;
+  reg_overflow_t    overflow_ones;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign control_written  = reg_control_t'(write_merged);
+  assign control_ones     = reg_control_t'(write_ones);
+  assign first_error_ones = reg_first_error_t'(write_ones);
+  assign overflow_ones    = reg_overflow_t'(write_ones);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -204,16 +263,16 @@ module rim_ras
       irq_enable_q       <= '0;
     end else if (apb_write) begin
       if (apb_paddr == RegControl) begin
-        hold_down_q <= write_data[0];
+        hold_down_q <= control_written.hold_down;
       end
       if (apb_paddr == RegLinkControl) begin
-        drain_timeout_q <= write_data[15:0];
+        drain_timeout_q <= write_data;
       end
       if (apb_paddr == RegTimeoutBase) begin
-        timeout_base_q <= write_data[15:0];
+        timeout_base_q <= write_data;
       end
       if (apb_paddr == RegParkedThreshold) begin
-        parked_threshold_q <= write_data[15:0];
+        parked_threshold_q <= write_data;
       end
       if (apb_paddr == RegIrqEnable) begin
         irq_enable_q <= write_data[NumCodes-1:0] & DefinedCodes;
@@ -225,7 +284,7 @@ module rim_ras
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drain_request_q <= 1'b0;
-    end else if (apb_write && (apb_paddr == RegControl) && write_ones[1]) begin
+    end else if (apb_write && (apb_paddr == RegControl) && control_ones.drain_request) begin
       drain_request_q <= 1'b1;
     end else if (link_ras_state == LINK_DRAIN) begin
       drain_request_q <= 1'b0;
@@ -244,7 +303,7 @@ module rim_ras
   logic parked_above;
   logic parked_above_q;
 
-  assign parked_above = (16'(trk_ras_parked_count) > parked_threshold_q);
+  assign parked_above = (ControlFieldWidth'(trk_ras_parked_count) > parked_threshold_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -317,8 +376,8 @@ module rim_ras
   logic       first_clear;
   logic       overflow_clear;
 
-  assign first_clear    = apb_write && (apb_paddr == RegFirstError) && write_ones[31];
-  assign overflow_clear = apb_write && (apb_paddr == RegErrorOverflow) && write_ones[0];
+  assign first_clear = apb_write && (apb_paddr == RegFirstError) && first_error_ones.valid;
+  assign overflow_clear = apb_write && (apb_paddr == RegErrorOverflow) && overflow_ones.overflow;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -420,30 +479,55 @@ module rim_ras
   end
 
   // Read data
-  addr_t first_error_addr;
+  addr_t            first_error_addr;
+  reg_build_t       build_value;
+  reg_status_t      status_value;
+  reg_first_error_t first_error_value;
 
   assign first_error_addr = {first_line_q, {LineOffsetWidth{1'b0}}};
+
+  assign build_value = '{
+          beat_bytes: byte_field_t'(StrbWidth),
+          streams: byte_field_t'(NumStreams),
+          trackers: control_field_t'(NumTrackers)
+      };
+
+  assign status_value = '{
+          reserved: '0,
+          fenced: |order_ras_fenced,
+          irq: rim_irq,
+          link_state: link_ras_state
+      };
+
+  assign first_error_value = '{
+          valid: first_valid_q,
+          reserved_high: '0,
+          stream: AxiStreamWidth'(first_stream_q),
+          tracker: byte_field_t'(first_idx_q),
+          reserved_low: '0,
+          code: first_code_q
+      };
 
   always_comb begin
     apb_prdata = '0;
     if (apb_read) begin
       unique case (apb_paddr)
         RegId: apb_prdata = BlockId;
-        RegBuild: apb_prdata = {8'(DataWidth / 8), 8'(NumStreams), 16'(NumTrackers)};
-        RegControl: apb_prdata = {30'd0, drain_request_q, hold_down_q};
-        RegStatus: apb_prdata = {27'd0, |order_ras_fenced, rim_irq, link_ras_state};
-        RegLinkControl: apb_prdata = {16'd0, drain_timeout_q};
-        RegLinkStatus: apb_prdata = {29'd0, link_ras_state};
-        RegIrqStatus: apb_prdata = {16'd0, irq_status_q};
-        RegIrqEnable: apb_prdata = {16'd0, irq_enable_q};
-        RegTimeoutBase: apb_prdata = {16'd0, timeout_base_q};
-        RegParkedThreshold: apb_prdata = {16'd0, parked_threshold_q};
-        RegParkedCount: apb_prdata = 32'(trk_ras_parked_count);
-        RegFirstError:
-        apb_prdata = {first_valid_q, 9'd0, 6'(first_stream_q), 8'(first_idx_q), 4'd0, first_code_q};
-        RegFirstErrorAddrLow: apb_prdata = first_error_addr[31:0];
-        RegFirstErrorAddrHigh: apb_prdata = {16'd0, first_error_addr[AddrWidth-1:32]};
-        RegErrorOverflow: apb_prdata = {31'd0, overflow_q};
+        RegBuild: apb_prdata = build_value;
+        RegControl: apb_prdata = control_value;
+        RegStatus: apb_prdata = status_value;
+        RegLinkControl: apb_prdata = ApbDataWidth'(drain_timeout_q);
+        RegLinkStatus: apb_prdata = ApbDataWidth'(link_ras_state);
+        RegIrqStatus: apb_prdata = ApbDataWidth'(irq_status_q);
+        RegIrqEnable: apb_prdata = ApbDataWidth'(irq_enable_q);
+        RegTimeoutBase: apb_prdata = ApbDataWidth'(timeout_base_q);
+        RegParkedThreshold: apb_prdata = ApbDataWidth'(parked_threshold_q);
+        RegParkedCount: apb_prdata = ApbDataWidth'(trk_ras_parked_count);
+        RegFirstError: apb_prdata = first_error_value;
+        RegFirstErrorAddrLow: apb_prdata = first_error_addr[ApbDataWidth-1:0];
+        RegFirstErrorAddrHigh:
+        apb_prdata = ApbDataWidth'(first_error_addr[AddrWidth-1:ApbDataWidth]);
+        RegErrorOverflow: apb_prdata = reg_overflow_t'{reserved: '0, overflow: overflow_q};
         RegEccCorrected: apb_prdata = corrected_count_q;
         RegEccUncorrected: apb_prdata = uncorrected_count_q;
         RegLateResponses: apb_prdata = late_count_q;
