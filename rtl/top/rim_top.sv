@@ -9,15 +9,15 @@ module rim_top
     input logic rst_n,
 
     // AXI5 AW channel
-    input  logic            s_axi_awvalid,
-    output logic            s_axi_awready,
-    input  axi_id_t         s_axi_awid,
-    input  addr_t           s_axi_awaddr,
-    input  axi_len_t        s_axi_awlen,
-    input  axi_size_t       s_axi_awsize,
-    input  logic      [1:0] s_axi_awburst,
-    input  axi_atop_t       s_axi_awatop,
-    input  axi_user_t       s_axi_awuser,
+    input  logic                       s_axi_awvalid,
+    output logic                       s_axi_awready,
+    input  axi_id_t                    s_axi_awid,
+    input  addr_t                      s_axi_awaddr,
+    input  axi_len_t                   s_axi_awlen,
+    input  axi_size_t                  s_axi_awsize,
+    input  logic      [BurstWidth-1:0] s_axi_awburst,
+    input  axi_atop_t                  s_axi_awatop,
+    input  axi_user_t                  s_axi_awuser,
 
     // AXI5 W channel
     input  logic         s_axi_wvalid,
@@ -28,29 +28,29 @@ module rim_top
     input  beat_poison_t s_axi_wuser,
 
     // AXI5 B channel
-    output logic          s_axi_bvalid,
-    input  logic          s_axi_bready,
-    output axi_id_t       s_axi_bid,
-    output logic    [1:0] s_axi_bresp,
+    output logic                    s_axi_bvalid,
+    input  logic                    s_axi_bready,
+    output axi_id_t                 s_axi_bid,
+    output logic    [RespWidth-1:0] s_axi_bresp,
 
     // AXI5 AR channel
-    input  logic            s_axi_arvalid,
-    output logic            s_axi_arready,
-    input  axi_id_t         s_axi_arid,
-    input  addr_t           s_axi_araddr,
-    input  axi_len_t        s_axi_arlen,
-    input  axi_size_t       s_axi_arsize,
-    input  logic      [1:0] s_axi_arburst,
-    input  axi_user_t       s_axi_aruser,
+    input  logic                       s_axi_arvalid,
+    output logic                       s_axi_arready,
+    input  axi_id_t                    s_axi_arid,
+    input  addr_t                      s_axi_araddr,
+    input  axi_len_t                   s_axi_arlen,
+    input  axi_size_t                  s_axi_arsize,
+    input  logic      [BurstWidth-1:0] s_axi_arburst,
+    input  axi_user_t                  s_axi_aruser,
 
     // AXI5 R channel
-    output logic               s_axi_rvalid,
-    input  logic               s_axi_rready,
-    output axi_id_t            s_axi_rid,
-    output beat_data_t         s_axi_rdata,
-    output logic         [1:0] s_axi_rresp,
-    output logic               s_axi_rlast,
-    output beat_poison_t       s_axi_ruser,
+    output logic                         s_axi_rvalid,
+    input  logic                         s_axi_rready,
+    output axi_id_t                      s_axi_rid,
+    output beat_data_t                   s_axi_rdata,
+    output logic         [RespWidth-1:0] s_axi_rresp,
+    output logic                         s_axi_rlast,
+    output beat_poison_t                 s_axi_ruser,
 
     // Coherent port, bridge to mesh
     output logic      rim_mesh_req_valid,
@@ -84,8 +84,8 @@ module rim_top
     input  logic                    apb_pwrite,
     input  logic [ApbAddrWidth-1:0] apb_paddr,
     input  logic [ApbDataWidth-1:0] apb_pwdata,
-    input  logic [             3:0] apb_pstrb,
-    input  logic [             2:0] apb_pprot,
+    input  logic [ApbStrbWidth-1:0] apb_pstrb,
+    input  logic [ApbProtWidth-1:0] apb_pprot,
     output logic                    apb_pready,
     output logic [ApbDataWidth-1:0] apb_prdata,
     output logic                    apb_pslverr,
@@ -230,7 +230,7 @@ module rim_top
 
   // Registers
   link_control_t                     ras_link_control;
-  logic            [           15:0] ras_trk_timeout_base;
+  timeout_base_t                     ras_trk_timeout_base;
   trk_count_t                        trk_ras_parked_count;
   stream_vec_t                       order_ras_fenced;
   stream_vec_t                       ras_order_fence_clear;
