@@ -7,15 +7,15 @@ module rim_axi_in
     input logic rst_n,
 
     // AW channel
-    input  logic            s_axi_awvalid,
-    output logic            s_axi_awready,
-    input  axi_id_t         s_axi_awid,
-    input  addr_t           s_axi_awaddr,
-    input  axi_len_t        s_axi_awlen,
-    input  axi_size_t       s_axi_awsize,
-    input  logic      [1:0] s_axi_awburst,
-    input  axi_atop_t       s_axi_awatop,
-    input  axi_user_t       s_axi_awuser,
+    input  logic                       s_axi_awvalid,
+    output logic                       s_axi_awready,
+    input  axi_id_t                    s_axi_awid,
+    input  addr_t                      s_axi_awaddr,
+    input  axi_len_t                   s_axi_awlen,
+    input  axi_size_t                  s_axi_awsize,
+    input  logic      [BurstWidth-1:0] s_axi_awburst,
+    input  axi_atop_t                  s_axi_awatop,
+    input  axi_user_t                  s_axi_awuser,
 
     // W channel
     input  logic         s_axi_wvalid,
@@ -26,14 +26,14 @@ module rim_axi_in
     input  beat_poison_t s_axi_wuser,
 
     // AR channel
-    input  logic            s_axi_arvalid,
-    output logic            s_axi_arready,
-    input  axi_id_t         s_axi_arid,
-    input  addr_t           s_axi_araddr,
-    input  axi_len_t        s_axi_arlen,
-    input  axi_size_t       s_axi_arsize,
-    input  logic      [1:0] s_axi_arburst,
-    input  axi_user_t       s_axi_aruser,
+    input  logic                       s_axi_arvalid,
+    output logic                       s_axi_arready,
+    input  axi_id_t                    s_axi_arid,
+    input  addr_t                      s_axi_araddr,
+    input  axi_len_t                   s_axi_arlen,
+    input  axi_size_t                  s_axi_arsize,
+    input  logic      [BurstWidth-1:0] s_axi_arburst,
+    input  axi_user_t                  s_axi_aruser,
 
     // Write and atomic pieces
     output logic          axi_trk_wr_valid,

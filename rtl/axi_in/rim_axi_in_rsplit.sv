@@ -10,14 +10,14 @@ module rim_axi_in_rsplit
     input logic link_reset,
 
     // AR channel
-    input  logic            s_axi_arvalid,
-    output logic            s_axi_arready,
-    input  axi_id_t         s_axi_arid,
-    input  addr_t           s_axi_araddr,
-    input  axi_len_t        s_axi_arlen,
-    input  axi_size_t       s_axi_arsize,
-    input  logic      [1:0] s_axi_arburst,
-    input  axi_user_t       s_axi_aruser,
+    input  logic                       s_axi_arvalid,
+    output logic                       s_axi_arready,
+    input  axi_id_t                    s_axi_arid,
+    input  addr_t                      s_axi_araddr,
+    input  axi_len_t                   s_axi_arlen,
+    input  axi_size_t                  s_axi_arsize,
+    input  logic      [BurstWidth-1:0] s_axi_arburst,
+    input  axi_user_t                  s_axi_aruser,
 
     // Read records
     output logic         ar_rd_burst_valid,
