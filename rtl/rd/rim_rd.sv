@@ -45,18 +45,16 @@ module rim_rd
     output trk_ref_t rd_trk_done,
 
     // R channel
-    output logic               s_axi_rvalid,
-    input  logic               s_axi_rready,
-    output axi_id_t            s_axi_rid,
-    output beat_data_t         s_axi_rdata,
-    output logic         [1:0] s_axi_rresp,
-    output logic               s_axi_rlast,
-    output beat_poison_t       s_axi_ruser
+    output logic                         s_axi_rvalid,
+    input  logic                         s_axi_rready,
+    output axi_id_t                      s_axi_rid,
+    output beat_data_t                   s_axi_rdata,
+    output logic         [RespWidth-1:0] s_axi_rresp,
+    output logic                         s_axi_rlast,
+    output beat_poison_t                 s_axi_ruser
 );
 
-  //--------------------------------------------------------------------------
   // Records and trackers
-  //--------------------------------------------------------------------------
 
   rd_burst_id_t      shape_rec;
   rd_shape_t         shape;
@@ -172,9 +170,7 @@ module rim_rd
       .first_idx_out       (visit_release_idx)
   );
 
-  //--------------------------------------------------------------------------
   // Visit choice
-  //--------------------------------------------------------------------------
 
   logic         bypass_open;
   logic         pick_ready;
@@ -221,9 +217,7 @@ module rim_rd
     end
   end
 
-  //--------------------------------------------------------------------------
   // Beat path
-  //--------------------------------------------------------------------------
 
   logic [AtomValueWidth-1:0] atom_value;
 

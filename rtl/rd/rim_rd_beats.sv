@@ -47,13 +47,13 @@ module rim_rd_beats
     output trk_ref_t rd_trk_done,
 
     // R channel
-    output logic               s_axi_rvalid,
-    input  logic               s_axi_rready,
-    output axi_id_t            s_axi_rid,
-    output beat_data_t         s_axi_rdata,
-    output logic         [1:0] s_axi_rresp,
-    output logic               s_axi_rlast,
-    output beat_poison_t       s_axi_ruser
+    output logic                         s_axi_rvalid,
+    input  logic                         s_axi_rready,
+    output axi_id_t                      s_axi_rid,
+    output beat_data_t                   s_axi_rdata,
+    output logic         [RespWidth-1:0] s_axi_rresp,
+    output logic                         s_axi_rlast,
+    output beat_poison_t                 s_axi_ruser
 );
 
   // Bank of a record in the atomic value store
@@ -61,9 +61,7 @@ module rim_rd_beats
     return atom_bank_t'({1'b0, rec} >> AtomAddressWidth);
   endfunction
 
-  //--------------------------------------------------------------------------
   // Read stage
-  //--------------------------------------------------------------------------
 
   logic                                    read_valid_q;
   visit_kind_e                             read_kind_q;
@@ -142,9 +140,7 @@ module rim_rd_beats
     end
   end
 
-  //--------------------------------------------------------------------------
   // Atomic value store
-  //--------------------------------------------------------------------------
 
   logic                                                atom_read;
   logic       [  NumAtomBanks-1:0][AtomValueWidth-1:0] atom_bank_data;
@@ -184,9 +180,7 @@ module rim_rd_beats
 
   assign atom_value = atom_bank_data[atom_bank_q];
 
-  //--------------------------------------------------------------------------
   // Fetch and landing stages
-  //--------------------------------------------------------------------------
 
   visit_t                            fetch_visit_q;
   logic                              fetch_row_q;
@@ -240,9 +234,7 @@ module rim_rd_beats
     end
   end
 
-  //--------------------------------------------------------------------------
   // Visit queue
-  //--------------------------------------------------------------------------
 
   visit_entry_t fifo_head;
   logic         fifo_pop;
@@ -263,9 +255,7 @@ module rim_rd_beats
       .count_out     (fifo_count)
   );
 
-  //--------------------------------------------------------------------------
   // Beat generator
-  //--------------------------------------------------------------------------
 
   logic       gen_valid_q;
   visit_t     gen_visit_q;
@@ -355,9 +345,7 @@ module rim_rd_beats
     end
   end
 
-  //--------------------------------------------------------------------------
   // R register
-  //--------------------------------------------------------------------------
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -75,9 +75,7 @@ module rim_rd_records
   rd_burst_id_t prev_q          [NumReadBursts];
   trk_idx_t     succ_head_q     [NumReadBursts];
 
-  //--------------------------------------------------------------------------
   // Offer a free record
-  //--------------------------------------------------------------------------
 
   record_vec_t  free_pick;
   logic         free_pick_valid;
@@ -136,9 +134,7 @@ module rim_rd_records
     end
   end
 
-  //--------------------------------------------------------------------------
   // Completion of a record
-  //--------------------------------------------------------------------------
 
   logic         complete_valid_q;
   rd_burst_id_t complete_rec_q;
@@ -167,9 +163,7 @@ module rim_rd_records
   assign activate_trk_out.valid = complete_more && succ_valid_q[complete_rec_q];
   assign activate_trk_out.idx = succ_head_q[complete_rec_q];
 
-  //--------------------------------------------------------------------------
   // Opening a record
-  //--------------------------------------------------------------------------
 
   record_vec_t  chain_match;
   record_vec_t  closing;
@@ -196,9 +190,7 @@ module rim_rd_records
   // record finishes in this cycle.
   assign open_active = open_burst_q.atomic || !(|chain_match) || (|(chain_match & closing));
 
-  //--------------------------------------------------------------------------
   // Record cuts
-  //--------------------------------------------------------------------------
 
   // Turn the rest of a cut record into an error visit
   // The record keeps only the beats from the cut piece on, which its record
@@ -246,9 +238,7 @@ module rim_rd_records
   );
   assign cut_hit = cut_valid_q ? (record_vec_t'(1) << cut_rec_q) : '0;
 
-  //--------------------------------------------------------------------------
   // Record visits
-  //--------------------------------------------------------------------------
 
   record_vec_t pick_request;
   record_vec_t pick_grant;
@@ -279,9 +269,7 @@ module rim_rd_records
   assign shape_active_out = active_q[shape_rec_in];
   assign shape_prev_out = prev_q[shape_rec_in];
 
-  //--------------------------------------------------------------------------
   // Record registers
-  //--------------------------------------------------------------------------
 
   record_vec_t open_hit;
   record_vec_t activate_hit;

@@ -83,9 +83,7 @@ module rim_rd_trackers
   trk_idx_t     tail_q              [NumReadBursts];
   trk_idx_t     first_q             [NumReadBursts];
 
-  //--------------------------------------------------------------------------
   // Piece allocation
-  //--------------------------------------------------------------------------
 
   // Stage 1 looks up the record, stage 2 links the piece
   logic         plan_valid_q;
@@ -204,9 +202,7 @@ module rim_rd_trackers
   assign succ_head_rec_out = link_prev_q;
   assign succ_head_idx_out = link_idx_q;
 
-  //--------------------------------------------------------------------------
   // Visits
-  //--------------------------------------------------------------------------
 
   trk_vec_t arb_request;
   trk_vec_t arb_grant;
@@ -310,9 +306,7 @@ module rim_rd_trackers
   assign pick_has_next = bypass_fire_in ? has_next_q[bypass_idx] : arb_has_next;
   assign pick_next = bypass_fire_in ? next_q[bypass_idx] : arb_next;
 
-  //--------------------------------------------------------------------------
   // Fabric data and atomic lookups
-  //--------------------------------------------------------------------------
 
   logic data_live;
 
@@ -339,9 +333,7 @@ module rim_rd_trackers
   assign atom_rec_out = rec_q[atom_idx_in];
   assign atom_chunk_out = desc_q[atom_idx_in].offset[LineOffsetWidth-1-:AtomChunkIndexWidth];
 
-  //--------------------------------------------------------------------------
   // Tracker registers
-  //--------------------------------------------------------------------------
 
   trk_vec_t cur_set;
   trk_vec_t cur_clear;
