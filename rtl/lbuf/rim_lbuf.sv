@@ -100,9 +100,7 @@ module rim_lbuf
   piece_entry_t                                    piece_push_entry;
   fill_entry_t                                     fill_push_entry;
 
-  //--------------------------------------------------------------------------
   // Reset
-  //--------------------------------------------------------------------------
 
   // Open the ports after reset
   // The atomic and R data readies are combinational, so a flop keeps them low
@@ -117,9 +115,7 @@ module rim_lbuf
     end
   end
 
-  //--------------------------------------------------------------------------
   // W pieces
-  //--------------------------------------------------------------------------
 
   logic wpiece_ready_q;
 
@@ -144,9 +140,7 @@ module rim_lbuf
 
   assign lbuf_trk_wpiece_ready = wpiece_ready_q;
 
-  //--------------------------------------------------------------------------
   // Fabric data
-  //--------------------------------------------------------------------------
 
   line_data_t   rx_data_q;
   line_poison_t rx_poison_q;
@@ -170,9 +164,7 @@ module rim_lbuf
           data: rx_data_q
       };
 
-  //--------------------------------------------------------------------------
   // DAT buffer space
-  //--------------------------------------------------------------------------
 
   // A received line holds its DAT credits until its fill leaves a bank's
   // queue, so the mesh can never send more lines than the queues hold. A line
@@ -210,9 +202,7 @@ module rim_lbuf
 
   assign lbuf_link_dat_free[NumBanks] = rx_valid_q && !fill_write && !link_reset;
 
-  //--------------------------------------------------------------------------
   // Write-back requests
-  //--------------------------------------------------------------------------
 
   logic        wb_hold_valid_q;
   trk_idx_t    wb_hold_idx_q;
@@ -287,9 +277,7 @@ module rim_lbuf
 
   assign lbuf_trk_wb_ready = wb_ready_q;
 
-  //--------------------------------------------------------------------------
   // Banks
-  //--------------------------------------------------------------------------
 
   assign piece_bank = bank_of(trk_lbuf_wpiece.idx);
   assign fill_bank = bank_of(trk_lbuf_fill.idx);
@@ -351,21 +339,19 @@ module rim_lbuf
   assign lbuf_rd_read_ready = ports_open_q && bank_data_read_ready[data_read_bank];
   assign lbuf_atom_write_ready = ports_open_q && bank_atom_write_ready[atom_write_bank];
 
-  //--------------------------------------------------------------------------
   // Read stage
-  //--------------------------------------------------------------------------
 
-  logic        snoop_s1_valid_q;
-  bank_t       snoop_s1_bank_q;
-  dat_header_t snoop_s1_header_q;
-  logic        wb_s1_valid_q;
-  logic        wb_s1_cancel_q;
-  bank_t       wb_s1_bank_q;
-  dat_header_t wb_s1_header_q;
-  logic        atom_s1_valid_q;
-  bank_t       atom_s1_bank_q;
-  logic        data_s1_valid_q;
-  bank_t       data_s1_bank_q;
+  logic        snoop_valid_s1_q;
+  bank_t       snoop_bank_s1_q;
+  dat_header_t snoop_header_s1_q;
+  logic        wb_valid_s1_q;
+  logic        wb_cancel_s1_q;
+  bank_t       wb_bank_s1_q;
+  dat_header_t wb_header_s1_q;
+  logic        atom_valid_s1_q;
+  bank_t       atom_bank_s1_q;
+  logic        data_valid_s1_q;
+  bank_t       data_bank_s1_q;
   logic        atom_read_fire;
   logic        data_read_fire;
 
@@ -374,48 +360,46 @@ module rim_lbuf
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      snoop_s1_valid_q <= 1'b0;
-      wb_s1_valid_q    <= 1'b0;
-      atom_s1_valid_q  <= 1'b0;
-      data_s1_valid_q  <= 1'b0;
+      snoop_valid_s1_q <= 1'b0;
+      wb_valid_s1_q    <= 1'b0;
+      atom_valid_s1_q  <= 1'b0;
+      data_valid_s1_q  <= 1'b0;
     end else begin
-      snoop_s1_valid_q <= snp_lbuf_read.valid && !link_reset;
-      wb_s1_valid_q    <= wb_issue && !link_reset;
-      atom_s1_valid_q  <= atom_read_fire;
-      data_s1_valid_q  <= data_read_fire;
+      snoop_valid_s1_q <= snp_lbuf_read.valid && !link_reset;
+      wb_valid_s1_q    <= wb_issue && !link_reset;
+      atom_valid_s1_q  <= atom_read_fire;
+      data_valid_s1_q  <= data_read_fire;
     end
   end
 
   always_ff @(posedge clk) begin
     if (snp_lbuf_read.valid) begin
-      snoop_s1_bank_q   <= snoop_bank;
-      snoop_s1_header_q <= snp_lbuf_read.header;
+      snoop_bank_s1_q   <= snoop_bank;
+      snoop_header_s1_q <= snp_lbuf_read.header;
     end
   end
 
   always_ff @(posedge clk) begin
     if (wb_issue) begin
-      wb_s1_cancel_q <= wb_cancel;
-      wb_s1_bank_q   <= wb_bank;
-      wb_s1_header_q <= wb_candidate_header;
+      wb_cancel_s1_q <= wb_cancel;
+      wb_bank_s1_q   <= wb_bank;
+      wb_header_s1_q <= wb_candidate_header;
     end
   end
 
   always_ff @(posedge clk) begin
     if (atom_read_fire) begin
-      atom_s1_bank_q <= atom_read_bank;
+      atom_bank_s1_q <= atom_read_bank;
     end
   end
 
   always_ff @(posedge clk) begin
     if (data_read_fire) begin
-      data_s1_bank_q <= data_read_bank;
+      data_bank_s1_q <= data_read_bank;
     end
   end
 
-  //--------------------------------------------------------------------------
   // Snoop data queue
-  //--------------------------------------------------------------------------
 
   dat_line_t                       snoop_line;
   logic                            snoop_push_ready;
@@ -427,10 +411,10 @@ module rim_lbuf
 
   // Snoop data carries no byte mask
   assign snoop_line = '{
-          header: snoop_s1_header_q,
+          header: snoop_header_s1_q,
           byte_mask: '0,
-          poison: bank_result[snoop_s1_bank_q].poison,
-          data: bank_result[snoop_s1_bank_q].data
+          poison: bank_result[snoop_bank_s1_q].poison,
+          data: bank_result[snoop_bank_s1_q].data
       };
 
   // Empty the queue at the link reset
@@ -444,7 +428,7 @@ module rim_lbuf
   ) u_snoop_queue (
       .clk          (clk),
       .rst_n        (rst_n),
-      .push_valid_in(snoop_s1_valid_q),
+      .push_valid_in(snoop_valid_s1_q),
       .push_data_in (snoop_line),
       .pop_in       (snoop_pop),
       .kill_in      ('0),
@@ -458,9 +442,7 @@ module rim_lbuf
   assign lbuf_link_snp_valid = snoop_occupied[0];
   assign lbuf_link_snp_dat   = snoop_entry[0];
 
-  //--------------------------------------------------------------------------
   // Write-back data queue
-  //--------------------------------------------------------------------------
 
   dat_line_t                           wb_line;
   logic                                wb_push_ready;
@@ -474,16 +456,16 @@ module rim_lbuf
   // data carries the byte mask, and it carries the W poison, because the home
   // merges only the piece's bytes.
   always_comb begin
-    wb_line.header = wb_s1_header_q;
+    wb_line.header = wb_header_s1_q;
     wb_line.byte_mask = '0;
     wb_line.poison = '0;
     wb_line.data = '0;
-    if (!wb_s1_cancel_q) begin
-      wb_line.poison = bank_result[wb_s1_bank_q].poison;
-      wb_line.data   = bank_result[wb_s1_bank_q].data;
-      if (wb_s1_header_q.opcode == DAT_WRITE_PTL) begin
-        wb_line.byte_mask = bank_result[wb_s1_bank_q].byte_mask;
-        wb_line.poison = bank_result[wb_s1_bank_q].w_poison;
+    if (!wb_cancel_s1_q) begin
+      wb_line.poison = bank_result[wb_bank_s1_q].poison;
+      wb_line.data   = bank_result[wb_bank_s1_q].data;
+      if (wb_header_s1_q.opcode == DAT_WRITE_PTL) begin
+        wb_line.byte_mask = bank_result[wb_bank_s1_q].byte_mask;
+        wb_line.poison = bank_result[wb_bank_s1_q].w_poison;
       end
     end
   end
@@ -498,7 +480,7 @@ module rim_lbuf
   ) u_wb_queue (
       .clk          (clk),
       .rst_n        (rst_n),
-      .push_valid_in(wb_s1_valid_q),
+      .push_valid_in(wb_valid_s1_q),
       .push_data_in (wb_line),
       .pop_in       (wb_pop),
       .kill_in      ('0),
@@ -515,11 +497,9 @@ module rim_lbuf
   // Hold the link drain open for accepted lines
   // A tracker counts its write-back as sent once this unit accepts it, so the
   // drain must also wait for the line to leave here.
-  assign lbuf_link_dat_pending = (wb_used_q != '0) || snoop_s1_valid_q || (snoop_count != '0);
+  assign lbuf_link_dat_pending = (wb_used_q != '0) || snoop_valid_s1_q || (snoop_count != '0);
 
-  //--------------------------------------------------------------------------
   // Atomic and R data
-  //--------------------------------------------------------------------------
 
   // Return the row two cycles after the read is taken
   always_ff @(posedge clk or negedge rst_n) begin
@@ -527,66 +507,64 @@ module rim_lbuf
       lbuf_atom_data_valid <= 1'b0;
       lbuf_rd_data_valid   <= 1'b0;
     end else begin
-      lbuf_atom_data_valid <= atom_s1_valid_q;
-      lbuf_rd_data_valid   <= data_s1_valid_q;
+      lbuf_atom_data_valid <= atom_valid_s1_q;
+      lbuf_rd_data_valid   <= data_valid_s1_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (atom_s1_valid_q) begin
-      lbuf_atom_data_idx <= bank_result[atom_s1_bank_q].idx;
+    if (atom_valid_s1_q) begin
+      lbuf_atom_data_idx <= bank_result[atom_bank_s1_q].idx;
       lbuf_atom_data <= '{
-          poison: bank_result[atom_s1_bank_q].poison,
-          data: bank_result[atom_s1_bank_q].data
+          poison: bank_result[atom_bank_s1_q].poison,
+          data: bank_result[atom_bank_s1_q].data
       };
     end
   end
 
   always_ff @(posedge clk) begin
-    if (data_s1_valid_q) begin
-      lbuf_rd_data_idx <= bank_result[data_s1_bank_q].idx;
+    if (data_valid_s1_q) begin
+      lbuf_rd_data_idx <= bank_result[data_bank_s1_q].idx;
       lbuf_rd_data <= '{
-          poison: bank_result[data_s1_bank_q].poison,
-          data: bank_result[data_s1_bank_q].data
+          poison: bank_result[data_bank_s1_q].poison,
+          data: bank_result[data_bank_s1_q].data
       };
     end
   end
 
-  //--------------------------------------------------------------------------
   // ECC counts and log events
-  //--------------------------------------------------------------------------
 
-  logic        [NumBanks-1:0]                              ue_push_ready;
-  logic        [NumBanks-1:0]                              ue_dropped;
-  logic        [NumBanks-1:0]                              ue_valid;
-  logic        [NumBanks-1:0]                              ue_pop;
-  trk_idx_t    [NumBanks-1:0]                              ue_idx;
-  logic        [NumBanks-1:0][UncorrectableCountWidth-1:0] ue_count;
-  logic                                                    ue_any;
-  trk_idx_t                                                ue_head_idx;
+  logic        [NumBanks-1:0]                              uncorrectable_push_ready;
+  logic        [NumBanks-1:0]                              uncorrectable_dropped;
+  logic        [NumBanks-1:0]                              uncorrectable_valid;
+  logic        [NumBanks-1:0]                              uncorrectable_pop;
+  trk_idx_t    [NumBanks-1:0]                              uncorrectable_idx;
+  logic        [NumBanks-1:0][UncorrectableCountWidth-1:0] uncorrectable_count;
+  logic                                                    uncorrectable_any;
+  trk_idx_t                                                uncorrectable_head_idx;
   ecc_counts_t                                             ecc_counts;
 
   // Queue uncorrectable errors per bank
   // They are logged with their tracker, so each keeps its index. A full queue
   // takes no push even in a cycle that pops, and the event is then dropped
   // and reported with the counts.
-  for (genvar bank = 0; bank < NumBanks; bank++) begin : gen_ue
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : gen_uncorrectable
     rim_fifo #(
         .T    (trk_idx_t),
         .Depth(UncorrectableQueueDepth)
-    ) u_ue_queue (
+    ) u_uncorrectable_queue (
         .clk           (clk),
         .rst_n         (rst_n),
         .push_valid_in (bank_ecc[bank].uncorrectable),
-        .push_ready_out(ue_push_ready[bank]),
+        .push_ready_out(uncorrectable_push_ready[bank]),
         .push_data_in  (bank_ecc[bank].idx),
-        .pop_valid_out (ue_valid[bank]),
-        .pop_ready_in  (ue_pop[bank]),
-        .pop_data_out  (ue_idx[bank]),
-        .count_out     (ue_count[bank])
+        .pop_valid_out (uncorrectable_valid[bank]),
+        .pop_ready_in  (uncorrectable_pop[bank]),
+        .pop_data_out  (uncorrectable_idx[bank]),
+        .count_out     (uncorrectable_count[bank])
     );
 
-    assign ue_dropped[bank] = bank_ecc[bank].uncorrectable && !ue_push_ready[bank];
+    assign uncorrectable_dropped[bank] = bank_ecc[bank].uncorrectable && !uncorrectable_push_ready[bank];
   end
 
   // Count this cycle's row reads by kind
@@ -595,7 +573,7 @@ module rim_lbuf
     for (int unsigned bank = 0; bank < NumBanks; bank++) begin
       ecc_counts.corrected = ecc_counts.corrected + ecc_count_t'(bank_ecc[bank].corrected);
       ecc_counts.uncorrected = ecc_counts.uncorrected + ecc_count_t'(bank_ecc[bank].uncorrectable);
-      ecc_counts.dropped = ecc_counts.dropped + ecc_count_t'(ue_dropped[bank]);
+      ecc_counts.dropped = ecc_counts.dropped + ecc_count_t'(uncorrectable_dropped[bank]);
     end
   end
 
@@ -608,28 +586,28 @@ module rim_lbuf
   end
 
   // Take the banks' uncorrectable errors in turn
-  bank_t ue_turn_q;
+  bank_t uncorrectable_turn_q;
 
   always_comb begin
-    ue_pop = '0;
-    ue_any = 1'b0;
-    ue_head_idx = '0;
+    uncorrectable_pop = '0;
+    uncorrectable_any = 1'b0;
+    uncorrectable_head_idx = '0;
     for (int unsigned offset = 0; offset < NumBanks; offset++) begin
       bank_t bank;
-      bank = bank_t'((32'(ue_turn_q) + offset) % NumBanks);
-      if (ue_valid[bank] && !ue_any) begin
-        ue_pop[bank] = 1'b1;
-        ue_any = 1'b1;
-        ue_head_idx = ue_idx[bank];
+      bank = bank_t'((32'(uncorrectable_turn_q) + offset) % NumBanks);
+      if (uncorrectable_valid[bank] && !uncorrectable_any) begin
+        uncorrectable_pop[bank] = 1'b1;
+        uncorrectable_any = 1'b1;
+        uncorrectable_head_idx = uncorrectable_idx[bank];
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ue_turn_q <= '0;
-    end else if (ue_any) begin
-      ue_turn_q <= bank_t'((32'(ue_turn_q) + 1) % NumBanks);
+      uncorrectable_turn_q <= '0;
+    end else if (uncorrectable_any) begin
+      uncorrectable_turn_q <= bank_t'((32'(uncorrectable_turn_q) + 1) % NumBanks);
     end
   end
 
@@ -637,12 +615,12 @@ module rim_lbuf
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lbuf_ras_error <= '0;
-    end else if (ue_any) begin
+    end else if (uncorrectable_any) begin
       lbuf_ras_error <= '{
           valid: 1'b1,
           code: ERR_ECC_UNCORRECTED,
           stream: '0,
-          idx: ue_head_idx,
+          idx: uncorrectable_head_idx,
           line_addr: '0
       };
     end else begin
@@ -650,9 +628,7 @@ module rim_lbuf
     end
   end
 
-  //--------------------------------------------------------------------------
   // Unused
-  //--------------------------------------------------------------------------
 
   // The header and byte mask of fabric data belong to rim_trk and rim_rd. The
   // queue counts, push readies, hazards and result kinds are for the checker,
@@ -670,7 +646,7 @@ module rim_lbuf
           wb_count,
           wb_live,
           wb_occupied[WriteBackQueueDepth-1:1],
-          ue_count,
+          uncorrectable_count,
           bank_snoop_hazard,
           bank_result
       };

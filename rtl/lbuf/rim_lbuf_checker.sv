@@ -39,26 +39,26 @@ module rim_lbuf_checker
     input ecc_counts_t lbuf_ras_ecc_counts,
     input logic lbuf_ras_error_valid,
     input err_code_e lbuf_ras_error_code,
-    input logic snoop_s1_valid_q,
+    input logic snoop_valid_s1_q,
     input logic snoop_push_ready,
     input logic [SnoopCountWidth-1:0] snoop_count,
     input logic wb_hold_valid_q,
-    input logic wb_s1_valid_q,
+    input logic wb_valid_s1_q,
     input logic wb_push_ready,
     input logic [WriteBackCountWidth-1:0] wb_count,
     input logic [WriteBackCountWidth-1:0] wb_used_q,
-    input logic [NumBanks-1:0] ue_push_ready,
-    input logic [NumBanks-1:0] ue_valid,
-    input logic [NumBanks-1:0][UncorrectableCountWidth-1:0] ue_count,
+    input logic [NumBanks-1:0] uncorrectable_push_ready,
+    input logic [NumBanks-1:0] uncorrectable_valid,
+    input logic [NumBanks-1:0][UncorrectableCountWidth-1:0] uncorrectable_count,
     input ecc_result_t [NumBanks-1:0] bank_ecc,
     input read_result_t [NumBanks-1:0] bank_result,
-    input bank_t snoop_s1_bank_q,
-    input bank_t wb_s1_bank_q,
-    input logic wb_s1_cancel_q,
-    input logic atom_s1_valid_q,
-    input bank_t atom_s1_bank_q,
-    input logic data_s1_valid_q,
-    input bank_t data_s1_bank_q
+    input bank_t snoop_bank_s1_q,
+    input bank_t wb_bank_s1_q,
+    input logic wb_cancel_s1_q,
+    input logic atom_valid_s1_q,
+    input bank_t atom_bank_s1_q,
+    input logic data_valid_s1_q,
+    input bank_t data_bank_s1_q
 );
 
   logic wb_accept;
@@ -161,26 +161,26 @@ module rim_lbuf_checker
   else $error("rim_lbuf: write-back data dropped or changed while stalled");
 
   // Snoop data queue
-  assert property (@(posedge clk) disable iff (!rst_n) snoop_s1_valid_q |-> snoop_push_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) snoop_valid_s1_q |-> snoop_push_ready)
   else $error("rim_lbuf: snoop data queue overflow, a snoop line was lost");
 
   assert property (@(posedge clk) disable iff (!rst_n || link_reset)
-      snp_lbuf_read_valid |=> snoop_s1_valid_q && bank_result[snoop_s1_bank_q].valid &&
-      bank_result[snoop_s1_bank_q].kind == READ_SNOOP)
+      snp_lbuf_read_valid |=> snoop_valid_s1_q && bank_result[snoop_bank_s1_q].valid &&
+      bank_result[snoop_bank_s1_q].kind == READ_SNOOP)
   else $error("rim_lbuf: snoop read not performed in its cycle");
 
   // Snoop data within its budget
   // With nothing queued ahead, the line is offered two cycles after the read.
   assert property (@(posedge clk) disable iff (!rst_n || link_reset)
-      snp_lbuf_read_valid && snoop_count == '0 && !snoop_s1_valid_q |-> ##2 lbuf_link_snp_valid)
+      snp_lbuf_read_valid && snoop_count == '0 && !snoop_valid_s1_q |-> ##2 lbuf_link_snp_valid)
   else $error("rim_lbuf: snoop data late");
 
   // Write-back accounting
-  assert property (@(posedge clk) disable iff (!rst_n) wb_s1_valid_q |-> wb_push_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) wb_valid_s1_q |-> wb_push_ready)
   else $error("rim_lbuf: write-back queue overflow");
 
   assert property (@(posedge clk) disable iff (!rst_n) 32'(wb_used_q) == 32'(wb_hold_valid_q) +
-      32'(wb_s1_valid_q) + 32'(wb_count))
+      32'(wb_valid_s1_q) + 32'(wb_count))
   else $error("rim_lbuf: write-back slot count disagrees with the requests held");
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -188,8 +188,8 @@ module rim_lbuf_checker
   else $error("rim_lbuf: write-back ready without room");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      wb_s1_valid_q && !wb_s1_cancel_q |-> bank_result[wb_s1_bank_q].valid &&
-      bank_result[wb_s1_bank_q].kind == READ_WRITE_BACK)
+      wb_valid_s1_q && !wb_cancel_s1_q |-> bank_result[wb_bank_s1_q].valid &&
+      bank_result[wb_bank_s1_q].kind == READ_WRITE_BACK)
   else $error("rim_lbuf: write-back data taken from the wrong read");
 
   assert property (@(posedge clk) disable iff (!rst_n || link_reset)
@@ -220,11 +220,11 @@ module rim_lbuf_checker
   else $error("rim_lbuf: R data without a read");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      atom_s1_valid_q |-> bank_result[atom_s1_bank_q].kind == READ_ATOMIC)
+      atom_valid_s1_q |-> bank_result[atom_bank_s1_q].kind == READ_ATOMIC)
   else $error("rim_lbuf: atomic data taken from the wrong read");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      data_s1_valid_q |-> bank_result[data_s1_bank_q].kind == READ_DATA)
+      data_valid_s1_q |-> bank_result[data_bank_s1_q].kind == READ_DATA)
   else $error("rim_lbuf: R data taken from the wrong read");
 
   // ECC counts
@@ -241,8 +241,8 @@ module rim_lbuf_checker
     for (int bank = 0; bank < NumBanks; bank++) begin
       corrected_found += 32'(bank_ecc[bank].corrected);
       uncorrected_found += 32'(bank_ecc[bank].uncorrectable);
-      uncorrected_dropped += 32'(bank_ecc[bank].uncorrectable && !ue_push_ready[bank]);
-      uncorrected_queued += 32'(ue_count[bank]);
+      uncorrected_dropped += 32'(bank_ecc[bank].uncorrectable && !uncorrectable_push_ready[bank]);
+      uncorrected_queued += 32'(uncorrectable_count[bank]);
     end
   end
 
@@ -280,7 +280,7 @@ module rim_lbuf_checker
   else $error("rim_lbuf: log event with a code other than ERR_ECC_UNCORRECTED");
 
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> lbuf_ras_error_valid == $past(
-      |ue_valid
+      |uncorrectable_valid
   ))
   else $error("rim_lbuf: a queued uncorrectable event was not sent in its turn");
 
@@ -326,8 +326,8 @@ module rim_lbuf_checker
   // The reset empties both output queues, and fills queued across it free
   // no DAT credits, so the lines holding credits start again from zero.
   assert property (@(posedge clk) disable iff (!rst_n)
-      link_reset |=> !lbuf_link_snp_valid && !lbuf_link_wb_valid && !snoop_s1_valid_q &&
-      !wb_s1_valid_q && !wb_hold_valid_q && wb_used_q == '0)
+      link_reset |=> !lbuf_link_snp_valid && !lbuf_link_wb_valid && !snoop_valid_s1_q &&
+      !wb_valid_s1_q && !wb_hold_valid_q && wb_used_q == '0)
   else $error("rim_lbuf: snoop or write-back data kept across a link reset");
 
   localparam int unsigned LinesHeldLimit = DatRxDepth / BeatsPerLine;
@@ -385,55 +385,55 @@ module rim_lbuf_checker
 endmodule
 
 bind rim_lbuf rim_lbuf_checker u_rim_lbuf_checker (
-    .clk                  (clk),
-    .rst_n                (rst_n),
-    .lbuf_trk_wpiece_ready(lbuf_trk_wpiece_ready),
-    .trk_lbuf_wpiece_valid(trk_lbuf_wpiece.valid),
-    .link_rx_dat_valid    (link_rx_dat_valid),
-    .link_reset           (link_reset),
-    .lbuf_link_dat_free   (lbuf_link_dat_free),
-    .trk_lbuf_fill_valid  (trk_lbuf_fill.valid),
-    .trk_lbuf_fill_mode   (trk_lbuf_fill.mode),
-    .atom_lbuf_read       (atom_lbuf_read),
-    .lbuf_atom_read_ready (lbuf_atom_read_ready),
-    .lbuf_atom_data_valid (lbuf_atom_data_valid),
-    .lbuf_atom_data_idx   (lbuf_atom_data_idx),
-    .atom_lbuf_write      (atom_lbuf_write),
-    .lbuf_atom_write_ready(lbuf_atom_write_ready),
-    .snp_lbuf_read_valid  (snp_lbuf_read.valid),
-    .lbuf_link_snp_valid  (lbuf_link_snp_valid),
-    .lbuf_link_snp_dat    (lbuf_link_snp_dat),
-    .link_lbuf_snp_ready  (link_lbuf_snp_ready),
-    .trk_lbuf_wb          (trk_lbuf_wb),
-    .lbuf_trk_wb_ready    (lbuf_trk_wb_ready),
-    .lbuf_link_wb_valid   (lbuf_link_wb_valid),
-    .lbuf_link_wb_dat     (lbuf_link_wb_dat),
-    .link_lbuf_wb_ready   (link_lbuf_wb_ready),
-    .rd_lbuf_read         (rd_lbuf_read),
-    .lbuf_rd_read_ready   (lbuf_rd_read_ready),
-    .lbuf_rd_data_valid   (lbuf_rd_data_valid),
-    .lbuf_rd_data_idx     (lbuf_rd_data_idx),
-    .lbuf_ras_ecc_counts  (lbuf_ras_ecc_counts),
-    .lbuf_ras_error_valid (lbuf_ras_error.valid),
-    .lbuf_ras_error_code  (lbuf_ras_error.code),
-    .snoop_s1_valid_q     (snoop_s1_valid_q),
-    .snoop_push_ready     (snoop_push_ready),
-    .snoop_count          (snoop_count),
-    .wb_hold_valid_q      (wb_hold_valid_q),
-    .wb_s1_valid_q        (wb_s1_valid_q),
-    .wb_push_ready        (wb_push_ready),
-    .wb_count             (wb_count),
-    .wb_used_q            (wb_used_q),
-    .ue_push_ready        (ue_push_ready),
-    .ue_valid             (ue_valid),
-    .ue_count             (ue_count),
-    .bank_ecc             (bank_ecc),
-    .bank_result          (bank_result),
-    .snoop_s1_bank_q      (snoop_s1_bank_q),
-    .wb_s1_bank_q         (wb_s1_bank_q),
-    .wb_s1_cancel_q       (wb_s1_cancel_q),
-    .atom_s1_valid_q      (atom_s1_valid_q),
-    .atom_s1_bank_q       (atom_s1_bank_q),
-    .data_s1_valid_q      (data_s1_valid_q),
-    .data_s1_bank_q       (data_s1_bank_q)
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .lbuf_trk_wpiece_ready   (lbuf_trk_wpiece_ready),
+    .trk_lbuf_wpiece_valid   (trk_lbuf_wpiece.valid),
+    .link_rx_dat_valid       (link_rx_dat_valid),
+    .link_reset              (link_reset),
+    .lbuf_link_dat_free      (lbuf_link_dat_free),
+    .trk_lbuf_fill_valid     (trk_lbuf_fill.valid),
+    .trk_lbuf_fill_mode      (trk_lbuf_fill.mode),
+    .atom_lbuf_read          (atom_lbuf_read),
+    .lbuf_atom_read_ready    (lbuf_atom_read_ready),
+    .lbuf_atom_data_valid    (lbuf_atom_data_valid),
+    .lbuf_atom_data_idx      (lbuf_atom_data_idx),
+    .atom_lbuf_write         (atom_lbuf_write),
+    .lbuf_atom_write_ready   (lbuf_atom_write_ready),
+    .snp_lbuf_read_valid     (snp_lbuf_read.valid),
+    .lbuf_link_snp_valid     (lbuf_link_snp_valid),
+    .lbuf_link_snp_dat       (lbuf_link_snp_dat),
+    .link_lbuf_snp_ready     (link_lbuf_snp_ready),
+    .trk_lbuf_wb             (trk_lbuf_wb),
+    .lbuf_trk_wb_ready       (lbuf_trk_wb_ready),
+    .lbuf_link_wb_valid      (lbuf_link_wb_valid),
+    .lbuf_link_wb_dat        (lbuf_link_wb_dat),
+    .link_lbuf_wb_ready      (link_lbuf_wb_ready),
+    .rd_lbuf_read            (rd_lbuf_read),
+    .lbuf_rd_read_ready      (lbuf_rd_read_ready),
+    .lbuf_rd_data_valid      (lbuf_rd_data_valid),
+    .lbuf_rd_data_idx        (lbuf_rd_data_idx),
+    .lbuf_ras_ecc_counts     (lbuf_ras_ecc_counts),
+    .lbuf_ras_error_valid    (lbuf_ras_error.valid),
+    .lbuf_ras_error_code     (lbuf_ras_error.code),
+    .snoop_valid_s1_q        (snoop_valid_s1_q),
+    .snoop_push_ready        (snoop_push_ready),
+    .snoop_count             (snoop_count),
+    .wb_hold_valid_q         (wb_hold_valid_q),
+    .wb_valid_s1_q           (wb_valid_s1_q),
+    .wb_push_ready           (wb_push_ready),
+    .wb_count                (wb_count),
+    .wb_used_q               (wb_used_q),
+    .uncorrectable_push_ready(uncorrectable_push_ready),
+    .uncorrectable_valid     (uncorrectable_valid),
+    .uncorrectable_count     (uncorrectable_count),
+    .bank_ecc                (bank_ecc),
+    .bank_result             (bank_result),
+    .snoop_bank_s1_q         (snoop_bank_s1_q),
+    .wb_bank_s1_q            (wb_bank_s1_q),
+    .wb_cancel_s1_q          (wb_cancel_s1_q),
+    .atom_valid_s1_q         (atom_valid_s1_q),
+    .atom_bank_s1_q          (atom_bank_s1_q),
+    .data_valid_s1_q         (data_valid_s1_q),
+    .data_bank_s1_q          (data_bank_s1_q)
 );
