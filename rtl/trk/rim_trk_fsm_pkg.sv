@@ -568,11 +568,15 @@ package rim_trk_fsm_pkg;
       // Evict outstanding
       // The first response ends the Evict. The home never refuses an Evict,
       // so any response other than Comp is reported as a protocol violation.
+      // A Comp with an error only logs it, because the piece has failed.
       TRK_EVICT: begin
         if (v.rsp_valid) begin
           rsp_used  = 1'b1;
           rsp_error = (v.rsp_opcode != RSP_COMP);
           d.state   = TRK_DONE;
+          if ((v.rsp_opcode == RSP_COMP) && grant_refused_of(1'b1, v.rsp_err)) begin
+            new_err = ERR_NDERR;
+          end
         end else if (v.timeout) begin
           d.timeout_logged = 1'b1;
           new_err = ERR_WB_TIMEOUT;

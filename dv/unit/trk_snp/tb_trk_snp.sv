@@ -51,6 +51,7 @@ module tb_trk_snp;
   int                                late_delay;
   int                                percent_evict_slow;
   int                                percent_evict_retry;
+  int                                percent_evict_nderr;
   int                                percent_write_back_retry;
   int                                percent_write_back_drop;
   int                                percent_snoop_at_ack;
@@ -277,6 +278,9 @@ module tb_trk_snp;
   int retries_seen = 0;
   int late_seen = 0;
   int slow_evicts = 0;
+  int evict_errors = 0;
+  int evict_errors_logged = 0;
+  int evict_error_owed[int];
   int wb_timeouts = 0;
   int wb_timeouts_of[NumTrackers];
   int escalations = 0;
@@ -907,6 +911,14 @@ module tb_trk_snp;
               if (chance(percent_evict_slow)) begin
                 send_rsp(RSP_COMP, RESP_OK, line, tag, late_delay);
                 slow_evicts++;
+              end else if ((percent_evict_nderr != 0) && chance(percent_evict_nderr)) begin
+                // Answer an Evict with NDERR, which must be logged and do nothing else
+                send_rsp(RSP_COMP, RESP_NDERR, line, tag, 1);
+                evict_errors++;
+                if (!evict_error_owed.exists(request.idx)) begin
+                  evict_error_owed[request.idx] = 0;
+                end
+                evict_error_owed[request.idx]++;
               end else begin
                 send_rsp(RSP_COMP, RESP_OK, line, tag, 1);
               end
@@ -1621,6 +1633,11 @@ module tb_trk_snp;
       if (trk_seq[idx] >= 0) begin
         fail($sformatf("tracker %0d allocated while in use", idx));
       end
+      // An Evict's NDERR is logged before its tracker can be freed
+      if (evict_error_owed.exists(idx) && (evict_error_owed[idx] > 0)) begin
+        fail($sformatf("tracker %0d allocated again with its Evict's NDERR not logged", idx));
+        evict_error_owed[idx] = 0;
+      end
       if (line_of_addr(trk_alloc.line_addr) != piece.line) begin
         fail("allocated line differs from the piece");
       end
@@ -2167,6 +2184,12 @@ module tb_trk_snp;
       if (trk_ras_error.code == ERR_PARKED) begin
         fail("rim_trk reported ERR_PARKED, which rim_ras raises from the parked count");
       end
+      if ((trk_ras_error.code == ERR_NDERR) && evict_error_owed.exists(
+              trk_ras_error.idx
+          ) && (evict_error_owed[trk_ras_error.idx] > 0)) begin
+        evict_error_owed[trk_ras_error.idx]--;
+        evict_errors_logged++;
+      end
     end
     check_parked_count();
     for (int idx = 0; idx < NumTrackers; idx++) begin
@@ -2263,6 +2286,7 @@ module tb_trk_snp;
     late_delay = 0;
     percent_evict_slow = 0;
     percent_evict_retry = 0;
+    percent_evict_nderr = 0;
     percent_write_back_retry = 0;
     percent_write_back_drop = 0;
     percent_snoop_at_ack = 0;
@@ -2337,6 +2361,15 @@ module tb_trk_snp;
         percent_read = 30;
         percent_partial = 30;
         percent_relaxed = 30;
+        num_lines = 32;
+      end
+      "test_evict_errors": begin
+        percent_nderr = 4;
+        percent_read = 20;
+        percent_partial = 30;
+        percent_atomic = 10;
+        percent_relaxed = 30;
+        percent_evict_nderr = 50;
         num_lines = 32;
       end
       "test_fail_snoop": begin
@@ -2757,6 +2790,13 @@ module tb_trk_snp;
       "test_errors": begin
         if (fails_seen == 0) begin
           fail("no failed piece reported");
+        end
+      end
+      "test_evict_errors": begin
+        $display("[%0d] Evicts answered with NDERR %0d, logged %0d", cycle, evict_errors,
+                 evict_errors_logged);
+        if ((evict_errors == 0) || (evict_errors_logged != evict_errors)) begin
+          fail("an Evict answered with NDERR was not logged as ERR_NDERR");
         end
       end
       "test_fail_snoop": begin
