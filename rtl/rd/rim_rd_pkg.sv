@@ -31,6 +31,7 @@ package rim_rd_pkg;
   localparam int unsigned AtomBankWidth = (NumAtomBanks > 1) ? $clog2(NumAtomBanks) : 1;
 
   typedef logic [BeatCountWidth-1:0] beat_count_t;
+  typedef logic [LineOffsetWidth+BeatCountWidth-1:0] burst_bytes_t;
   typedef logic [InflightWidth-1:0] inflight_t;
   typedef logic [NumReadBursts-1:0] record_vec_t;
   typedef logic [AtomBankWidth-1:0] atom_bank_t;
@@ -107,26 +108,26 @@ package rim_rd_pkg;
   // INCR and multi-line WRAP pieces cover one line each, in beat order, and
   // a FIXED burst or a WRAP burst within one line is a single piece.
   function automatic piece_plan_t plan_piece(rd_shape_t shape, piece_index_t piece);
-    piece_plan_t                        plan;
-    logic         [  LineOffsetWidth:0] size_bytes;
-    line_offset_t                       aligned;
-    logic         [LineOffsetWidth+8:0] total;
-    line_offset_t                       end_offset;
-    line_offset_t                       start;
-    logic         [  LineOffsetWidth:0] span;
-    logic         [  LineOffsetWidth:0] span_beats;
-    line_offset_t                       end_beats;
-    logic                               first;
-    logic                               last;
-    logic                               single_line;
+    piece_plan_t                      plan;
+    logic         [LineOffsetWidth:0] size_bytes;
+    line_offset_t                     aligned;
+    burst_bytes_t                     total;
+    line_offset_t                     end_offset;
+    line_offset_t                     start;
+    logic         [LineOffsetWidth:0] span;
+    logic         [LineOffsetWidth:0] span_beats;
+    line_offset_t                     end_beats;
+    logic                             first;
+    logic                             last;
+    logic                             single_line;
 
     size_bytes = (LineOffsetWidth + 1)'(1) << shape.size;
     aligned = shape.offset & ~line_offset_t'(size_bytes - 1'b1);
-    total = (LineOffsetWidth + 9)'({1'b0, shape.len} + 9'd1) << shape.size;
+    total = (burst_bytes_t'(shape.len) + 1'b1) << shape.size;
     end_offset = aligned + line_offset_t'(shape.len << shape.size);
     first = (piece == '0);
     last = (piece_count_t'(piece) + piece_count_t'(1) == shape.pieces);
-    single_line = (total <= (LineOffsetWidth + 9)'(LineBytes));
+    single_line = (total <= burst_bytes_t'(LineBytes));
 
     // Beats from the first aligned beat of the piece to the end of its line
     start = first ? aligned : '0;
@@ -174,10 +175,9 @@ package rim_rd_pkg;
   // A WRAP burst over several lines that starts inside a line
   function automatic logic shape_revisits(axi_burst_e burst, axi_len_t len, axi_size_t size,
                                           line_offset_t offset);
-    logic [LineOffsetWidth+8:0] total;
-    total = (LineOffsetWidth + 9)'({1'b0, len} + 9'd1) << size;
-    return (burst == AXI_BURST_WRAP) && (total > (LineOffsetWidth + 9)'(LineBytes)) &&
-        (offset != '0);
+    burst_bytes_t total;
+    total = (burst_bytes_t'(len) + 1'b1) << size;
+    return (burst == AXI_BURST_WRAP) && (total > burst_bytes_t'(LineBytes)) && (offset != '0);
   endfunction
 
   // Second visit of a WRAP start line, from its start up to the first visit

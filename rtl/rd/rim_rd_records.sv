@@ -197,18 +197,18 @@ module rim_rd_records
   // visit answers with SLVERR once every earlier piece has been picked. A cut
   // WRAP record whose start piece still owes its second visit ends that
   // piece's tracker with the record visit instead.
-  logic               cut_valid_q;
-  rd_burst_id_t       cut_rec_q;
-  piece_index_t       cut_piece_q;
-  rd_shape_t          cut_shape;
-  logic         [8:0] cut_size_bytes;
-  line_offset_t       cut_aligned;
-  logic         [8:0] cut_first_beats;
-  logic         [8:0] cut_later_beats;
-  logic         [8:0] cut_beats_before;
-  axi_len_t           cut_len;
-  logic               cut_release;
-  record_vec_t        cut_hit;
+  logic         cut_valid_q;
+  rd_burst_id_t cut_rec_q;
+  piece_index_t cut_piece_q;
+  rd_shape_t    cut_shape;
+  beat_count_t  cut_size_bytes;
+  line_offset_t cut_aligned;
+  beat_count_t  cut_first_beats;
+  beat_count_t  cut_later_beats;
+  beat_count_t  cut_beats_before;
+  axi_len_t     cut_len;
+  logic         cut_release;
+  record_vec_t  cut_hit;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -226,13 +226,13 @@ module rim_rd_records
   end
 
   assign cut_shape = shape_q[cut_rec_q];
-  assign cut_size_bytes = 9'(1) << cut_shape.size;
-  assign cut_aligned = cut_shape.offset & ~line_offset_t'(cut_size_bytes - 9'(1));
-  assign cut_first_beats = (9'(LineBytes) - 9'(cut_aligned)) >> cut_shape.size;
-  assign cut_later_beats = 9'(cut_piece_q - piece_index_t'(1))
-                         << (3'(LineOffsetWidth) - cut_shape.size);
+  assign cut_size_bytes = beat_count_t'(1) << cut_shape.size;
+  assign cut_aligned = cut_shape.offset & ~line_offset_t'(cut_size_bytes - beat_count_t'(1));
+  assign cut_first_beats = (beat_count_t'(LineBytes) - beat_count_t'(cut_aligned)) >> cut_shape.size;
+  assign cut_later_beats = beat_count_t'(piece_index_t'(cut_piece_q - 1'b1))
+                         << (axi_size_t'(LineOffsetWidth) - cut_shape.size);
   assign cut_beats_before = (cut_piece_q == '0) ? '0 : (cut_first_beats + cut_later_beats);
-  assign cut_len = axi_len_t'(9'(cut_shape.len) - cut_beats_before);
+  assign cut_len = axi_len_t'(beat_count_t'(cut_shape.len) - cut_beats_before);
   assign cut_release = (cut_piece_q != '0) && shape_revisits(
       cut_shape.burst, cut_shape.len, cut_shape.size, cut_shape.offset
   );
