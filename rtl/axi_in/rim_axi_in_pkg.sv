@@ -33,25 +33,25 @@ package rim_axi_in_pkg;
 
   // Write burst, from AW to the W splitter
   typedef struct packed {
-    addr_t        addr;
-    axi_len_t     len;
-    axi_size_t    size;
-    logic [1:0]   burst;
-    logic         crosses_lines;
-    logic         wrap_revisit;
-    page_offset_t wrap_mask;
-    logic         drop;
-    logic         violation;
-    logic         atomic;
-    logic         atomic_data;
-    axi_atop_t    atop;
-    wr_burst_id_t wr_burst;
-    axi_id_t      id;
-    stream_t      stream;
-    logic         stream_counted;
-    pending_t     read_mark;
-    order_class_e order_class;
-    piece_count_t pieces;
+    addr_t                 addr;
+    axi_len_t              len;
+    axi_size_t             size;
+    logic [BurstWidth-1:0] burst;
+    logic                  crosses_lines;
+    logic                  wrap_revisit;
+    page_offset_t          wrap_mask;
+    logic                  drop;
+    logic                  violation;
+    logic                  atomic;
+    logic                  atomic_data;
+    axi_atop_t             atop;
+    wr_burst_id_t          wr_burst;
+    axi_id_t               id;
+    stream_t               stream;
+    logic                  stream_counted;
+    pending_t              read_mark;
+    order_class_e          order_class;
+    piece_count_t          pieces;
   } wr_burst_entry_t;
 
   // Write piece on its way to the tracker
@@ -82,7 +82,7 @@ package rim_axi_in_pkg;
   // The page arithmetic covers the whole burst in bytes, so the 4 KB check and
   // the piece count come from the same two adds of the aligned start address.
   function automatic burst_shape_t burst_shape(page_offset_t addr, axi_len_t len, axi_size_t size,
-                                               logic [1:0] burst,
+                                               logic [BurstWidth-1:0] burst,
                                                logic [AxiStreamWidth-1:0] stream);
     burst_shape_t shape;
     page_offset_t size_mask;
@@ -138,7 +138,7 @@ package rim_axi_in_pkg;
 
   // Check an atomic against the AXI5 rules
   function automatic logic atomic_violation(line_offset_t addr, axi_len_t len, axi_size_t size,
-                                            logic [1:0] burst, axi_atop_t atop,
+                                            logic [BurstWidth-1:0] burst, axi_atop_t atop,
                                             logic [AxiStreamWidth-1:0] stream);
     logic                       is_compare;
     logic                       is_swap;
