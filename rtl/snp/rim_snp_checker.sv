@@ -363,9 +363,9 @@ module rim_snp_checker
   // Answer leaves the unit within its share of the bound
   // The answer leaves when the link takes the SnpResp or when the row read of
   // the SnpRespData is issued. The count starts after the arrival cycle, and
-  // cycles in which a SnpResp waits for an RSP credit are not counted, as in
-  // the coherent port chapter. UnitAnswerBound is the bound that the formal
-  // proof of rim_snp gives.
+  // cycles in which a SnpResp waits for an RSP credit are not counted, because
+  // the snoop bound leaves out waits for response credits. UnitAnswerBound is
+  // the bound that the formal proof of rim_snp gives.
   stamp_t      counted_q;
   stamp_t      counted_stamp_q    [SnoopQueueDepth + 2];
   stamp_t      resp_stamp_q       [    SnoopQueueDepth];
