@@ -94,7 +94,10 @@ Unit testbenches
        a snoop of the same tracker comes in their cycle (test_fail_snoop),
        snoops from a home that breaks the protocol, sent to trackers in
        ``TRK_FILL``, ``TRK_READ_DATA``, ``TRK_WRITE_PTL`` and
-       ``TRK_RETRY_WAIT`` (test_stray_snoops), in every test the parked
+       ``TRK_RETRY_WAIT`` (test_stray_snoops), escalated WritePtls whose
+       Comp carries ``RESP_DERR``, which must fail like NDERR
+       (test_ptl_errors), Evicts answered with NDERR, which must be logged
+       as ``ERR_NDERR`` (test_evict_errors), in every test the parked
        count against the trackers whose four generations all wait at the
        home model (most of all in test_park), and the line at the home
        against the committed writes of the line each time the home takes
