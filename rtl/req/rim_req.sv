@@ -189,6 +189,7 @@ module rim_req
   home_t                    list_pop_home;
   logic                     list_remove_valid;
   trk_idx_t                 list_remove_node;
+  trk_vec_t                 list_remove_onehot;
   home_vec_t                list_head_valid;
   trk_idx_t  [NumHomes-1:0] list_head_node;
   trk_vec_t                 listed;
@@ -197,19 +198,20 @@ module rim_req
       .NumNodes(NumTrackers),
       .NumLists(NumHomes)
   ) u_retry_list (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .clear_in       (link_reset),
-      .push_valid_in  (list_push_valid),
-      .push_list_in   (list_push_home),
-      .push_node_in   (list_push_node),
-      .pop_valid_in   (list_pop_valid),
-      .pop_list_in    (list_pop_home),
-      .remove_valid_in(list_remove_valid),
-      .remove_node_in (list_remove_node),
-      .head_valid_out (list_head_valid),
-      .head_node_out  (list_head_node),
-      .node_listed_out(listed)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear_in        (link_reset),
+      .push_valid_in   (list_push_valid),
+      .push_list_in    (list_push_home),
+      .push_node_in    (list_push_node),
+      .pop_valid_in    (list_pop_valid),
+      .pop_list_in     (list_pop_home),
+      .remove_valid_in (list_remove_valid),
+      .remove_node_in  (list_remove_node),
+      .remove_onehot_in(list_remove_onehot),
+      .head_valid_out  (list_head_valid),
+      .head_node_out   (list_head_node),
+      .node_listed_out (listed)
   );
 
   // Retry bookkeeping
@@ -280,22 +282,38 @@ module rim_req
   // Stale removal
   // Stale trackers that want to send or block a list head go first, so a
   // reused tracker is never held long and a grant is not stuck behind a head
-  // that has left.
+  // that has left. The urgent and the plain choice are made side by side and
+  // the urgent one is taken when there is one, so the wide OR that tells
+  // whether there is one is not in front of the arbiter.
   trk_vec_t stale_urgent;
-  trk_vec_t remove_request;
-  trk_vec_t remove_grant;
+  logic     remove_urgent_valid;
+  trk_vec_t remove_urgent_grant;
+  trk_idx_t remove_urgent_node;
+  trk_vec_t remove_stale_grant;
+  trk_idx_t remove_stale_node;
 
-  assign stale_urgent   = stale & (trk_req_want | head_onehot);
-  assign remove_request = (stale_urgent != '0) ? stale_urgent : stale;
+  assign stale_urgent = stale & (trk_req_want | head_onehot);
 
   rim_arb_prio #(
       .Width(NumTrackers)
-  ) u_remove_arb (
-      .request_in     (remove_request),
-      .grant_out      (remove_grant),
-      .grant_valid_out(list_remove_valid),
-      .grant_index_out(list_remove_node)
+  ) u_remove_urgent_arb (
+      .request_in     (stale_urgent),
+      .grant_out      (remove_urgent_grant),
+      .grant_valid_out(remove_urgent_valid),
+      .grant_index_out(remove_urgent_node)
   );
+
+  rim_arb_prio #(
+      .Width(NumTrackers)
+  ) u_remove_stale_arb (
+      .request_in     (stale),
+      .grant_out      (remove_stale_grant),
+      .grant_valid_out(list_remove_valid),
+      .grant_index_out(remove_stale_node)
+  );
+
+  assign list_remove_node   = remove_urgent_valid ? remove_urgent_node : remove_stale_node;
+  assign list_remove_onehot = remove_urgent_valid ? remove_urgent_grant : remove_stale_grant;
 
   // Pick stage
   // Two pick sets are made side by side. The kept set still offers the
@@ -593,11 +611,11 @@ module rim_req
 
   // Signals the unit does not use
   // A grant names only its home, so its error and transaction fields carry
-  // nothing here, and the arbiter is read through its index.
+  // nothing here.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_signals;
   assign unused_signals = ^{link_req_grant[0].err, link_req_grant[0].txn_id,
-                            link_req_grant[1].err, link_req_grant[1].txn_id, remove_grant};
+                            link_req_grant[1].err, link_req_grant[1].txn_id};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -16,6 +16,7 @@ module rim_req_retry_list #(
     input  logic [ListWidth-1:0]                pop_list_in,
     input  logic                                remove_valid_in,
     input  logic [NodeWidth-1:0]                remove_node_in,
+    input  logic [ NumNodes-1:0]                remove_onehot_in,
     output logic [ NumLists-1:0]                head_valid_out,
     output logic [ NumLists-1:0][NodeWidth-1:0] head_node_out,
     output logic [ NumNodes-1:0]                node_listed_out
@@ -25,8 +26,11 @@ module rim_req_retry_list #(
   // The pop takes the head of its list as it stood at the start of the cycle,
   // and the remove takes its node out of whatever list holds it. Both pushes
   // then append to the tails of what is left, push 0 ahead of push 1 when both
-  // go to one list. A push of a listed node, a pop of an empty list and a
-  // remove of an unlisted node or of the node being popped are ignored.
+  // go to one list. A push of a listed node and a pop of an empty list are
+  // ignored. The caller removes only a listed node other than the one being
+  // popped, and names it both by index and as a one-hot vector, so the remove
+  // never waits for a listed-flag read or an index decode. The checker asserts
+  // all three.
 
   typedef logic [NodeWidth-1:0] node_t;
   typedef logic [ListWidth-1:0] list_t;
@@ -57,20 +61,62 @@ module rim_req_retry_list #(
   assign pop_head_next = node_next_q[pop_head];
   assign pop_single = (pop_head == list_tail_q[pop_list_in]);
 
+  // List ends by node
+  logic [NumNodes-1:0] node_is_head;
+  logic [NumNodes-1:0] node_is_tail;
+
+  always_comb begin
+    node_is_head = '0;
+    node_is_tail = '0;
+    for (int unsigned list = 0; list < NumLists; list++) begin
+      if (list_valid_q[list]) begin
+        node_is_head[list_head_q[list]] = 1'b1;
+        node_is_tail[list_tail_q[list]] = 1'b1;
+      end
+    end
+  end
+
   // Remove side
   logic                 remove_fire;
   node_t                remove_prev;
   node_t                remove_next;
   logic  [NumLists-1:0] remove_is_head;
   logic  [NumLists-1:0] remove_is_tail;
-  logic                 remove_at_head;
-  logic                 remove_at_tail;
   logic                 remove_second;
+  logic  [NumNodes-1:0] remove_prev_match;
+  logic  [NumNodes-1:0] remove_next_match;
 
-  assign remove_fire = remove_valid_in & node_listed_q[remove_node_in] & ~clear_in &
-      ~(pop_fire & (remove_node_in == pop_head));
-  assign remove_prev = node_prev_q[remove_node_in];
-  assign remove_next = node_next_q[remove_node_in];
+  assign remove_fire = remove_valid_in & ~clear_in;
+
+  // Read the removed node's links
+  // Each link bit is one AND-OR tree over the one-hot vector, so the read does
+  // not wait for the index and a multiplexer over every node.
+  always_comb begin
+    for (int unsigned link_bit = 0; link_bit < NodeWidth; link_bit++) begin
+      logic [NumNodes-1:0] prev_bits;
+      logic [NumNodes-1:0] next_bits;
+      for (int unsigned node = 0; node < NumNodes; node++) begin
+        prev_bits[node] = node_prev_q[node][link_bit];
+        next_bits[node] = node_next_q[node][link_bit];
+      end
+      remove_prev[link_bit] = |(remove_onehot_in & prev_bits);
+      remove_next[link_bit] = |(remove_onehot_in & next_bits);
+    end
+  end
+
+  // Find the removed node's neighbours
+  // Every node compares its own links with the removed index, which gives the
+  // nodes to relink without decoding a link read through the index. Only a
+  // listed node that is not a tail has a next, and only one that is not a head
+  // has a previous node, so stale links never match.
+  always_comb begin
+    for (int unsigned node = 0; node < NumNodes; node++) begin
+      remove_prev_match[node] = node_listed_q[node] & ~node_is_tail[node] &
+          (node_next_q[node] == remove_node_in);
+      remove_next_match[node] = node_listed_q[node] & ~node_is_head[node] &
+          (node_prev_q[node] == remove_node_in);
+    end
+  end
 
   // Find the list ends the removed node sits on
   // A node is in one list only, so matching a list's head or tail also names
@@ -82,9 +128,7 @@ module rim_req_retry_list #(
     end
   end
 
-  assign remove_at_head = |remove_is_head;
-  assign remove_at_tail = |remove_is_tail;
-  assign remove_second  = remove_fire & pop_fire & ~pop_single & (remove_node_in == pop_head_next);
+  assign remove_second = remove_fire & pop_fire & ~pop_single & (remove_node_in == pop_head_next);
 
   // Push side
   logic [1:0] push_fire;
@@ -203,27 +247,45 @@ module rim_req_retry_list #(
   end
 
   // Link writes
-  // A push link and the unlink of a removed tail can hit the same node, the
-  // new tail, and the push link wins because the removed node's next is stale.
-  logic  [1:0] push_link;
-  node_t [1:0] push_link_tail;
-  logic        unlink_next;
-  logic        unlink_prev;
+  // A push links behind its list's tail after the pop and the remove, which
+  // is the removed node's previous node when the remove took the tail. That
+  // node also takes the unlink of the removed tail, and the push link wins
+  // because the removed node's next is stale.
+  logic  [1:0]               push_link;
+  node_t [1:0]               push_link_tail;
+  node_t [1:0]               push_tail;
+  logic  [1:0]               push_tail_removed;
+  logic  [1:0][NumNodes-1:0] push_onehot;
+  logic  [1:0][NumNodes-1:0] push_target;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < 2; slot++) begin
+      push_onehot[slot] = NumNodes'(1) << push_node_in[slot];
+      push_tail[slot] = list_tail_q[push_list_in[slot]];
+      push_tail_removed[slot] = remove_fire & remove_is_tail[push_list_in[slot]];
+      push_target[slot] = push_tail_removed[slot] ? remove_prev_match :
+          NumNodes'(1) << push_tail[slot];
+    end
+
+    // Link push 1 behind push 0 when both go to one list
+    if (push_chained) begin
+      push_target[1] = push_onehot[0];
+    end
+  end
 
   assign push_link[0] = push_fire[0] & middle_valid[push_list_in[0]];
   assign push_link_tail[0] = middle_tail[push_list_in[0]];
   assign push_link[1] = push_fire[1] & (push_chained | middle_valid[push_list_in[1]]);
   assign push_link_tail[1] = push_chained ? push_node_in[0] : middle_tail[push_list_in[1]];
-  assign unlink_next = remove_fire & ~remove_at_head;
-  assign unlink_prev = remove_fire & ~remove_at_tail;
 
+  // Write each node's links from one-hot enables
   always_ff @(posedge clk) begin
     for (int unsigned node = 0; node < NumNodes; node++) begin
-      if (push_link[0] & (push_link_tail[0] == node_t'(node))) begin
+      if (push_link[0] & push_target[0][node]) begin
         node_next_q[node] <= push_node_in[0];
-      end else if (push_link[1] & (push_link_tail[1] == node_t'(node))) begin
+      end else if (push_link[1] & push_target[1][node]) begin
         node_next_q[node] <= push_node_in[1];
-      end else if (unlink_next & (remove_prev == node_t'(node))) begin
+      end else if (remove_fire & remove_prev_match[node]) begin
         node_next_q[node] <= remove_next;
       end
     end
@@ -231,11 +293,11 @@ module rim_req_retry_list #(
 
   always_ff @(posedge clk) begin
     for (int unsigned node = 0; node < NumNodes; node++) begin
-      if (push_fire[0] & (push_node_in[0] == node_t'(node))) begin
+      if (push_fire[0] & push_onehot[0][node]) begin
         node_prev_q[node] <= push_link_tail[0];
-      end else if (push_fire[1] & (push_node_in[1] == node_t'(node))) begin
+      end else if (push_fire[1] & push_onehot[1][node]) begin
         node_prev_q[node] <= push_link_tail[1];
-      end else if (unlink_prev & (remove_next == node_t'(node))) begin
+      end else if (remove_fire & remove_next_match[node]) begin
         node_prev_q[node] <= remove_prev;
       end
     end
@@ -249,11 +311,10 @@ module rim_req_retry_list #(
       node_listed_q <= '0;
     end else begin
       for (int unsigned node = 0; node < NumNodes; node++) begin
-        if ((push_fire[0] & (push_node_in[0] == node_t'(node))) |
-            (push_fire[1] & (push_node_in[1] == node_t'(node)))) begin
+        if ((push_fire[0] & push_onehot[0][node]) | (push_fire[1] & push_onehot[1][node])) begin
           node_listed_q[node] <= 1'b1;
         end else if ((pop_fire & (pop_head == node_t'(node))) |
-                     (remove_fire & (remove_node_in == node_t'(node)))) begin
+                     (remove_fire & remove_onehot_in[node])) begin
           node_listed_q[node] <= 1'b0;
         end
       end

@@ -16,12 +16,17 @@ module rim_req_retry_list_checker #(
     input logic [ListWidth-1:0]                pop_list_in,
     input logic                                remove_valid_in,
     input logic [NodeWidth-1:0]                remove_node_in,
+    input logic [ NumNodes-1:0]                remove_onehot_in,
     input logic [ NumLists-1:0]                head_valid_out,
     input logic [ NumLists-1:0][NodeWidth-1:0] head_node_out,
     input logic [ NumNodes-1:0]                node_listed_out,
     input logic [          1:0]                push_fire,
     input logic                                pop_fire,
-    input logic                                remove_fire
+    input logic                                remove_fire,
+    input logic [ NumNodes-1:0]                node_is_head,
+    input logic [ NumNodes-1:0]                node_is_tail,
+    input logic [ NumNodes-1:0][NodeWidth-1:0] node_next_q,
+    input logic [ NumNodes-1:0][NodeWidth-1:0] node_prev_q
 );
 
   localparam int unsigned LengthWidth = $clog2(NumNodes + 1);
@@ -114,6 +119,36 @@ module rim_req_retry_list_checker #(
     end
   end
 
+  // Link invariants
+  // The remove finds its neighbours by comparing every node's links, which is
+  // right only while each listed node that is not a tail points to a listed
+  // node of its list that points back, and the same going back.
+  logic                 links_broken;
+  logic [NodeWidth-1:0] links_broken_node;
+
+  always_comb begin
+    links_broken = 1'b0;
+    links_broken_node = '0;
+    for (int unsigned node = 0; node < NumNodes; node++) begin
+      logic [NodeWidth-1:0] next;
+      logic [NodeWidth-1:0] prev;
+      next = node_next_q[node];
+      prev = node_prev_q[node];
+      if (node_listed_out[node] && !node_is_tail[node] &&
+          !(node_listed_out[next] && !node_is_head[next] && node_prev_q[next] == NodeWidth'(node) &&
+            node_list_q[next] == node_list_q[node])) begin
+        links_broken = 1'b1;
+        links_broken_node = NodeWidth'(node);
+      end
+      if (node_listed_out[node] && !node_is_head[node] &&
+          !(node_listed_out[prev] && !node_is_tail[prev] && node_next_q[prev] == NodeWidth'(node) &&
+            node_list_q[prev] == node_list_q[node])) begin
+        links_broken = 1'b1;
+        links_broken_node = NodeWidth'(node);
+      end
+    end
+  end
+
   // These assertions sample the reset level at the clock on purpose, and the
   // linter would report that as a synchronous use of an asynchronous reset.
   /* verilator lint_off SYNCASYNCNET */
@@ -141,10 +176,18 @@ module rim_req_retry_list_checker #(
       remove_valid_in && pop_valid_in |-> remove_node_in != head_node_out[pop_list_in])
   else $error("rim_req_retry_list: remove of the node being popped");
 
+  assert property (@(posedge clk) disable iff (!rst_n || clear_in)
+      remove_valid_in |-> remove_onehot_in == NumNodes'(1) << remove_node_in)
+  else $error("rim_req_retry_list: remove one-hot vector does not name node %0d", remove_node_in);
+
   // Membership invariants
   assert property (@(posedge clk) disable iff (!rst_n) listed_total == length_total)
   else
     $error("rim_req_retry_list: %0d nodes listed but lists hold %0d", listed_total, length_total);
+
+  assert property (@(posedge clk) disable iff (!rst_n) !links_broken)
+  else
+    $error("rim_req_retry_list: links of node %0d do not match its neighbours", links_broken_node);
 
   for (genvar list = 0; list < NumLists; list++) begin : gen_list
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -166,6 +209,9 @@ module rim_req_retry_list_checker #(
       push_list_in[0] == push_list_in[1]);
   cover property (@(posedge clk) disable iff (!rst_n) pop_fire && remove_fire && push_fire[0] &&
       remove_list == pop_list_in && push_list_in[0] == pop_list_in);
+  cover property (@(posedge clk) disable iff (!rst_n) remove_fire && push_fire[0] &&
+      node_is_tail[remove_node_in] && !node_is_head[remove_node_in] &&
+      remove_list == push_list_in[0]);
 
   /* verilator lint_on SYNCASYNCNET */
 
@@ -185,10 +231,15 @@ bind rim_req_retry_list rim_req_retry_list_checker #(
     .pop_list_in(pop_list_in),
     .remove_valid_in(remove_valid_in),
     .remove_node_in(remove_node_in),
+    .remove_onehot_in(remove_onehot_in),
     .head_valid_out(head_valid_out),
     .head_node_out(head_node_out),
     .node_listed_out(node_listed_out),
     .push_fire(push_fire),
     .pop_fire(pop_fire),
-    .remove_fire(remove_fire)
+    .remove_fire(remove_fire),
+    .node_is_head(node_is_head),
+    .node_is_tail(node_is_tail),
+    .node_next_q(node_next_q),
+    .node_prev_q(node_prev_q)
 );

@@ -22,6 +22,7 @@ module tb_rim_req_retry_list;
   logic [ListWidth-1:0]                pop_list;
   logic                                remove_valid;
   logic [NodeWidth-1:0]                remove_node;
+  logic [ NumNodes-1:0]                remove_onehot;
   logic [ NumLists-1:0]                head_valid;
   logic [ NumLists-1:0][NodeWidth-1:0] head_node;
   logic [ NumNodes-1:0]                node_listed;
@@ -30,20 +31,23 @@ module tb_rim_req_retry_list;
       .NumNodes(NumNodes),
       .NumLists(NumLists)
   ) u_list (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .clear_in       (clear),
-      .push_valid_in  (push_valid),
-      .push_list_in   (push_list),
-      .push_node_in   (push_node),
-      .pop_valid_in   (pop_valid),
-      .pop_list_in    (pop_list),
-      .remove_valid_in(remove_valid),
-      .remove_node_in (remove_node),
-      .head_valid_out (head_valid),
-      .head_node_out  (head_node),
-      .node_listed_out(node_listed)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear_in        (clear),
+      .push_valid_in   (push_valid),
+      .push_list_in    (push_list),
+      .push_node_in    (push_node),
+      .pop_valid_in    (pop_valid),
+      .pop_list_in     (pop_list),
+      .remove_valid_in (remove_valid),
+      .remove_node_in  (remove_node),
+      .remove_onehot_in(remove_onehot),
+      .head_valid_out  (head_valid),
+      .head_node_out   (head_node),
+      .node_listed_out (node_listed)
   );
+
+  assign remove_onehot = NumNodes'(1) << remove_node;
 
   initial begin
     clk = 1'b0;
@@ -87,12 +91,86 @@ module tb_rim_req_retry_list;
     end
   endtask
 
+  // Operation counts
+  int unsigned pushes;
+  int unsigned pops;
+  int unsigned removes;
+  int unsigned both_same;
+
+  // Run one cycle of the driven operations
+  // The reference follows the same rules as the list, so a directed cycle and
+  // a random one are checked alike.
+  task automatic run_cycle(int cycle);
+    int popped;
+    int removed;
+    int removed_list;
+    int pushed[2];
+
+    popped = pop_valid ? model[int'(pop_list)][0] : -1;
+    removed = remove_valid ? int'(remove_node) : -1;
+    removed_list = remove_valid ? model_list_of(removed) : -1;
+    for (int slot = 0; slot < 2; slot++) begin
+      pushed[slot] = push_valid[slot] ? int'(push_node[slot]) : -1;
+    end
+    if (push_valid == 2'b11 && push_list[0] == push_list[1]) begin
+      both_same++;
+    end
+
+    @(negedge clk);
+    compare(cycle);
+
+    // Apply the same operations to the reference
+    if (clear) begin
+      for (int list = 0; list < NumLists; list++) begin
+        model[list].delete();
+      end
+    end else begin
+      if (popped >= 0) begin
+        void'(model[int'(pop_list)].pop_front());
+        pops++;
+      end
+      if (removed >= 0) begin
+        foreach (model[removed_list][entry]) begin
+          if (model[removed_list][entry] == removed) begin
+            model[removed_list].delete(entry);
+            break;
+          end
+        end
+        removes++;
+      end
+      for (int slot = 0; slot < 2; slot++) begin
+        if (pushed[slot] >= 0) begin
+          model[int'(push_list[slot])].push_back(pushed[slot]);
+          pushes++;
+        end
+      end
+    end
+
+    @(posedge clk);
+    #1;
+  endtask
+
+  // Drive one directed cycle
+  // A node or list of -1 leaves that operation out.
+  task automatic directed_cycle(int cycle, int pop_from, int remove, int push_first,
+                                int push_first_list, int push_second, int push_second_list);
+    clear = 1'b0;
+    pop_valid = (pop_from >= 0);
+    pop_list = ListWidth'(pop_from);
+    remove_valid = (remove >= 0);
+    remove_node = NodeWidth'(remove);
+    push_valid[0] = (push_first >= 0);
+    push_node[0] = NodeWidth'(push_first);
+    push_list[0] = ListWidth'(push_first_list);
+    push_valid[1] = (push_second >= 0);
+    push_node[1] = NodeWidth'(push_second);
+    push_list[1] = ListWidth'(push_second_list);
+    run_cycle(cycle);
+  endtask
+
   initial begin
-    rim_random   random;
-    int unsigned pushes;
-    int unsigned pops;
-    int unsigned removes;
-    int unsigned both_same;
+    rim_random random;
+    int        cycle;
 
     random = new(64'd77);
     rst_n = 1'b0;
@@ -111,18 +189,47 @@ module tb_rim_req_retry_list;
     repeat (2) @(posedge clk);
     #1;
     rst_n = 1'b1;
+    cycle = 0;
 
-    for (int cycle = 0; cycle < int'(Cycles); cycle++) begin
+    // Tail removed while a push joins another list
+    // Node 2 ends list 1 with a stale next link that names node 3, the tail
+    // removed from list 0 while both lists take a push. Only list 0's tail
+    // predecessor may link to the push into list 0.
+    $display("directed: tail removed beside a tail with a stale link to it");
+    directed_cycle(cycle++, -1, -1, 2, 1, 3, 1);
+    directed_cycle(cycle++, 1, -1, -1, 0, -1, 0);
+    directed_cycle(cycle++, -1, 3, 2, 1, 1, 0);
+    directed_cycle(cycle++, -1, -1, 3, 0, -1, 0);
+    directed_cycle(cycle++, -1, 3, 4, 0, 5, 1);
+    directed_cycle(cycle++, 1, -1, -1, 0, -1, 0);
+    directed_cycle(cycle++, 0, -1, -1, 0, -1, 0);
+    directed_cycle(cycle++, 0, -1, -1, 0, -1, 0);
+    directed_cycle(cycle++, 1, -1, -1, 0, -1, 0);
+
+    // Tail removed while an unlisted node with a stale link to it joins
+    // Node 6 is popped from list 2 with its next link still naming node 7,
+    // then joins list 3 in the cycle that removes node 7 from its tail, with
+    // node 9 chained behind it.
+    $display("directed: tail removed while a node with a stale link to it joins");
+    directed_cycle(cycle++, -1, -1, 6, 2, 7, 2);
+    directed_cycle(cycle++, 2, -1, -1, 0, -1, 0);
+    directed_cycle(cycle++, 2, -1, 8, 3, -1, 0);
+    directed_cycle(cycle++, -1, -1, 7, 3, -1, 0);
+    directed_cycle(cycle++, -1, 7, 6, 3, 9, 3);
+    directed_cycle(cycle++, 3, -1, -1, 0, -1, 0);
+    directed_cycle(cycle++, 3, -1, -1, 0, -1, 0);
+    directed_cycle(cycle++, 3, -1, -1, 0, -1, 0);
+    directed_cycle(cycle++, -1, -1, -1, 0, -1, 0);
+    rim_check::check(head_valid == '0, "directed: lists not empty at the end");
+
+    $display("random: %0d cycles", Cycles);
+    for (int step_count = 0; step_count < int'(Cycles); step_count++) begin
       int popped;
-      int removed;
-      int removed_list;
-      int pushed[2];
+      int pushed_first;
 
       // Choose this cycle's operations from the reference state
       popped = -1;
-      removed = -1;
-      removed_list = -1;
-      pushed = '{-1, -1};
+      pushed_first = -1;
       pop_valid = 1'b0;
       remove_valid = 1'b0;
       push_valid = '0;
@@ -143,9 +250,7 @@ module tb_rim_req_retry_list;
         node = int'(random.below(NumNodes));
         if (model_list_of(node) >= 0 && node != popped) begin
           remove_valid = 1'b1;
-          remove_node = NodeWidth'(node);
-          removed = node;
-          removed_list = model_list_of(node);
+          remove_node  = NodeWidth'(node);
         end
       end
 
@@ -153,51 +258,19 @@ module tb_rim_req_retry_list;
         if (random.chance(50)) begin
           int node;
           node = int'(random.below(NumNodes));
-          if (model_list_of(node) < 0 && (slot == 0 || node != pushed[0])) begin
+          if (model_list_of(node) < 0 && (slot == 0 || node != pushed_first)) begin
             push_valid[slot] = 1'b1;
-            push_node[slot] = NodeWidth'(node);
-            push_list[slot] = ListWidth'(random.below(NumLists));
-            pushed[slot] = node;
-          end
-        end
-      end
-      if (push_valid == 2'b11 && push_list[0] == push_list[1]) begin
-        both_same++;
-      end
-
-      @(negedge clk);
-      compare(cycle);
-
-      // Apply the same operations to the reference
-      if (clear) begin
-        for (int list = 0; list < NumLists; list++) begin
-          model[list].delete();
-        end
-      end else begin
-        if (popped >= 0) begin
-          void'(model[int'(pop_list)].pop_front());
-          pops++;
-        end
-        if (removed >= 0) begin
-          foreach (model[removed_list][entry]) begin
-            if (model[removed_list][entry] == removed) begin
-              model[removed_list].delete(entry);
-              break;
+            push_node[slot]  = NodeWidth'(node);
+            push_list[slot]  = ListWidth'(random.below(NumLists));
+            if (slot == 0) begin
+              pushed_first = node;
             end
           end
-          removes++;
-        end
-        for (int slot = 0; slot < 2; slot++) begin
-          if (pushed[slot] >= 0) begin
-            model[int'(push_list[slot])].push_back(pushed[slot]);
-            pushes++;
-          end
         end
       end
 
-      @(posedge clk);
-      #1;
-      if (cycle % 10000 == 0) begin
+      run_cycle(cycle++);
+      if (step_count % 10000 == 0) begin
         $display("cycle %0d: %0d pushes, %0d pops, %0d removes", cycle, pushes, pops, removes);
       end
     end
