@@ -440,8 +440,8 @@ stored mask is uncorrectable, and rim_link has changed as well, and those
 rows have not been measured again.
 
 The Large rim_req row comes from ``make synth SYNTH_BUILDS=large
-SYNTH_UNITS=req SYNTH_HIERARCHICAL=1`` on 481d3f3, which holds the landed
-RTL of rim_req.
+SYNTH_UNITS=req SYNTH_HIERARCHICAL=1`` on 481d3f3, which holds the RTL of
+rim_req before the retry list rework of 3e029d0.
 
 .. list-table::
    :header-rows: 1
@@ -470,6 +470,95 @@ link registers. :doc:`known_issues` lists the miss.
 
 The Large rim_order and rim_trk and the Large ``rim_top`` have no row,
 because their runs did not finish (see `Run times and memory`_).
+
+Retry list rework
+~~~~~~~~~~~~~~~~~
+
+Before 3e029d0, a remove read the removed node's links through a 256-way
+multiplexer on its index and compared the result against every node index to
+find the link register to write, and both worst paths end at such a register.
+3e029d0 takes these multiplexers off the write enables.
+
+* The remove finds the removed node's neighbours by comparing every node's
+  own links with the removed index. Only a listed node that is not a tail
+  has a valid next link, and only one that is not a head a valid previous
+  link, so stale links never match.
+* The removed node's links, which become the new links of its neighbours,
+  are read through the one-hot grant of the remove arbiter, so the read
+  does not wait for the grant's index.
+* A push links behind the decoded tail of its list, or behind the removed
+  node's previous node when the remove takes that tail in the same cycle.
+* rim_req makes its urgent and its plain stale removal choice in two
+  arbiters side by side and takes the urgent one when there is one, so the
+  wide OR that tells whether any stale tracker is urgent is no longer in
+  front of the arbiter.
+
+The lists behave as before in every cycle. The rim_req unit tests of both
+builds and five Small top-level tests with retries, timeouts and a
+throughput figure print the same logs before and after the change. The
+list no longer filters a remove of an unlisted node or of the node being
+popped. rim_req never makes one, and the list checker asserts it, together
+with the link invariants that the compares rely on.
+
+The flow has not been run on 3e029d0. A quicker run, which is not the flow
+and has no make target, compares the two versions. Yosys maps the module
+with ``synth -noabc``, the slow-corner flop library and one pass of ABC with
+buffering and sizing, either with every module kept, as in the flow's
+hierarchical run, or flat. OpenSTA then times the netlist at the slow corner
+with a 2.78 ns clock and a fifth of the cycle on every input and output. The
+rim_req runs replace the four pickers with a stand-in, because their logic
+ends at the pick register and would only lengthen the run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 14 19 19
+
+   * - Quick run
+     - RTL commit
+     - Cells
+     - Worst setup slack (ps)
+     - Worst register-to-register slack (ps)
+   * - rim_req with stand-in pickers, hierarchical
+     - 6a6ec9e
+     - 70,119
+     - -275.9
+     - -185.0
+   * - rim_req with stand-in pickers, hierarchical
+     - 3e029d0
+     - 89,227
+     - 487.1
+     - 487.1
+   * - rim_req with stand-in pickers, flat
+     - 6a6ec9e
+     - 63,123
+     - 151.6
+     - 413.0
+   * - rim_req with stand-in pickers, flat
+     - 3e029d0
+     - 77,427
+     - 523.7
+     - 959.3
+   * - ``rim_req_retry_list`` alone, 256 nodes, 8 lists
+     - 6a6ec9e
+     - 35,454
+     - 774.0
+     - 1,248.4
+   * - ``rim_req_retry_list`` alone, 256 nodes, 8 lists
+     - 3e029d0
+     - 49,114
+     - 908.2
+     - 1,378.7
+
+The hierarchical run of the old RTL misses on the same two paths as the
+flow, from ``trk_req_want`` and from a list register into a link register of
+the list, and by a little less. After the change, its worst path runs from
+a list register through the stale tracker flags of rim_req and the urgent
+remove arbiter back into a link register, and the worst slack from
+``trk_req_want`` is 552.5 ps. The list grows from 35,863 to 52,701 cells in
+this run. The flat runs optimize across the module boundaries and so give
+larger slacks. Timed alone, the list's worst paths run through the read of
+the head's next link, which in rim_req starts from the pick register early
+in the cycle.
 
 Sizes before mapping
 ~~~~~~~~~~~~~~~~~~~~
@@ -520,7 +609,9 @@ picks are those of one scan over the whole tracker vector, which rim_req used
 before, when it weighed 223,936 weighted bits in the Large build, 157,151 of
 them its own logic. Its own logic now weighs 44,143, and the largest module is
 ``rim_req_retry_list`` (61,921), mostly the writes of its per-node links and
-listed flags. The rim_req figures read the RTL of 2b4ab36.
+listed flags. The rim_req figures read the RTL of 2b4ab36. The link compares
+of 3e029d0 raise ``rim_req_retry_list`` to 70,771 and the whole Large rim_req
+to 191,242 weighted bits, with a second remove arbiter of 4,864.
 
 The front end gives every instance a module of its own, named after its path,
 so each copy of ``rim_trk_group``, ``rim_req_pick`` and ``rim_req_lowest_two``

@@ -139,14 +139,19 @@ Missed or unmeasured targets
   link register of ``rim_req_retry_list``, and its worst path from register
   to register misses by 238.0 ps, from the retry list's head node register
   to the same kind of link register. The retry list did not change with the
-  grouped pickers, so the miss was in the Large build before too. It is not
-  fixed. The Large rim_trk with its tracker groups and the Large rim_order with its
-  head flags have not been run. ``make synth-stat`` sizes each unit before
-  mapping. The head flags take 17% off the Large rim_order, whose one
-  remaining line that grows with trackers times streams is each tracker's
-  selection of its stream's fence clear bit (16,384 weighted bits). The
-  grouped pickers take 21% off the Large rim_req, and rim_trk grows with the
-  tracker count alone.
+  grouped pickers, so the miss was in the Large build before too. 3e029d0
+  reworks the retry list so that no 256-way multiplexer on the removed node
+  feeds a link write enable, but the flow has not been run on it, so the miss
+  stays open until a Large rim_req synthesis shows it closed.
+  :doc:`implementation` compares the two versions in a quicker run that is
+  not the flow. It reproduces the miss on the old RTL and meets timing on the
+  new one, with a list more than a third larger. The Large rim_trk with its
+  tracker groups and the Large rim_order with its head flags have not been
+  run. ``make synth-stat`` sizes each unit before mapping. The head flags
+  take 17% off the Large rim_order, whose one remaining line that grows with
+  trackers times streams is each tracker's selection of its stream's fence
+  clear bit (16,384 weighted bits). The grouped pickers take 21% off the
+  Large rim_req, and rim_trk grows with the tracker count alone.
 * The Small rim_top is synthesized hierarchically, so no logic is optimized
   across the kept module boundaries. Its setup slack before placement is
   105.2 ps, on a path of 58 cells from a rim_order tracker register into a

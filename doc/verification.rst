@@ -101,9 +101,11 @@ Unit testbenches
        WriteBack, SnpRespData or WritePtl data, again when a WritePtl's
        outcome reaches rim_trk, and at the end of the test
    * - ``test-snp``, ``test-req``
-     - the line CAM and snoop flow with the snoops still to answer, and the
+     - the line CAM and snoop flow with the snoops still to answer, the
        oldest-first and kept-grant rules and the placement of new reads and
-       writes by tracker index
+       writes by tracker index, and the retry lists against reference
+       queues, with directed removes of a list tail beside nodes whose stale
+       links name it
    * - ``test-order``
      - stream and pair lists, relaxed writes, reads, fences, burst records and
        per-ID B order, B held for the burst's last W beat, also after a link
