@@ -281,9 +281,55 @@ again to every later version of the line. A word whose poison is unknown
 stays unknown through an atomic unless the atomic sets it whatever the line
 held, as an eight-byte AtomicSwap or a poisoned operand does. One compared
 word of unknown poison makes the poison of every compared word of an
-AtomicCompare unknown. The testbench drives no atomic with a poisoned
-operand word yet, so the operand part of these rules is modelled but not
-exercised.
+AtomicCompare unknown. The operand words are only those that hold the
+outbound data. A WUSER bit of any other word of the beat is ignored.
+
+The ALU reads the whole row and writes the whole result line back. A row word
+that the ALU read finds with an uncorrectable error therefore counts as a
+poisoned original word whose data is lost. That read counts once in
+``RegEccUncorrected`` and logs one ``ERR_ECC_UNCORRECTED`` event with the
+row's tracker. The row written back holds fresh check bits, so the WriteBack
+data read finds no second error. The table gives what the model expects
+when the error is in a word of the value, and when an operand word is
+poisoned instead. Data that the table does not name is compared exactly.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Atomic
+     - Error in the value, R beat
+     - Error in the value, words of the value at the home
+     - Poisoned operand word, words of the value at the home
+   * - AtomicStore of 1, 2, 4 or 8 bytes
+     - no R beat
+     - poisoned, data not compared
+     - poisoned
+   * - AtomicLoad of 1, 2, 4 or 8 bytes, AtomicSwap of 1, 2 or 4 bytes
+     - the word poisoned, data not compared
+     - poisoned, data not compared, because the operation's input or the
+       bytes beside the swapped value are lost
+     - poisoned
+   * - AtomicSwap of 8 bytes
+     - the word poisoned, data not compared
+     - the operand, poisoned only if an operand word is
+     - poisoned
+   * - AtomicCompare of 2, 4, 8 or 16 bytes
+     - the word poisoned, data not compared
+     - poisoned, data not compared, because the outcome of the compare is
+       lost
+     - poisoned, whether the compare succeeds or not
+   * - AtomicCompare of 32 bytes
+     - the bad word poisoned with its data not compared, the other word
+       with its data and its own poison
+     - both words poisoned, data not compared
+     - both words poisoned, whether the compare succeeds or not
+
+A poisoned operand word never poisons R, which carries the poison of the
+original words only. A word outside the value that has the error, such as a
+row word under the swap half of an AtomicCompare, is copied into the result.
+It reaches the home poisoned with its data not compared, the words of the
+value are compared exactly, and R carries no poison for it.
 
 Error tests
 ~~~~~~~~~~~

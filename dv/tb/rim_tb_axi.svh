@@ -668,6 +668,8 @@ class rim_tb_axi;
     int unsigned n;
     int unsigned lane;
     p = t.pieces[0];
+    t.r_data = vif.rdata;
+    t.r_user = vif.ruser;
     rim_tb_log::check(vif.rlast === 1'b1, "axi", $sformatf("atomic R of %s without RLAST", t.name()
                       ));
     if (resp != rim_pkg::AXI_RESP_OKAY) begin

@@ -1152,17 +1152,23 @@ class rim_tb_home;
     if (p == null) begin
       return;
     end
+    // Apply the atomic to the granted line as its ALU read it
+    // Words of the original line that an uncorrectable error poisoned count
+    // as poisoned originals, and result words that depend on a lost word
+    // are left out of the compare.
     if (p.kind == rim_pkg::KIND_ATOMIC) begin
       expected = p.txn.atomic_result(ln.grant_data);
-      expected_poison = p.txn.atomic_result_poison(ln.grant_poison);
+      expected_poison = p.txn.atomic_result_poison(ln.grant_poison | p.ecc_poison);
+      expected =
+          rim_tb_merge(expected, data, rim_tb_word_lanes(p.txn.atomic_lost_words(p.ecc_unknown)));
     end else begin
       expected = rim_tb_merge(ln.grant_data, p.data, p.mask);
       expected_poison = rim_tb_merge_poison(ln.grant_poison, p.wpoison, p.mask);
-    end
 
-    // Leave out words whose stored bits were lost to an uncorrectable error
-    expected_poison = expected_poison | p.ecc_poison;
-    expected = rim_tb_merge(expected, data, rim_tb_word_lanes(p.ecc_unknown));
+      // Leave out words whose stored bits were lost to an uncorrectable error
+      expected_poison = expected_poison | p.ecc_poison;
+      expected = rim_tb_merge(expected, data, rim_tb_word_lanes(p.ecc_unknown));
+    end
     if (data != expected) begin
       int unsigned bad;
       int first_bad;

@@ -827,13 +827,26 @@ class rim_tb_ref;
   // A write's word lost its stored bits to an uncorrectable error
   // The word leaves the bridge poisoned with unknown data, so its lanes are no
   // longer compared and the poison of every later version is recomputed.
+  // For an atomic the word is one of the original line that the ALU read.
+  // The original value on R carries its poison, and the result words follow
+  // the atomic's poison rules with the word poisoned.
   function void ecc_word_lost(rim_tb_piece p, int unsigned word);
     rim_tb_line ln;
+    rim_pkg::line_poison_t original;
     ln = get_line(p.line_addr);
     p.ecc_poison[word] = 1'b1;
     p.ecc_unknown[word] = 1'b1;
-    ln.lanes = ln.lanes & ~rim_tb_word_lanes(rim_pkg::line_poison_t'(1) << word);
-    ln.ver_poison[p.version][word] = 1'b1;
+    if (p.kind == rim_pkg::KIND_ATOMIC) begin
+      original = ln.ver_poison[p.version-1] | p.ecc_poison;
+      if (p.read_data_valid) begin
+        original = original | p.read_poison;
+      end
+      ln.lanes = ln.lanes & ~rim_tb_word_lanes(p.txn.atomic_lost_words(p.ecc_unknown));
+      ln.ver_poison[p.version] = next_poison(p, original);
+    end else begin
+      ln.lanes = ln.lanes & ~rim_tb_word_lanes(rim_pkg::line_poison_t'(1) << word);
+      ln.ver_poison[p.version][word] = 1'b1;
+    end
     for (int v = p.version + 1; v <= ln.last_version(); v++) begin
       ln.ver_poison[v] = next_poison(ln.ver_piece[v], ln.ver_poison[v-1]);
     end

@@ -187,6 +187,10 @@ class rim_tb_axi_txn;
   bit error_beat_seen;
   rim_pkg::axi_resp_e resp_seen;
 
+  // R beat of an atomic as it came
+  rim_pkg::beat_data_t r_data;
+  rim_pkg::beat_poison_t r_user;
+
   function new();
     uid = next_uid++;
   endfunction
@@ -273,6 +277,26 @@ class rim_tb_axi_txn;
 
     // Keep the original poison and add the operand's
     return operand ? result | words : result;
+  endfunction
+
+  // Result words whose data depends on original words lost to an ECC error
+  // The ALU writes the whole line back, so a lost word outside the value is
+  // copied into the result. An eight-byte AtomicSwap leaves nothing of its
+  // original word, and a lost word under an AtomicCompare decides the
+  // compare, so every compared word then depends on it.
+  function rim_pkg::line_poison_t atomic_lost_words(rim_pkg::line_poison_t lost);
+    rim_pkg::line_poison_t words;
+    words = atomic_words();
+    if ((lost & words) == '0) begin
+      return lost;
+    end
+    if (atop == rim_pkg::AtopSwap && size == 3) begin
+      return lost & ~words;
+    end
+    if (atop == rim_pkg::AtopCompare) begin
+      return lost | words;
+    end
+    return lost;
   endfunction
 
   // Operand byte k of the atomic's W beat, counted from a line offset

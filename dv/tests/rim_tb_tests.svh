@@ -1523,6 +1523,9 @@ class rim_tb_test_factory;
         if (t == null) begin
           t = rim_tb_stress_factory::create(env);
         end
+        if (t == null) begin
+          t = rim_tb_ecc_atomics_factory::create(env);
+        end
         return t;
       end
     endcase
