@@ -91,7 +91,11 @@ byte mask word found by WritePtl data and in the poison word found by a fill
 (``dv/tests/rim_tb_tests_ecc_fields.svh``), in errors found in one cycle
 by both banks of the Large build (``dv/tests/rim_tb_tests_ecc_banks.svh``),
 and in every row read of a 64-cycle and a 100-cycle window, as a stuck macro
-would cause (``dv/tests/rim_tb_tests_ecc_stuck.svh``).
+would cause (``dv/tests/rim_tb_tests_ecc_stuck.svh``). An uncorrectable error
+is also tested under an eight-byte and a four-byte AtomicSwap, a four-byte
+AtomicLoad, a one-byte AtomicStore, in each compared word of a 32-byte
+AtomicCompare, and in row words outside the value
+(``dv/tests/rim_tb_tests_ecc_atomics.svh``).
 test_random_stress adds single-bit flips in any live row and two-bit flips in
 waiting full-line writes. Every flip goes through a simulation-only hook into
 the RAM wrapper's array. These cases are not covered at the top level:
@@ -104,6 +108,15 @@ the RAM wrapper's array. These cases are not covered at the top level:
   one bank only (bank 1 for SnpRespData and R data, bank 0 for the atomic
   ALU), and the other bank's read is always a fill. A WriteBack data,
   WritePtl data or R data read of the other bank meeting them is not forced.
+* The atomic ECC tests flip data words only. An error in the byte mask word
+  or the poison word of an atomic's row is not tested, and neither is an
+  error under an atomic that runs again after a loss or after escalation.
+  AtomicCompare of 2 to 16 bytes, AtomicStore of 2 to 8 bytes, AtomicLoad of
+  1 or 2 bytes and AtomicSwap of 1 or 2 bytes get no flip under their value.
+  The reference model covers them by the same rules. Where a compared word
+  is lost, the result data of the compared words is not compared, because
+  the specification does not give the data that the decoder passes on for
+  an uncorrectable word, so the outcome of the compare is not known.
 * In the one-bank Small build test_ecc_stuck_uncorrectable cannot tell the
   counting rules from the former one event per cycle, because its single
   queue never fills. The Large run of the same test does.
@@ -333,27 +346,24 @@ Testbench weaknesses
   grant, and with ``+FLIP2_FILLS=1`` also in partial writes that wait for
   their grant, whose fill or WritePtl data is then the first read of the
   row. The plusarg is off by default, so the seeds of the lists do not use
-  it. No two-bit flip goes into an atomic's row or into a row after its
-  fill, because the first read there is not known when the flip is placed,
-  so the poison that the atomic ALU finds is not modelled.
+  it. It puts no two-bit flip into an atomic's row or into a row after its
+  fill, because the first read there is not known when the flip is placed.
+  Two-bit flips under atomics are made only by the directed tests of
+  ``dv/tests/rim_tb_tests_ecc_atomics.svh``, with the atomic held at a
+  known point.
 * The reference model and the home model work out an atomic's result poison
   per 64-bit word by the Poison rules of the atomics chapter, from the
-  line's poison before the atomic and its operand words' poison. No test
-  sends an atomic with a poisoned operand word, so that part of the rules is
-  modelled but not exercised. With ``+FLIP2_FILLS=1 +FLIP2_RATE=40`` at 500
-  bursts, Small seeds 1 to 6 and 16 to 20 pass on the testbench with the
-  rules. Seeds 7, 8, 9 and 13 reached the 600 s wall-clock limit of
+  line's poison before the atomic and its operand words' poison. Only
+  test_atomic_operand_poison sends atomics with poisoned operand words, six
+  of them, and no random test does, because the atomics of
+  test_random_stress carry no WUSER poison. With
+  ``+FLIP2_FILLS=1 +FLIP2_RATE=40`` at 500 bursts, Small seeds 1 to 6 and 16
+  to 20 pass on the testbench with the rules. Seeds 7, 8, 9 and 13 reached the 600 s wall-clock limit of
   ``dv/run_top.sh`` without an error on a loaded machine, and seeds 10, 11,
   12, 14 and 15 and the Large build have not been run with these plusargs on
   that testbench. Small seed 16 used to fail on an eight-byte AtomicSwap of a
   poisoned word, whose WriteBack data correctly drops the poison, and now
   passes.
-* An uncorrectable ECC error in an atomic's row is modelled as leaving its
-  word poisoned with unknown data, whatever the atomic. That is right for the
-  eight-byte AtomicLoad of the ECC tests. It is not right for an eight-byte
-  AtomicSwap, whose result word does not depend on the bad word, nor for an
-  AtomicCompare of 32 bytes, where both compared words must be poisoned. No
-  test flips a word under those atomics.
 * The home model takes a line back at the CompAck of a late grant only when
   a test marks the grant as late, as test_write_grant_after_timeout does.
   Write timeouts in test_random_stress use grants that never come, which

@@ -1421,6 +1421,132 @@ poisoned with the write-back. The test reads back the named line and the
 fill's line to compare their poison at the home and on R, and every other
 partial write must reach its home without poison.
 
+The tests in ``dv/tests/rim_tb_tests_ecc_atomics.svh`` put an uncorrectable
+error under atomics of other kinds and sizes than the atomic ALU test of the
+first table, and run in both builds. Each atomic is set up as there, behind a
+slow head of its stream, and two data bits of one word of its row are
+flipped once its granted line is in the row, so the ALU read is the only
+read that finds them. The test then checks the R beat (the original value
+on the value's lanes, zeros elsewhere and RUSER), the line and its poison at
+the home and in a read back over AXI, and the registers, which must show
+one uncorrectable read with the row's tracker in the log and no overflow.
+The expected poison follows the table of atomic ECC rules under
+`Top-level testbench`_.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 10 10 10
+
+   * - Test
+     - Atomic, at line byte
+     - Flipped word
+     - Poisoned at the home
+     - Poisoned on R
+   * - ``test_ecc_atomic_swap8_uncorrectable``
+     - AtomicSwap of 8 bytes, at 24
+     - 3
+     - none
+     - 3
+   * - ``test_ecc_atomic_swap4_uncorrectable``
+     - AtomicSwap of 4 bytes, at 16
+     - 2
+     - 2
+     - 2
+   * - ``test_ecc_atomic_load4_uncorrectable``
+     - AtomicLoad UMAX of 4 bytes, big-endian, at 44
+     - 5
+     - 5
+     - 5
+   * - ``test_ecc_atomic_store1_uncorrectable``
+     - AtomicStore SET of 1 byte, at 57
+     - 7
+     - 7
+     - no R
+   * - ``test_ecc_atomic_compare32_first_uncorrectable``
+     - AtomicCompare of 32 bytes at 32, compare value equal to the line
+     - 4
+     - 4 and 5
+     - 4
+   * - ``test_ecc_atomic_compare32_second_uncorrectable``
+     - AtomicCompare of 32 bytes at 48 (WRAP), compare value different
+     - 7
+     - 6 and 7
+     - 7
+   * - ``test_ecc_atomic_compare32_swap_half_uncorrectable``
+     - AtomicCompare of 32 bytes at 0, compare value equal to the line
+     - 2, under the swap half
+     - 2
+     - none
+   * - ``test_ecc_atomic_load2_other_half_uncorrectable``
+     - AtomicLoad ADD of 2 bytes, at 2
+     - 6, in the other half line
+     - 6
+     - none
+
+test_atomic_operand_poison, in the same file and in both builds, flips no
+bit. It sends eleven atomics on lines of their own and checks each one's R
+beat and its line at the home and in a read back, as above, and then that
+no error was counted or logged. Poison in memory stands for an earlier
+poisoned write and is given to the home and to the reference model before
+the atomic is accepted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 24 15 15
+
+   * - Atomic, at line byte
+     - Poison
+     - Poisoned at the home
+     - Poisoned on R
+   * - AtomicStore ADD of 8 bytes, at 8
+     - operand word
+     - 1
+     - no R
+   * - AtomicLoad EOR of 4 bytes, at 20
+     - operand word
+     - 2
+     - none
+   * - AtomicSwap of 8 bytes, at 24
+     - operand word
+     - 3
+     - none
+   * - AtomicCompare of 32 bytes at 0, compare value equal to the line
+     - swap half word 2
+     - 0 and 1
+     - none
+   * - AtomicCompare of 32 bytes at 48, compare value different
+     - compare half word 7
+     - 6 and 7
+     - none
+   * - AtomicCompare of 8 bytes at 12, compare value equal to the line
+     - operand word
+     - 1
+     - none
+   * - AtomicSwap of 8 bytes, at 24
+     - memory words 3 and 6
+     - 6
+     - 3
+   * - AtomicSwap of 2 bytes, at 26
+     - memory word 3
+     - 3
+     - 3
+   * - AtomicStore SET of 1 byte, at 40
+     - memory word 5
+     - 5
+     - no R
+   * - AtomicCompare of 32 bytes at 32, compare value different
+     - memory word 5
+     - 4 and 5
+     - 5
+   * - AtomicLoad ADD of 8 bytes, at 32
+     - the W word of line byte 40, outside the operand
+     - none
+     - none
+
+Words are numbered in the line. In the Small build the W beat holds half a
+line, so the poisoned beat word is the one that carries the named line
+bytes.
+
 Random stress
 ~~~~~~~~~~~~~
 
