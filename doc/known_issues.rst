@@ -94,8 +94,8 @@ and in every row read of a 64-cycle and a 100-cycle window, as a stuck macro
 would cause (``dv/tests/rim_tb_tests_ecc_stuck.svh``). An uncorrectable error
 is also tested under an eight-byte and a four-byte AtomicSwap, a four-byte
 AtomicLoad, a one-byte AtomicStore, in each compared word of a 32-byte
-AtomicCompare, and in row words outside the value
-(``dv/tests/rim_tb_tests_ecc_atomics.svh``).
+AtomicCompare, in row words outside the value, and in the poison word under
+an eight-byte AtomicSwap (``dv/tests/rim_tb_tests_ecc_atomics.svh``).
 test_random_stress adds single-bit flips in any live row and two-bit flips in
 waiting full-line writes. Every flip goes through a simulation-only hook into
 the RAM wrapper's array. These cases are not covered at the top level:
@@ -108,9 +108,10 @@ the RAM wrapper's array. These cases are not covered at the top level:
   one bank only (bank 1 for SnpRespData and R data, bank 0 for the atomic
   ALU), and the other bank's read is always a fill. A WriteBack data,
   WritePtl data or R data read of the other bank meeting them is not forced.
-* The atomic ECC tests flip data words only. An error in the byte mask word
-  or the poison word of an atomic's row is not tested, and neither is an
-  error under an atomic that runs again after a loss or after escalation.
+* The atomic ECC tests flip data words, and the poison word under an
+  eight-byte AtomicSwap only. An error in the byte mask word of an atomic's
+  row is not tested, and neither is an error under an atomic that runs
+  again after a loss or after escalation.
   AtomicCompare of 2 to 16 bytes, AtomicStore of 2 to 8 bytes, AtomicLoad of
   1 or 2 bytes and AtomicSwap of 1 or 2 bytes get no flip under their value.
   The reference model covers them by the same rules. Where a compared word

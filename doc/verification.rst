@@ -1431,7 +1431,10 @@ on the value's lanes, zeros elsewhere and RUSER), the line and its poison at
 the home and in a read back over AXI, and the registers, which must show
 one uncorrectable read with the row's tracker in the log and no overflow.
 The expected poison follows the table of atomic ECC rules under
-`Top-level testbench`_.
+`Top-level testbench`_. The last test flips a line poison bit and a check
+bit of the row's poison word instead, so every original word reads as
+poisoned with its data intact, and the eight-byte AtomicSwap must drop the
+poison of its own word.
 
 .. list-table::
    :header-rows: 1
@@ -1482,6 +1485,11 @@ The expected poison follows the table of atomic ECC rules under
      - 6, in the other half line
      - 6
      - none
+   * - ``test_ecc_atomic_swap8_poison_word_uncorrectable``
+     - AtomicSwap of 8 bytes, at 24
+     - the poison word
+     - all but 3
+     - 3
 
 test_atomic_operand_poison, in the same file and in both builds, flips no
 bit. It sends eleven atomics on lines of their own and checks each one's R

@@ -852,6 +852,20 @@ class rim_tb_ref;
     end
   endfunction
 
+  // An atomic's poison word lost its stored bits to an uncorrectable error
+  // Every poison bit of the row reads as set and the data words stay
+  // readable, so the ALU takes every original word as poisoned and the result
+  // words follow the atomic's poison rules.
+  function void ecc_atomic_poison_word_lost(rim_tb_piece p);
+    rim_tb_line ln;
+    ln = get_line(p.line_addr);
+    p.ecc_poison = '1;
+    ln.ver_poison[p.version] = next_poison(p, '1);
+    for (int v = p.version + 1; v <= ln.last_version(); v++) begin
+      ln.ver_poison[v] = next_poison(ln.ver_piece[v], ln.ver_poison[v-1]);
+    end
+  endfunction
+
   // A write's fill came with more poisoned words than its home held
   function void fill_poisoned(rim_tb_piece p, rim_pkg::line_poison_t extra);
     rim_tb_line ln;

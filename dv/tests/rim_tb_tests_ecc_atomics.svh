@@ -133,6 +133,7 @@ class rim_tb_ecc_atomic_test extends rim_tb_atomic_check_test;
   int unsigned size;
   int unsigned offset;
   int unsigned bad_word;
+  bit poison_word;
   bit matching;
   rim_tb_atomic_outcome want;
 
@@ -167,6 +168,15 @@ class rim_tb_ecc_atomic_test extends rim_tb_atomic_check_test;
     want.home_lost = home_poison;
     want.r_poison = r_poison;
     want.r_lost = r_poison;
+  endfunction
+
+  // The poison word flipped instead, so no data is lost
+  function void poison_word_outcome(line_poison_t home_poison, line_poison_t r_poison);
+    poison_word = 1'b1;
+    want.home_poison = home_poison;
+    want.home_lost = '0;
+    want.r_poison = r_poison;
+    want.r_lost = '0;
   endfunction
 
   virtual function void configure();
@@ -226,10 +236,17 @@ class rim_tb_ecc_atomic_test extends rim_tb_atomic_check_test;
       end else begin
         expect_true(!ahead.pieces[0].data_seen, "the head was written back before the flip");
         expect_true(!subject.answered, "the atomic was answered before the flip");
-        rim_tb_lbuf_inject::flip_word(tracker, bad_word, '{9, 50});
-        env.refm.ecc_word_lost(piece, bad_word);
+        if (poison_word) begin
+          rim_tb_lbuf_inject::flip_row_bits(tracker,
+                                            '{LbufLinePoisonBase + 5, LbufPoisonCheckBase + 1},
+                                            "line poison bit of word 5 and a poison check bit");
+          env.refm.ecc_atomic_poison_word_lost(piece);
+        end else begin
+          rim_tb_lbuf_inject::flip_word(tracker, bad_word, '{9, 50});
+          env.refm.ecc_word_lost(piece, bad_word);
+        end
         ras.event_seen(ERR_ECC_UNCORRECTED, 0, tracker, '0, 1'b1);
-        next_phase($sformatf("two bits of row word %0d flipped", bad_word));
+        next_phase("stored bits flipped");
       end
       4:
       if (subject.answered && (!subject.atomic_returns_data() || subject.r_done)) begin
@@ -259,9 +276,11 @@ class rim_tb_ecc_atomic_test extends rim_tb_atomic_check_test;
     check_atomic_r(subject, ln.grant_data, want, label);
     check_home(subject, read_back, want, label);
     rim_tb_log::info($sformatf(
-                     "%s: row word %0d of tracker %0d lost, home poison 0x%0h, R poison words 0x%0h",
+                     "%s: %s of tracker %0d lost, home poison 0x%0h, R poison words 0x%0h",
                      label,
-                     bad_word,
+                     poison_word ? "poison word" : $sformatf(
+                         "row word %0d", bad_word
+                     ),
                      tracker,
                      ln.poison,
                      want.r_poison
@@ -459,6 +478,11 @@ class rim_tb_ecc_atomics_factory;
         t = new(env, "AtomicLoad ADD of 2 bytes, row word in the other half line");
         t.atomic(LoadAdd, 1, 2, 1'b0);
         t.outcome(6, 8'b0100_0000, '0);
+      end
+      "test_ecc_atomic_swap8_poison_word_uncorrectable": begin
+        t = new(env, "AtomicSwap of 8 bytes, poison word of the row");
+        t.atomic(AtopSwap, 3, 24, 1'b0);
+        t.poison_word_outcome(8'b1111_0111, 8'b0000_1000);
       end
       "test_atomic_operand_poison": begin
         test_atomic_operand_poison o = new(env);
