@@ -242,6 +242,16 @@ Specification gaps
   gives the AXI answer of a write whose grant has arrived when the drain
   begins, so test_random_stress accepts OKAY or SLVERR for every piece open
   during a drain.
+* The line buffer chapter poisons every result word of the atomic ALU that
+  depends on a word read with an uncorrectable error, and the atomics
+  chapter has the ALU write the result line into the row, but neither says
+  outright that a word outside the atomic's value is such a word. The
+  reference model takes the ALU read and row write as whole-line, so that
+  word reaches the home poisoned and the error is counted and logged once.
+  test_ecc_atomic_compare32_swap_half_uncorrectable and
+  test_ecc_atomic_load2_other_half_uncorrectable hold the bridge to that
+  reading. Whether the ALU read and decodes the other half line in the
+  Small build is not stated either.
 
 Formal proofs
 -------------
