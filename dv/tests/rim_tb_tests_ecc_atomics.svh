@@ -122,9 +122,10 @@ endclass
 
 // An uncorrectable error in one word of an atomic's row
 // The atomic waits behind a slow head of its stream with its granted line in
-// its row. Two data bits of one row word are flipped then, so the ALU read is
-// the first read that finds them and the only one. The outcome comes from
-// the table of atomic ECC rules in the verification guide.
+// its row. Two data bits of one row word, or two bits of the poison word, are
+// flipped then, so the ALU read is the first read that finds them and the
+// only one. The outcome comes from the table of atomic ECC rules in the
+// verification guide.
 class rim_tb_ecc_atomic_test extends rim_tb_atomic_check_test;
   localparam int unsigned RowWriteLimit = 100;
 
