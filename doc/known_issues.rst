@@ -250,7 +250,7 @@ Specification gaps
   word reaches the home poisoned and the error is counted and logged once.
   test_ecc_atomic_compare32_swap_half_uncorrectable and
   test_ecc_atomic_load2_other_half_uncorrectable hold the bridge to that
-  reading. Whether the ALU read and decodes the other half line in the
+  reading, and both builds pass them. Whether the ALU read and decodes the other half line in the
   Small build is not stated either.
 
 Formal proofs
