@@ -282,19 +282,23 @@ endclass
 // Snoops that meet a partial write's fill still queued in the line buffer
 // The traffic of test_fill_snoop_bank_conflict keeps the banks busy, and the
 // home breaks the protocol by snooping three of every four relaxed partial
-// writes 2 to 9 cycles after their CompData reaches the bridge, before their
-// CompAck. The offset moves with the seed and the write. A snoop decided
-// while the fill is still queued must be answered with SnpResp, the line is
-// requested again and the write is performed on the new fill. A snoop decided
-// after the commit gets SnpRespData with the merged line. The fourth relaxed
-// write is not snooped early, so that its write-back reads the row as soon
-// after its fill as the bridge allows. The test counts the snoops that
-// arrived after the CompData and before the CompAck of the same grant and
-// fails if fewer than two did.
+// writes before their CompAck. The home sends the snoop in the cycle after
+// the last CompData beat reaches the bridge for two of every three such
+// writes, and one cycle later for the third, so the snoop arrives one or
+// two cycles after that beat. Which writes get the later snoop moves with
+// the seed. A snoop decided while the fill is still queued must be answered
+// with SnpResp, the line is requested again and the write is performed on
+// the new fill. A snoop decided after the commit gets SnpRespData with the
+// merged line. The fourth relaxed write is not snooped early, so that its
+// write-back reads the row as soon after its fill as the bridge allows. The
+// test counts the snoops that arrived after the CompData and before the
+// CompAck of the same grant, and among them the ones answered with SnpResp
+// and followed by a new ReadUnique, which met a queued fill. It fails if
+// fewer than MinQueuedFills met one.
 class test_fill_race_snoop extends test_fill_snoop_bank_conflict;
-  localparam int unsigned EarlyOffsets = 8;
-  localparam int unsigned EarlyOffsetMin = 2;
+  localparam int unsigned LateEvery = 3;
   localparam int unsigned MinRaces = 2;
+  localparam int unsigned MinQueuedFills = 8;
 
   int unsigned offset_base;
 
@@ -302,10 +306,10 @@ class test_fill_race_snoop extends test_fill_snoop_bank_conflict;
     super.new(env);
   endfunction
 
-  // Draw the first snoop offset from the test's seed
+  // Draw the writes that get the later snoop from the test's seed
   virtual function void built();
     super.built();
-    offset_base = env.rng.below(EarlyOffsets);
+    offset_base = env.rng.below(LateEvery);
   endfunction
 
   // Move the base round's snoops to the fill window
@@ -320,7 +324,7 @@ class test_fill_race_snoop extends test_fill_snoop_bank_conflict;
       end
       ln = env.home.get_line(relaxed[relaxed.size()-PartialsPerRound+k].pieces[0].line_addr);
       ln.snoop_on_grant = 1;
-      ln.snoop_on_grant_delay = EarlyOffsetMin + (offset_base + 3 * index) % EarlyOffsets;
+      ln.snoop_on_grant_delay = ((offset_base + index) % LateEvery == 0) ? 1 : 0;
     end
   endfunction
 
@@ -367,8 +371,10 @@ class test_fill_race_snoop extends test_fill_snoop_bank_conflict;
     rim_tb_wire_event write_back;
     rim_tb_wire_event wb_data;
     line_addr_t line_addr;
+    rim_tb_wire_event again;
     int unsigned races;
     int unsigned released;
+    int unsigned queued_fills;
     int unsigned supplied;
     int unsigned after_ack;
     int unsigned offsets[int unsigned];
@@ -383,6 +389,7 @@ class test_fill_race_snoop extends test_fill_snoop_bank_conflict;
     // Snoops of the early-snooped lines against the grant they followed
     races = 0;
     released = 0;
+    queued_fills = 0;
     supplied = 0;
     after_ack = 0;
     foreach (relaxed[k]) begin
@@ -428,12 +435,15 @@ class test_fill_race_snoop extends test_fill_snoop_bank_conflict;
           released++;
 
           // Expect the line requested again after the release
-          expect_true(watch.find_line(WIRE_REQ, REQ_READ_UNIQUE, line_addr, answer.cycle) != null,
-                      $sformatf(
+          again = watch.find_line(WIRE_REQ, REQ_READ_UNIQUE, line_addr, answer.cycle);
+          expect_true(again != null, $sformatf(
                       "line 0x%0h was released at cycle %0d inside its fill window and never requested again",
                       line_addr,
                       answer.cycle
                       ));
+          if (again != null) begin
+            queued_fills++;
+          end
         end else begin
           supplied++;
         end
@@ -472,6 +482,17 @@ class test_fill_race_snoop extends test_fill_snoop_bank_conflict;
                 "only %0d snoops arrived between a CompData and its CompAck, at least %0d needed",
                 races,
                 MinRaces
+                ));
+
+    // Count the snoops that met a queued fill
+    rim_tb_log::info($sformatf(
+                     "fill race: %0d snoops met a queued fill, released the line and saw it requested again",
+                     queued_fills
+                     ));
+    expect_true(queued_fills >= MinQueuedFills, $sformatf(
+                "only %0d snoops met a queued fill, at least %0d needed",
+                queued_fills,
+                MinQueuedFills
                 ));
 
     // Write-back reads of the writes that were not snooped early
