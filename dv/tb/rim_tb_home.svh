@@ -90,6 +90,11 @@ class rim_tb_hline;
 
   // Keep the ReadOnce data back, once due, until the test releases it
   bit hold_read;
+
+  // Keep the CompDBIDResp of a WriteBackFull or WritePtl back until the test releases it
+  bit hold_write_back;
+  bit write_back_held;
+  rim_tb_rsp_out held_dbid;
   int unsigned grants;
   int unsigned snoops;
   int unsigned releases;
@@ -331,6 +336,18 @@ class rim_tb_home;
     wake(ln, rim_tb_log::now + 1);
   endfunction
 
+  // Let a held CompDBIDResp go in the next cycle
+  function void release_write_back(rim_pkg::line_addr_t line_addr);
+    rim_tb_hline ln;
+    ln = get_line(line_addr);
+    ln.hold_write_back = 1'b0;
+    if (ln.held_dbid != null) begin
+      send_rsp_at(rim_tb_log::now + 1, ln.held_dbid);
+      ln.held_dbid = null;
+    end
+    wake(ln, rim_tb_log::now + 1);
+  endfunction
+
   // Per-cycle work
   function void step();
     cycle_t k;
@@ -474,6 +491,10 @@ class rim_tb_home;
               void'(ln.ops.pop_front());
             end
             OP_WRITE_PTL: begin
+              if (ln.hold_write_back) begin
+                ln.write_back_held = 1'b1;
+                return;
+              end
               link.rsp_q.push_back(
                   make_rsp(rim_pkg::RSP_COMP_DBID, rim_pkg::home_of(ln.line_addr), op.tag, OUT_DBID
                   ));
@@ -916,10 +937,15 @@ class rim_tb_home;
                              )
                              ));
           end
-          send_rsp_at(
-              rim_tb_log::now + (ln.wb_latency_override != 0 ? ln.wb_latency_override :
-                                         cfg.wb_latency),
-              o);
+          if (ln.hold_write_back) begin
+            ln.write_back_held = 1'b1;
+            ln.held_dbid = o;
+          end else begin
+            send_rsp_at(
+                rim_tb_log::now + (ln.wb_latency_override != 0 ? ln.wb_latency_override :
+                                           cfg.wb_latency),
+                o);
+          end
         end
         tags[tag].dbid_sent = 1'b1;
         if (rng.chance(cfg.cpu_snoop_at_wbf_pct)) begin

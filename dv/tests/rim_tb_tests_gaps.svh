@@ -489,11 +489,9 @@ class test_fill_race_snoop extends test_fill_snoop_bank_conflict;
                      "fill race: %0d snoops met a queued fill, released the line and saw it requested again",
                      queued_fills
                      ));
-    expect_true(queued_fills >= MinQueuedFills, $sformatf(
-                "only %0d snoops met a queued fill, at least %0d needed",
-                queued_fills,
-                MinQueuedFills
-                ));
+    expect_true(
+        queued_fills >= MinQueuedFills, $sformatf(
+        "only %0d snoops met a queued fill, at least %0d needed", queued_fills, MinQueuedFills));
 
     // Write-back reads of the writes that were not snooped early
     wb_count = 0;
