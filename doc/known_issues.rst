@@ -96,14 +96,19 @@ test_random_stress adds single-bit flips in any live row and two-bit flips in
 waiting full-line writes. Every flip goes through a simulation-only hook into
 the RAM wrapper's array. These cases are not covered at the top level:
 
-* The tests of ``dv/tests/rim_tb_tests_ecc_pairs.svh`` make a SnpRespData,
-  an atomic ALU and an R data row read each meet a fill read of the other
-  bank in one cycle in the Large build, with a correctable error in one row
-  and an uncorrectable error in the other, both ways round. Tracker
-  allocation does not change with the seed, so each named read is tested in
-  one bank only (bank 1 for SnpRespData and R data, bank 0 for the atomic
-  ALU), and the other bank's read is always a fill. A WriteBack data,
-  WritePtl data or R data read of the other bank meeting them is not forced.
+* The pair tests of ``dv/tests/rim_tb_tests_ecc_pairs.svh`` make each of
+  the SnpRespData, atomic ALU and R data reads meet a fill, WriteBack data,
+  WritePtl data or R data read of the other bank in the Large build. Tracker
+  allocation does not change with the seed, so each test places its named
+  row in one bank, through a filler transaction where needed, and each
+  combination of named read, other read and error direction runs in one
+  bank only. No test makes two R data reads meet, because R takes one line
+  per cycle. A snooped line is found committed with its WriteBackFull
+  unsent only when the other read is a fill, and waiting for its
+  CompDBIDResp with the other kinds. The other bank's WritePtl data is
+  tested only on a word that its byte mask sends whole, and the WritePtl
+  tests run with the timeouts off, because an escalated write waits for its
+  held CompDBIDResp longer than the write timeout.
 * In the one-bank Small build test_ecc_stuck_uncorrectable cannot tell the
   counting rules from the former one event per cycle, because its single
   queue never fills. The Large run of the same test does.
@@ -263,14 +268,20 @@ Testbench weaknesses
   breaks it can make a snoop meet a queued fill from the ports. A write-back
   read cannot meet one, because WriteBackFull follows the commit and the
   commit follows rim_lbuf's report of the row write. test_fill_race_snoop
-  (Small list only) uses such a home. It snoops three of every four relaxed
-  partial writes 3 to 10 cycles after their last CompData beat, and 13 to 21
-  of its 24 early snoops per run arrive before the CompAck (Small seeds 1 to
-  10). Almost all of them arrive after the commit and are answered with
-  SnpRespData. Only seeds 2, 4 and 6 have one snoop each that meets an
-  uncommitted row, gets SnpResp and is followed by a new ReadUnique, so the
-  test reaches a queued fill only now and then. It has not been run in the
-  Large build.
+  uses such a home. Its snoops arrive one or two cycles after the last
+  CompData beat, and a snoop that meets the queued fill is seen at the ports
+  as a SnpResp followed by a new ReadUnique. The test fails below eight such
+  meetings. On Small seeds 1 to 20 every one of the 24 early snoops of a run
+  arrived before its CompAck, and 13 to 20 of them met a queued fill. On
+  Large seeds 1 to 5, 23 or 24 arrived before the CompAck and 10 to 20 met
+  a queued fill, and more of the early snoops arrived 3 to 10 cycles after
+  the beat than in the Small build. On Small seeds 1 and 2 the count equals the hits of the
+  ``snoop_in_fill`` cover point of rim_trk (13 and 15). With the former
+  timing of 3 to 10 cycles after the beat, the same minimum fails on each
+  of Small seeds 1 to 10, which met 0 to 3. A snoop that arrives two cycles
+  after the beat meets the fill only while the bank is busy, so the count
+  moves with the traffic. Whether the fill was still in its bank's queue or
+  had left it without its row write yet is not seen at the ports.
 * Every test checks that each snoop is answered before the link goes down,
   but of the directed tests that reset the link only test_drain_snoop_at_end
   and test_write_back_retry_ack_snooped send snoops. The check leaves out a

@@ -483,18 +483,23 @@ current design is named in ``dv/cases/known_failures.txt``.
        equal the granted line merged with the piece. The test reports the
        cycles from each fill to its CompAck.
    * - ``test_fill_race_snoop``
-     - Small
+     - Large, Small
      - The traffic of ``test_fill_snoop_bank_conflict``, but the home
        breaks the protocol and snoops three of every four relaxed partial
-       writes 3 to 10 cycles after their last CompData beat, before their CompAck. The
-       offset moves with the seed and the write. A snoop that arrives
-       between a CompData and the CompAck of that grant is counted as a
-       race, and fewer than two races fail the test. A race answered with
-       SnpResp must be followed by a new ReadUnique for the line, one
-       answered with SnpRespData must carry the granted line merged with
-       the piece, and B must not come before the write is visible. The
-       fourth relaxed write is not snooped early, and the test reports how
-       soon its WriteBackFull and WriteBack data follow its fill.
+       writes before their CompAck. The snoop leaves the home in the cycle
+       after the last CompData beat reaches the bridge for two of every
+       three such writes and one cycle later for the third, so it arrives
+       one or two cycles after that beat. Which writes get the later snoop
+       moves with the seed. A snoop that arrives between a CompData and the
+       CompAck of that grant is counted as a race, and fewer than two races
+       fail the test. A race answered with SnpResp and followed by a new
+       ReadUnique for the line met its tracker in ``TRK_FILL``, with the
+       fill still queued in rim_lbuf, and fewer than eight such meetings
+       fail the test. A race answered with SnpRespData must carry the
+       granted line merged with the piece, and B must not come before the
+       write is visible. The fourth relaxed write is not snooped early, and
+       the test reports how soon its WriteBackFull and WriteBack data follow
+       its fill.
    * - ``test_drain_snoop_at_end``
      - Large, Small
      - A software drain waits for the Evict of one failed write in each of
@@ -1319,37 +1324,123 @@ cycles in which each bank was read.
 
 The tests in ``dv/tests/rim_tb_tests_ecc_pairs.svh`` run in the Large build
 only. Each makes one of the SnpRespData, atomic ALU and R data reads of the
-first table meet a fill read of the other bank in one cycle, with a
-correctable error in one of the two rows and an uncorrectable error in the
-other. The named read's word is word 3 and the fill's word is word 1.
+first table, the named read, meet a read of the other bank in one cycle,
+with a correctable error in one of the two rows and an uncorrectable error
+in the other. The other bank's read is a fill, WriteBack data, WritePtl data
+or R data. The named read's word is word 3 and the other row's word is
+word 1.
 
 .. list-table::
    :header-rows: 1
-   :widths: 44 28 28
+   :widths: 52 24 24
 
    * - Test
      - Named read finds
-     - Fill finds
-   * - ``test_ecc_banks_<read>_corrected``
+     - Other read finds
+   * - ``test_ecc_banks_<read>_corrected`` and
+       ``test_ecc_pairs_<read>_<other>_corrected_bank<n>``
      - one flipped bit
      - two flipped bits
-   * - ``test_ecc_banks_<read>_uncorrectable``
+   * - ``test_ecc_banks_<read>_uncorrectable`` and
+       ``test_ecc_pairs_<read>_<other>_uncorrectable_bank<n>``
      - two flipped bits
      - one flipped bit
 
-Here ``<read>`` is one of ``snoop``, ``atomic`` and ``read``. The named read
-is set up as in the first table with these changes. The head before the
-atomic and the first read of the ID are held at their homes until the test
-lets them go. In the snoop tests the bridge gets as many REQ credits as it
-sends requests, and the snooped write waits 300 cycles for its grant, so
-every request has gone out before the commit. Stream 1 has a full-line head
-with its grant held and 80 partial writes behind it that cover words 0 and 1
-and half of word 2. Their grants are held once due, so their fills are the
-only reads of their rows. Once the named row holds its line, the test lets
-the grants of the partial writes in the other bank go one per cycle, and
-their fills read that bank in a run of cycles. At the first such fill read
-the test starts the named read with a CPU load that snoops the line, the
-head's grant or the first read's data.
+Here ``<read>`` is one of ``snoop``, ``atomic`` and ``read``, ``<other>`` is
+one of ``fill``, ``write_back``, ``write_ptl`` and ``read_data``, and ``<n>``
+is the bank of the named row. The ``test_ecc_banks`` tests meet a fill. The
+table gives the bank of the named row in each test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Other bank's read
+     - SnpRespData
+     - Atomic ALU
+     - R data
+   * - fill (``test_ecc_banks``)
+     - 1, both errors
+     - 0, both errors
+     - 1, both errors
+   * - fill (``test_ecc_pairs``)
+     - 0, both errors
+     - 1, both errors
+     - 0, both errors
+   * - WriteBack data
+     - corrected in 0, uncorrectable in 1
+     - corrected in 0, uncorrectable in 1
+     - corrected in 0, uncorrectable in 1
+   * - WritePtl data
+     - corrected in 1, uncorrectable in 0
+     - corrected in 1, uncorrectable in 0
+     - corrected in 1, uncorrectable in 0
+   * - R data
+     - corrected in 0, uncorrectable in 1
+     - corrected in 0, uncorrectable in 1
+     - none
+
+Every named read is therefore tested in both banks, with each kind of error
+in its own row and in the other row. No test makes two R data reads meet,
+because R takes one line per cycle in the Large build.
+
+The named read is set up as in the first table with these changes. The head
+before the atomic and the first read of the ID are held at their homes until
+the test lets them go. In the snoop tests with a fill, the bridge gets as
+many REQ credits as it sends requests, and the snooped write waits 300
+cycles for its grant, so every request has gone out before the commit and
+the snoop finds the line committed. With the other kinds the snooped line's
+CompDBIDResp is held instead, so the snoop finds the line waiting for it.
+
+Trackers are allocated in the same order in every run, so the row of the
+named read always lands in the same bank. A test that needs the other bank
+places a filler just before the named read's own transactions: a full-line
+write of stream 3 whose grant is held, or a line read of stream 3 whose data
+is held. The filler takes one tracker and moves the named row to the other
+bank. Every test fails if the named row is not in the bank that its name
+gives.
+
+The other bank's rows are set up as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Other read
+     - Set-up
+   * - fill
+     - 80 partial writes of stream 1, covering words 0 and 1 and half of
+       word 2, wait behind a full-line head whose grant is held. Their
+       grants are held once due, so their fills are the only reads of their
+       rows. The test lets the grants of the other bank's writes go one per
+       cycle.
+   * - WriteBack data
+     - 80 relaxed full-line writes of stream 1 commit at their grant, and
+       their homes hold the CompDBIDResp of each WriteBackFull. The test
+       lets the other bank's CompDBIDResp go one per cycle.
+   * - WritePtl data
+     - 56 partial writes with the mask of the fills, one in each of streams
+       8 to 63, each behind a full-line head of its stream whose grant is
+       held. An escalated write stays at the head of its stream until the
+       Comp of its WritePtl, so one stream could hold only one waiting
+       WritePtl. The heads are sent first, so the writes take consecutive
+       trackers. The homes snoop each write after every CompAck until it
+       has lost its line four times and escalated. The heads are then let
+       go, every write sends its WritePtl, and the homes hold each
+       CompDBIDResp. The test lets the other bank's CompDBIDResp go one per
+       cycle. It writes zero to ``RegTimeoutBase`` first, because a
+       WritePtl waits longer for its held CompDBIDResp than the write
+       timeout allows.
+   * - R data
+     - 80 line reads of stream 2 alternate between two IDs behind a held
+       read of each ID. They take consecutive trackers before any write is sent,
+       so each ID's rows sit in one bank, and their data waits in the rows.
+       The test lets the held read of the ID whose rows are in the other
+       bank go, and R then reads those rows one per cycle.
+
+Once the named row holds its line, the test starts those reads of the other
+bank. At the first of them it starts the named read with a CPU load that
+snoops the line, the head's grant or the first read's data.
 
 ``rim_tb_top`` looks at the read ports of both banks before every edge. At
 the first read of the named row, if the other bank reads at the same edge,
@@ -1358,22 +1449,31 @@ after the edge, as for the stuck tests. If the other bank does not read, it
 flips nothing and the test fails. The test also fails unless the bank
 results copied out of rim_lbuf show the correctable and the uncorrectable
 error in their two banks in one cycle and no other error. At the named read
-the snoop must have been sent with no write-back yet, the atomic's head must
-be granted with the atomic's R still to come, and the read must have
+the snoop must have been sent before the line reached its home, the atomic's
+head must be granted with the atomic's R still to come, and the read must
+have returned no beat. The other bank's read must be of one of the
+transactions let go, and of the kind that the test names: a fill of a
+granted line not yet at its home, WriteBack or WritePtl data after the
+CompDBIDResp with no data yet at the home, or R data of a read that has
 returned no beat.
 
 The expected values come from the record. The register reference counts one
 corrected and one uncorrectable read in that cycle and logs the
 uncorrectable row's tracker with a zero stream and address.
 ``RegEccCorrected`` and ``RegEccUncorrected`` must each read one,
-``RegErrorOverflow`` zero and ``RegIrqStatus`` exactly bits 7 and 8. A
-corrected word must leave with its data. An uncorrectable word found by the
-snoop or the atomic ALU reaches the home poisoned (for the atomic, the
-original value on R carries the poison too), one found by R data is poisoned
-on R, and one found by a fill sets the word's W poison and reaches the home
-poisoned with the write-back. The test reads back the named line and the
-fill's line to compare their poison at the home and on R, and every other
-partial write must reach its home without poison.
+``RegErrorOverflow`` zero and ``RegIrqStatus`` exactly bits 7 and 8, so no
+event is lost. A corrected word must leave with its data. An uncorrectable
+word found by the snoop or the atomic ALU reaches the home poisoned (for the
+atomic, the original value on R carries the poison too), and one found by R
+data is poisoned on R. One found by a fill sets the word's W poison and
+reaches the home poisoned with the write-back, and one found by WriteBack
+data reaches the home poisoned. One found by WritePtl data is poisoned in
+the WritePtl data, since the byte mask sends the whole word, and in the
+line at its home. The test reads back the named line and the other row's
+line when they are writes, to compare their poison at the home and on R.
+Every other write must reach its home without poison, every escalated write
+must have sent exactly one WritePtl after four losses, and every read must
+return all its beats.
 
 Random stress
 ~~~~~~~~~~~~~
