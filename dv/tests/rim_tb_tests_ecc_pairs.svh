@@ -14,8 +14,8 @@ typedef enum int {
 // stream 1 behind a stream head whose grant is held (fills), relaxed
 // full-line writes of stream 1 whose CompDBIDResp is held (WriteBack data),
 // escalated partial writes of streams 8 and up, one per stream, whose
-// CompDBIDResp is held (WritePtl data), or line reads of stream 2 of two IDs behind two held reads (R
-// data). Once the named read's row holds its line, the test lets the other
+// CompDBIDResp is held (WritePtl data), or line reads of stream 2 of two IDs
+// behind two held reads (R data). Once the named read's row holds its line, the test lets the other
 // bank's transactions go one per cycle, or lets the held read of the ID
 // whose rows are all in the other bank go, and when the first of those rows
 // is read the test starts the named read. The testbench hook flips the named
