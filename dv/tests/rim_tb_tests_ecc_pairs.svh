@@ -776,6 +776,7 @@ class rim_tb_ecc_pairs_test extends rim_tb_error_test;
     ras.drain_ecc();
 
     // Lines to read back, with the poison of the uncorrectable word
+    expected_ptl_poison = '0;
     if (path != ECC_AT_READ) begin
       expected_poison[line] = '0;
     end
