@@ -1397,7 +1397,7 @@ named read always lands in the same bank. A test that needs the other bank
 places a filler just before the named read's own transactions: a full-line
 write of stream 3 whose grant is held, or a line read of stream 3 whose data
 is held. The filler takes one tracker and moves the named row to the other
-bank. Every test fails if the named row is not in the bank that its name
+bank. Every test fails if the named row is not in the bank that the table
 gives.
 
 The other bank's rows are set up as follows.
