@@ -106,9 +106,10 @@ the RAM wrapper's array. These cases are not covered at the top level:
   per cycle. A snooped line is found committed with its WriteBackFull
   unsent only when the other read is a fill, and waiting for its
   CompDBIDResp with the other kinds. The other bank's WritePtl data is
-  tested only on a word that its byte mask sends whole, and the WritePtl
-  tests run with the timeouts off, because an escalated write waits for its
-  held CompDBIDResp longer than the write timeout.
+  tested only on a word that its byte mask sends whole. The WritePtl tests
+  run with ``RegTimeoutBase`` at zero, which a set-up with all the WritePtls
+  in one stream needed, and whether the final set-up would time out without
+  it was not checked.
 * In the one-bank Small build test_ecc_stuck_uncorrectable cannot tell the
   counting rules from the former one event per cycle, because its single
   queue never fills. The Large run of the same test does.

@@ -1428,9 +1428,8 @@ The other bank's rows are set up as follows.
        has lost its line four times and escalated. The heads are then let
        go, every write sends its WritePtl, and the homes hold each
        CompDBIDResp. The test lets the other bank's CompDBIDResp go one per
-       cycle. It writes zero to ``RegTimeoutBase`` first, because a
-       WritePtl waits longer for its held CompDBIDResp than the write
-       timeout allows.
+       cycle. It writes zero to ``RegTimeoutBase`` first, so that no wait
+       of the set-up times out.
    * - R data
      - 80 line reads of stream 2 alternate between two IDs behind a held
        read of each ID. They take consecutive trackers before any write is sent,
