@@ -308,7 +308,7 @@ class rim_tb_ecc_pairs_test extends rim_tb_error_test;
                  "%0d line reads of stream %0d behind two held reads", Partials, ReadStream));
       return;
     end
-    // Turn the timeouts off, since a WritePtl waits long for its held CompDBIDResp
+    // Turn the timeouts off, so that no held response of the set-up times out
     if (other == PAIR_WRITE_PTL) begin
       void'(env.apb.write(RegTimeoutBase, 0, "timeouts off"));
     end
