@@ -1,4 +1,4 @@
-// Tracker array
+// Tracker unit
 
 module rim_trk
   import rim_pkg::*;

@@ -45,7 +45,7 @@ module rim_trk_array
     ack_request_t                      group_ack       [GroupTrackers];
     wb_request_t                       group_wb        [GroupTrackers];
 
-    for (genvar member = 0; member < GroupTrackers; member++) begin : g_member
+    for (genvar member = 0; member < GroupTrackers; member++) begin : gen_member
       assign group_event[member] = event_in[group*GroupTrackers+member];
       assign entry_out[group*GroupTrackers+member] = group_entry[member];
       assign answer_out[group*GroupTrackers+member] = group_answer[member];

@@ -360,7 +360,7 @@ module rim_trk_group
     end
   end
 
-  for (genvar member = 0; member < GroupTrackers; member++) begin : g_member
+  for (genvar member = 0; member < GroupTrackers; member++) begin : gen_member
     assign entry_out[member]  = entry_q[member];
     assign answer_out[member] = entry_step[member].answer;
   end
