@@ -374,6 +374,14 @@ The test list and seeds are in ``dv/cases/top_tests.txt``. A test that fails
 and is named in ``dv/cases/known_failures.txt`` is reported as a known failure
 and does not fail the run. Each such test is listed in :doc:`known_issues`.
 
+``dv/run_top.sh`` stops each simulation after 600 s of wall-clock time.
+``RIM_TOP_TIME_LIMIT`` sets that limit in seconds, and 0 turns it off. The
+limit only guards against a run that never ends, since the testbench
+watchdogs count cycles and stop a stalled test on their own. A run that it
+stops fails with no verdict, and its line gives the last cycle in the log, so
+you can tell a run that was only slow on a loaded machine from one that
+stopped early.
+
 Protocol tests
 ~~~~~~~~~~~~~~
 

@@ -101,7 +101,7 @@ run_one() {
   local name=$1 seed=$2 log data
   log=${build_dir}/logs/${name}_${seed}.log
   data=${data_dir}/${name}_${seed}.dat
-  local t0 status
+  local t0 status timed_out
   t0=$(date +%s)
 
   # Verilator takes a seed of 0 from the system, which would not repeat
@@ -117,6 +117,8 @@ run_one() {
     ${RIM_TOP_PLUSARGS:-} \
     >"${log}" 2>&1
   status=$?
+  timed_out=0
+  [ "${status}" -eq 124 ] && timed_out=1
   if [ "${#coverage[@]}" -gt 0 ] && [ ! -s "${data}" ]; then
     echo "    no coverage data in ${data}"
     status=1
@@ -128,6 +130,14 @@ run_one() {
   fi
   grep -m 3 "ERROR" "${log}" | sed 's/^/    /'
   grep -h -E "ERROR watchdog|errors by area" "${log}" | sed 's/^\[[0-9]*\] /    /'
+
+  # Name a run that the wall-clock guard stopped, and the cycle it had reached
+  # The guard also ends a run that is only slow on a loaded machine, so the
+  # line gives the last cycle that the log reached.
+  if [ "${timed_out}" -eq 1 ]; then
+    echo "    wall-clock limit of ${time_limit} s reached at cycle" \
+      "$(sed -n 's/^\[\([0-9]*\)\].*/\1/p' "${log}" | tail -1), no verdict"
+  fi
   echo "FAIL ${build} ${name} seed ${seed} (exit ${status}, $(($(date +%s) - t0)) s, log ${log})"
   return 1
 }
