@@ -1486,8 +1486,9 @@ share of the seeds, at a random point of the run.
      - a relaxed write whose grant never comes until the link is reset
    * - ``RETRY_TIMEOUT_RATE``
      - 2
-     - a refused request whose CreditGrant comes after its timeout. The home
-       refuses nothing else until then.
+     - a refused request whose CreditGrant comes after its timeout. From the
+       injection the home refuses nothing else until then, and it refuses
+       the request only once it owes no CreditGrant and keeps none.
    * - ``WB_TIMEOUT_RATE``
      - 2
      - a write whose CompDBIDResp comes after the write-back timeout

@@ -139,6 +139,7 @@ endclass
 class rim_tb_port;
   rim_tb_retry retried[$];
   int unsigned grants_delivered;
+  int unsigned grants_owed;
   int unsigned credited_seen;
   cycle_t last_grant_at;
   int unsigned next_snoop_id;
@@ -386,6 +387,14 @@ class rim_tb_home;
       end
       default: ;
     endcase
+  endfunction
+
+  // Whether a home owes no CreditGrant and keeps none unspent
+  // A grant is not tied to a tracker, so a grant still owed or kept goes to
+  // the next refused tracker of that home, whichever request it answered.
+  function bit grants_settled(int unsigned home);
+    return ports[home].grants_owed == 0 &&
+        ports[home].grants_delivered == ports[home].credited_seen;
   endfunction
 
   // Send the CreditGrants a test held back
@@ -1092,6 +1101,7 @@ class rim_tb_home;
           rim_tb_log::note($sformatf("home: RetryAck to tag 0x%0h", tag));
           retries_sent++;
           ports[m.home].retries++;
+          ports[m.home].grants_owed++;
           t.refused = 1'b1;
           r = new();
           r.tag = tag;
@@ -1634,6 +1644,9 @@ class rim_tb_home;
       end
       OUT_CREDIT_GRANT: begin
         port.grants_delivered++;
+        if (port.grants_owed != 0) begin
+          port.grants_owed--;
+        end
         port.last_grant_at = rim_tb_log::now;
       end
       OUT_GRANT: grant_delivered(o.tag);
@@ -1870,6 +1883,7 @@ class rim_tb_home;
     foreach (ports[h]) begin
       ports[h].retried.delete();
       ports[h].grants_delivered = 0;
+      ports[h].grants_owed = 0;
       ports[h].credited_seen = 0;
       ports[h].held_grants = 0;
     end

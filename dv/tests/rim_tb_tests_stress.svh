@@ -90,6 +90,7 @@ class test_random_stress extends rim_tb_test;
   rim_tb_stress_flip capture;
   int unsigned retry_watch_home;
   int unsigned retry_watch_count;
+  bit retry_pending;
   bit retry_watch;
   cycle_t retry_window_end;
 
@@ -629,32 +630,50 @@ class test_random_stress extends rim_tb_test;
   endfunction
 
   // The next refused request of a home gets its CreditGrant after its timeout
+  // Refuse nothing else there until the late grant is in, so that the grant
+  // cannot pass to a later refused request and time that one out.
   function void inject_retry_timeout();
     int unsigned h;
-    if (retry_watch || retry_window_end != 0) begin
+    if (retry_pending || retry_watch || retry_window_end != 0) begin
       return;
     end
     h = env.rng.below(NumHomes);
-
-    // Refuse nothing else there until the late grant is in, so that the
-    // grant cannot pass to a later refused request and time that one out
-    env.home.ports[h].force_retries = 1;
     env.home.ports[h].no_random_retries = 1'b1;
-    env.home.ports[h].grant_delay_override = LateCycles;
-    retry_window_end = env.now + 2 * LateCycles;
-    retry_watch = 1'b1;
+    retry_pending = 1'b1;
     retry_watch_home = h;
-    retry_watch_count = env.home.ports[h].retries;
     causes[ERR_WRITE_TIMEOUT] = 1'b1;
     causes[ERR_READ_TIMEOUT] = 1'b1;
     count_retry_timeout++;
-    rim_tb_log::info($sformatf("stress: home %0d refuses its next request and grants it late", h));
+    rim_tb_log::info($sformatf(
+                     "stress: home %0d refuses nothing until its CreditGrants are spent", h));
+  endfunction
+
+  // Refuse the next request of the home once it owes and keeps no grant
+  // A CreditGrant goes to the tracker that has waited longest on its home.
+  // The grant of an earlier refusal whose tracker has left would otherwise
+  // reach the refused request long before its late grant and let it pass.
+  function void start_retry_timeout();
+    rim_tb_port port;
+    if (!retry_pending || !env.home.grants_settled(retry_watch_home)) begin
+      return;
+    end
+    port = env.home.ports[retry_watch_home];
+    port.force_retries = 1;
+    port.grant_delay_override = LateCycles;
+    retry_window_end = env.now + 2 * LateCycles;
+    retry_pending = 1'b0;
+    retry_watch = 1'b1;
+    retry_watch_count = port.retries;
+    rim_tb_log::info(
+        $sformatf("stress: home %0d refuses its next request and grants it late", retry_watch_home
+        ));
   endfunction
 
   // Find the request the home refused and hold its stream
   function void watch_retry();
     rim_tb_port  port;
     rim_tb_piece p;
+    start_retry_timeout();
     if (retry_window_end != 0 && env.now >= retry_window_end) begin
       env.home.ports[retry_watch_home].no_random_retries = 1'b0;
       retry_window_end = 0;
@@ -976,11 +995,12 @@ class test_random_stress extends rim_tb_test;
       blocked.delete();
       fence_clears.delete();
       // Drop a late grant set up before the reset, or it times out the next refused request
-      if (retry_watch || retry_window_end != 0) begin
+      if (retry_pending || retry_watch || retry_window_end != 0) begin
         env.home.ports[retry_watch_home].force_retries = 0;
         env.home.ports[retry_watch_home].grant_delay_override = 0;
         env.home.ports[retry_watch_home].no_random_retries = 1'b0;
       end
+      retry_pending = 1'b0;
       retry_watch = 1'b0;
       retry_window_end = 0;
       if (starve_channel >= 0) begin
