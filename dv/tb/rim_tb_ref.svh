@@ -603,6 +603,7 @@ class rim_tb_ref;
   function void swap_reads(rim_tb_piece p, rim_tb_piece q);
     rim_tb_piece held;
     rim_tb_line  ln;
+    int          place;
     ln = lines[p.line_addr];
     rim_tb_log::info($sformatf(
                      "reference: %s returns the line served for the held %s", p.name(), q.name()));
@@ -620,6 +621,23 @@ class rim_tb_ref;
     foreach (ln.served[k]) begin
       if (ln.served[k] == q) begin
         ln.served[k] = p;
+      end
+    end
+
+    // Move q ahead of a later read of its own ARID that waits for its request
+    // The bridge requests the line for the reads of one ARID in their order,
+    // so the held read comes before such a read listed ahead of p's place.
+    place = -1;
+    foreach (ln.pieces[k]) begin
+      if (ln.pieces[k] == q) begin
+        place = k;
+      end
+    end
+    for (int k = 0; k < place; k++) begin
+      if (!ln.pieces[k].bound && ln.pieces[k].txn.id == q.txn.id && ln.pieces[k].seq > q.seq) begin
+        ln.pieces.delete(place);
+        ln.pieces.insert(k, q);
+        break;
       end
     end
     check_preds(p, "ReadOnce taken for a held read");
