@@ -19,7 +19,11 @@ out of time on a loaded machine.
 * Large test_random_stress seeds 91 and 92 can reach the 600 s wall-clock
   limit of ``dv/run_top.sh`` on a machine loaded to about 25. Run without the
   limit, both pass (22,611 and 22,855 cycles). On a machine without other
-  load they pass within it.
+  load they pass within it. In the runs of :doc:`verification` under
+  two-bit flips in partial writes, most of the processor time of
+  test_random_stress went to the z3 solver behind the ``randomize()`` calls
+  of the AXI headers, whose many short exchanges with the simulation each
+  wait for a free core on a loaded machine.
 
 Failures at seeds outside the lists
 -----------------------------------
@@ -328,7 +332,11 @@ Testbench weaknesses
   that R beat, not at its ReadOnce. A write of another stream that passes a
   held read of its line is not handled this way and would be reported as a
   request out of order. test_random_stress reads only lines that no other
-  stream writes, so it never sends that case.
+  stream writes, so it never sends that case. The reference model keeps the
+  held read ahead of any later read of its own ARID that has not made its
+  request. Only Large seed 6 of test_random_stress with ``+FLIP2_FILLS=1
+  +FLIP2_RATE=40`` has reached that case, it has not run since the fix, and
+  no directed test sends it.
 * test_random_stress flips two bits in full-line writes that wait for their
   grant, and with ``+FLIP2_FILLS=1`` also in partial writes that wait for
   their grant, whose fill or WritePtl data is then the first read of the
@@ -341,13 +349,18 @@ Testbench weaknesses
   line's poison before the atomic and its operand words' poison. No test
   sends an atomic with a poisoned operand word, so that part of the rules is
   modelled but not exercised. With ``+FLIP2_FILLS=1 +FLIP2_RATE=40`` at 500
-  bursts, Small seeds 1 to 6 and 16 to 20 pass on the testbench with the
-  rules. Seeds 7, 8, 9 and 13 reached the 600 s wall-clock limit of
-  ``dv/run_top.sh`` without an error on a loaded machine, and seeds 10, 11,
-  12, 14 and 15 and the Large build have not been run with these plusargs on
-  that testbench. Small seed 16 used to fail on an eight-byte AtomicSwap of a
-  poisoned word, whose WriteBack data correctly drops the poison, and now
-  passes.
+  bursts, on the RTL of 6a6ec9e, Small seeds 1 to 54 and Large seeds 1 to 10
+  passed on the testbench of that commit, except Small seed 43 and Large
+  seed 6, which showed two testbench faults, a forced refusal that took the
+  CreditGrant of an earlier one and a held read placed behind a later read
+  of its own ARID. Both are now fixed. With both fixes, Small seeds 1 to 36,
+  43 and 54 pass. Large seed 6 has not run with its fix, because the Large
+  testbench was not built again. Seeds 7, 8, 9 and 13, which had reached the
+  600 s wall-clock limit of ``dv/run_top.sh`` on a loaded machine, pass
+  without the limit in 28,821 to 32,271 cycles. They were slow, not hung, as
+  :doc:`verification` gives under two-bit flips in partial writes. Small
+  seed 16 used to fail on an eight-byte AtomicSwap of a poisoned word, whose
+  WriteBack data correctly drops the poison, and now passes.
 * An uncorrectable ECC error in an atomic's row is modelled as leaving its
   word poisoned with unknown data, whatever the atomic. That is right for the
   eight-byte AtomicLoad of the ECC tests. It is not right for an eight-byte

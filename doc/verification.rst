@@ -1870,6 +1870,122 @@ the testbench with all three fixes, with the same settings. All 200 seeds
 passed. The Large sweep has not been run on that state, so Large seeds 108 to
 200 have never run with the fence predictions.
 
+Two-bit flips in partial writes
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The two-bit flips of ``FLIP2_FILLS`` and the atomic poison rules of the
+reference model were run with ``+FLIP2_FILLS=1 +FLIP2_RATE=40
++STRESS_TXNS=500`` on the RTL of 6a6ec9e, with testbenches built with
+coverage as ``dv/run_top.sh`` builds them, two simulations at a time on the
+shared machine at a load of 13 to 36. Every seed ran without the wall-clock
+limit, through ``dv/run_top.sh`` with ``RIM_TOP_TIME_LIMIT=0`` or by
+starting the simulation binary with the arguments that the script gives it.
+The testbench of 6a6ec9e is the one the earlier runs used. The first fix
+below is in the testbench of f8a0341 and both are in that of 7cdd855. The
+RTL is the same in all three.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 18 10 26 24
+
+   * - Build
+     - Seeds
+     - Testbench
+     - Passed
+     - Failed
+     - Cycles
+   * - Small
+     - 1 to 54
+     - 6a6ec9e
+     - 53
+     - 1, seed 43, the first testbench fault below
+     - 1,663,524, 27,792 to 34,367 a seed
+   * - Small
+     - 1 to 75
+     - f8a0341
+     - 75
+     - 0
+     - 2,318,069, 26,942 to 34,200 a seed
+   * - Large
+     - 1 to 10
+     - 6a6ec9e
+     - 9
+     - 1, seed 6, the second testbench fault below
+     - 205,333, 19,298 to 22,114 a seed
+   * - Small
+     - 1 to 36, 43 and 54
+     - 7cdd855
+     - 38
+     - 0
+     - 1,169,376, 28,119 to 34,200 a seed
+
+The Large testbench was not built again with the fixes in the time left,
+because its first build was killed for lack of memory and the resumed build
+waited about 50 minutes for the Large build lock. Large seed 6 has therefore
+not run with the second fix, and no Large seed has run on 7cdd855. A Small
+seed placed 53 to 83 two-bit flips and a Large seed 48 to 72, 93% of the
+Small flips and 85% of the Large flips in partial writes. At the end of each
+seed in which a flipped word had left the bridge since the last reset, the
+test found ``RegEccUncorrected`` above zero.
+
+Seeds 7, 8, 9 and 13, which had reached the 600 s wall-clock limit of
+``dv/run_top.sh`` in an earlier run on a more loaded machine, pass in 32,162,
+29,338, 28,821 and 32,271 cycles, with 145, 148, 255 and 271 s of wall time.
+No seed came near the testbench's limit of 150,000 cycles and no watchdog
+fired, so none of them hung. The wall time follows the machine's load, not
+the cycles. Most of the processor time of a Small run goes to the z3 solver
+that Verilator starts for the ``randomize()`` calls of the AXI headers, 20
+to 62 s a seed against 6 to 12 s for the simulation itself. A Large seed
+took 22 to 30 s in the simulation and 25 to 32 s in z3. The simulation waits
+on the solver's pipe 99,000 to 118,000 times in a seed, and on a loaded
+machine each of those waits also waits for a free core. A Small seed took 33
+to 317 s of wall time and a Large seed 122 to 182 s. With at most 72 s of
+processor time in any seed, 500 bursts fit the 600 s limit on a machine
+without other load, which was not available to measure, so the limit does
+not grow with these plusargs. ``dv/run_top.sh`` now gives the last cycle of
+a run that its limit stops.
+
+The runs found two testbench faults and no design fault.
+
+* Small seed 43 failed on the testbench of 6a6ec9e with ``B OKAY for write
+  260 (id 6, stream 2, addr 0x420010fd, len 45, size 2, INCR, ORDER_ORDERED),
+  expected SLVERR (failed piece)``. The retry timeout injection had made
+  home 1 refuse its next request, the ReadUnique of tag 0xb0, and expected
+  that piece to time out before its CreditGrant came 2,000 cycles later.
+  Home 1 still owed the grant of an earlier refusal, tag 0xbc, whose piece
+  belonged to a fenced stream and had failed and left its retry wait. The
+  bridge gave that grant to the tracker that had waited longest on the home,
+  as the coherent-port chapter gives under retry and credit grants, which
+  was now tag 0xb0, and the piece went again with ``credited`` set 18 cycles
+  after its RetryAck and completed. The test now stops random refusals at
+  the chosen home at once and forces the refusal only when the home owes no
+  CreditGrant and keeps none unspent. In Small seeds 1 to 75 of f8a0341,
+  39 of 251 injections waited for that, for up to 405 cycles. Seed 43
+  passes with the fix, and 23 of Small seeds 1 to 54 ran another stimulus
+  with it.
+* Large seed 6 failed on the testbench of 6a6ec9e with ``R beat 26 of read
+  182 (id 6, stream 3, addr 0x43002260, len 56, size 4, INCR,
+  ORDER_ORDERED) carries line 0x43002400 (home 2) before its home sent the
+  line``. Read 182 was held, and a later read of ARID 1 passed it on line
+  0x43002400, where a second read of ARID 6 also waited behind read 182.
+  The first ReadOnce of the line was the passing read's, and at its R beat
+  the reference model moved the line served for read 182 to it and gave read
+  182 the passing read's place among the line's pieces, behind the second
+  read of ARID 6. The home model then took the next ReadOnce, which was read
+  182's, as the second read's. The bridge requests the line for the reads of
+  one ARID in their order, so the reference model now moves the held read
+  ahead of a later read of its own ARID that has not made its request.
+  test_read_passes_held_read passes with the fix, but it has no second read
+  of the held ARID, so no directed test covers this case yet. Small seeds
+  10, 14 and 54, the Small seeds in which a read took the line of a held
+  read, pass on 7cdd855.
+
+On 7cdd855 the stress seeds of the Small list also pass without these
+plusargs (test_random_stress seeds 91 and 92, test_random_stress_short
+seeds 35 and 135), and so does test_read_passes_held_read at its seed 40.
+The rest of the Small list and every test of the Large list have not been
+run on f8a0341 or 7cdd855.
+
 Mutants
 -------
 
