@@ -334,6 +334,20 @@ module rim_tb_top;
   endfunction
 `endif
 
+`ifndef RIM_NETLIST
+  // Give the synchronized reset a falling edge at time zero
+  // Simulation clears a flop with an asynchronous reset only on the falling
+  // edge of its reset. When the synchronizer output starts at a random 0, the
+  // first assertion of rst_n is no edge on it, and every flop behind it keeps
+  // its random value until the first clock edge, where the bound checkers
+  // already sample it. Hardware holds those flops cleared from the start.
+  initial begin
+    force dut.rst_sync_n = 1'b1;
+    #0.5;
+    release dut.rst_sync_n;
+  end
+`endif
+
   // Test sequence
   // Inputs are driven one time step after the rising edge and every output
   // is sampled two steps before the next one, so the models see each
