@@ -36,6 +36,14 @@ with the fixed testbench, Large seeds 1 to 200 at 60 bursts, Large seeds 201
 to 260 at 120 bursts and Small seeds 201 to 260 at 60 bursts all passed, with
 no seed cut by time.
 
+On 6a6ec9e, ``make regress`` ran Small seeds 261 to 420 at 60 bursts and
+Large seeds 261 to 300 at 120 bursts, and the other random tests of the lists
+ran at Small seeds 1001 to 1020 and Large seeds 1001 to 1005, as
+:doc:`verification` gives under sweeps on 6a6ec9e. No design fault was found.
+Large test_random_stress seed 288 stopped in reset on the rim_axi_in
+assertion "a ready is high in reset". It was a testbench fault of the random
+initial values at time 0, now fixed.
+
 Earlier sweeps of test_random_stress_short, on Small seeds 1 to 200 and 401
 to 500 and Large seeds 201 to 240 and 301 to 460, found one more design
 fault, now fixed, and testbench faults, all fixed.

@@ -869,6 +869,14 @@ brought out testbench faults, all now fixed:
 * The read return testbench left its cut input undriven until the first cut,
   so a random cut reached rim_rd's checker in the first cycle out of reset.
   The input is now cleared with the others.
+* The top-level testbench drops ``rst_n`` one time unit after time 0, but the
+  output of the reset synchronizer inside ``rim_top`` could start at a random
+  0, and then the drop was no edge on it. The flops behind it kept their
+  random values until the first clock edge, and in Large test_random_stress
+  seed 288 the rim_axi_in checker saw a ready high in reset there. The
+  testbench now forces the synchronized reset high for the first half time
+  unit, so that it falls at time 0.5 or with ``rst_n``. The netlist builds
+  leave this out, because their net names differ.
 
 Coverage
 --------
@@ -1860,6 +1868,120 @@ The Small sweep was then run again on e6f2ceb, which holds the landed RTL and
 the testbench with all three fixes, with the same settings. All 200 seeds
 passed. The Large sweep has not been run on that state, so Large seeds 108 to
 200 have never run with the fence predictions.
+
+Sweeps on 6a6ec9e
+^^^^^^^^^^^^^^^^^
+
+These sweeps ran on 6a6ec9e, the main branch with the tracker groups, the
+grouped request pickers and the atomics' poison rules in the reference model.
+The testbenches were built once per build without coverage and reused
+(``RIM_TOP_SKIP_BUILD=1``), and every run had two simulations at a time on the
+shared machine, loaded to about 25. The stress seeds carry on from the last
+sweeps.
+
+.. code-block:: sh
+
+   RIM_COVERAGE=0 RIM_TOP_SKIP_BUILD=1 make regress SEEDS=160 FIRST_SEED=261 \
+     BUILDS=small PLUSARGS=+STRESS_TXNS=60
+   RIM_COVERAGE=0 RIM_TOP_SKIP_BUILD=1 make regress SEEDS=40 FIRST_SEED=261 \
+     BUILDS=large PLUSARGS=+STRESS_TXNS=120
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 10 24 10 32
+
+   * - Build
+     - Seeds
+     - Bursts
+     - Cycles
+     - Passed
+     - Failed
+   * - Small
+     - 261 to 420
+     - 60
+     - 898,362, a mean of 5,615 and at most 12,126
+     - 160
+     - none
+   * - Large
+     - 261 to 300
+     - 120
+     - 270,595 in the 39 seeds that passed, a mean of 6,938
+     - 39
+     - seed 288, a testbench fault, now fixed
+
+No seed reached the wall-clock limit. The longest Small seed took 37 s and the
+longest Large seed 63 s. The Small seeds held 128 link errors, 26 hardware
+resets, 47 NDERR, 310 request and write-back timeouts, 552 credit
+starvations, 1,022 one-bit and 67 two-bit flips and 541 atomics, 133 of them
+raced, with 1,302 answers that carried SLVERR. The 39 Large seeds that passed
+held 42 link errors, 5 hardware resets, 30 NDERR, 124 timeouts, 158
+starvations, 427 one-bit and 68 two-bit flips and 281 atomics, 72 of them
+raced.
+
+Large seed 288 stopped at the first clock edge, in reset, on the rim_axi_in
+assertion "a ready is high in reset". The fault depends on the random initial
+values alone. The same values under test_smoke_write stop the same way, and
+seed 288 with the initial values of seed 289 passes. Of the initial values of
+seeds 1 to 400 under test_smoke_write, only 288 stops in the Large build and
+none in the Small build. The cause is a testbench fault, given with the
+others under `Random initial values`_. Simulation clears a flop with an
+asynchronous reset only on a falling edge of its reset, and the output of the
+reset synchronizer in ``rim_top`` started at a random 0 and got no edge from
+the first assertion of ``rst_n``. Every flop behind it then kept its random
+value until the first clock edge, at which the bound checkers already
+sample. A copy of the Small testbench that printed ``intake_alive_q`` of
+rim_axi_in 2 ns after the assertion, for the initial values of seeds 1 to 40,
+showed it still at 1 in 7 seeds, all of them among the 19 whose synchronizer
+output started at 0. With the fix it reads 0 in all 40.
+
+The other random tests of the lists ran on new seeds with their own settings,
+through ``dv/run_top.sh`` with one ``test:seed`` argument per run.
+test_throughput_snooped ran in the Large build only, because its target is
+defined for the Large build and the test fails the Small build by design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 16 34
+
+   * - Test
+     - Small seeds 1001 to 1020
+     - Large seeds 1001 to 1005
+     - Cycles in the Small build
+   * - test_random_writes
+     - 20 pass
+     - 
+     - 180,419
+   * - test_random_mixed
+     - 20 pass
+     - 
+     - 168,183
+   * - test_reset_midtraffic
+     - 20 pass
+     - 
+     - 76,377
+   * - test_reset_atomics
+     - 20 pass
+     - 
+     - 78,283
+   * - test_link_parity
+     - 20 pass
+     - 
+     - 185,317
+   * - test_throughput_ordered
+     - 20 pass
+     - 
+     - 148,351
+   * - test_throughput_snooped
+     - not run
+     - 
+     - 
+   * - test_fill_snoop_bank_conflict
+     - 20 pass
+     - 
+     - 54,316
+
+The Small test_throughput_ordered measured 0.424 lines per cycle in 15 seeds
+and 0.423 in 5.
 
 Mutants
 -------
