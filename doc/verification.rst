@@ -1932,56 +1932,72 @@ value until the first clock edge, at which the bound checkers already
 sample. A copy of the Small testbench that printed ``intake_alive_q`` of
 rim_axi_in 2 ns after the assertion, for the initial values of seeds 1 to 40,
 showed it still at 1 in 7 seeds, all of them among the 19 whose synchronizer
-output started at 0. With the fix it reads 0 in all 40.
+output started at 0. With the fix it reads 0 in all 40. Run again on the
+testbench before the fix with ``+verilator+error+limit+30``, so that the
+assertion did not stop it, seed 288 passed its 120 bursts in 6,802 cycles
+with no other error.
 
 The other random tests of the lists ran on new seeds with their own settings,
-through ``dv/run_top.sh`` with one ``test:seed`` argument per run.
-test_throughput_snooped ran in the Large build only, because its target is
-defined for the Large build and the test fails the Small build by design.
+through ``dv/run_top.sh`` with one ``test:seed`` argument per run, on the same
+two testbenches, before the fix. test_throughput_snooped ran in the Large build only, because
+its target is defined for the Large build and the test fails the Small build
+by design. Every run passed.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 16 16 34
+   :widths: 32 17 17 17 17
 
    * - Test
      - Small seeds 1001 to 1020
+     - Small cycles
      - Large seeds 1001 to 1005
-     - Cycles in the Small build
+     - Large cycles
    * - test_random_writes
      - 20 pass
-     - 
      - 180,419
+     - 5 pass
+     - 58,561
    * - test_random_mixed
      - 20 pass
-     - 
      - 168,183
+     - 5 pass
+     - 45,987
    * - test_reset_midtraffic
      - 20 pass
-     - 
      - 76,377
+     - 5 pass
+     - 17,902
    * - test_reset_atomics
      - 20 pass
-     - 
      - 78,283
+     - 5 pass
+     - 18,477
    * - test_link_parity
      - 20 pass
-     - 
      - 185,317
+     - 5 pass
+     - 32,632
    * - test_throughput_ordered
      - 20 pass
-     - 
      - 148,351
+     - 5 pass
+     - 16,453
    * - test_throughput_snooped
      - not run
-     - 
-     - 
+     - none
+     - 5 pass
+     - 17,160
    * - test_fill_snoop_bank_conflict
      - 20 pass
-     - 
      - 54,316
+     - 5 pass
+     - 9,190
 
 The Small test_throughput_ordered measured 0.424 lines per cycle in 15 seeds
-and 0.423 in 5.
+and 0.423 in 5. In the Large build test_throughput_ordered measured 0.996 to
+0.998 lines per cycle against its target of 0.90, and
+test_throughput_snooped 0.944 to 0.958 against 0.70, with 143 to 169 snoops
+per run.
 
 Mutants
 -------
