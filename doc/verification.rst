@@ -1920,8 +1920,7 @@ raced.
 
 Large seed 288 stopped at the first clock edge, in reset, on the rim_axi_in
 assertion "a ready is high in reset". The fault depends on the random initial
-values alone. The same values under test_smoke_write stop the same way, and
-seed 288 with the initial values of seed 289 passes. Of the initial values of
+values alone, which stop test_smoke_write the same way. Of the initial values of
 seeds 1 to 400 under test_smoke_write, only 288 stops in the Large build and
 none in the Small build. The cause is a testbench fault, given with the
 others under `Random initial values`_. Simulation clears a flop with an
