@@ -1936,6 +1936,9 @@ testbench before the fix with ``+verilator+error+limit+30``, so that the
 assertion did not stop it, seed 288 passed its 120 bursts in 6,802 cycles
 with no other error.
 
+With the fix, the Small top-level list of 89 tests passed, on a testbench
+built without coverage.
+
 The other random tests of the lists ran on new seeds with their own settings,
 through ``dv/run_top.sh`` with one ``test:seed`` argument per run, on the same
 two testbenches, before the fix. test_throughput_snooped ran in the Large build only, because
