@@ -1937,7 +1937,10 @@ assertion did not stop it, seed 288 passed its 120 bursts in 6,802 cycles
 with no other error.
 
 With the fix, the Small top-level list of 89 tests passed, on a testbench
-built without coverage.
+built without coverage, and ``make regress`` then ran Small seeds 421 to 520
+at 60 bursts on that testbench. All 100 passed, in 559,401 cycles, with 71
+link errors, 14 hardware resets, 44 NDERR, 212 timeouts, 695 one-bit and 42
+two-bit flips and 357 atomics, 108 of them raced.
 
 The other random tests of the lists ran on new seeds with their own settings,
 through ``dv/run_top.sh`` with one ``test:seed`` argument per run, on the same
