@@ -1940,7 +1940,11 @@ With the fix, the Small top-level list of 89 tests passed, on a testbench
 built without coverage, and ``make regress`` then ran Small seeds 421 to 520
 at 60 bursts on that testbench. All 100 passed, in 559,401 cycles, with 71
 link errors, 14 hardware resets, 44 NDERR, 212 timeouts, 695 one-bit and 42
-two-bit flips and 357 atomics, 108 of them raced.
+two-bit flips and 357 atomics, 108 of them raced. Large seeds 301 to 340 ran
+at 120 bursts on the Large testbench before the fix, and all 40 passed, in
+290,019 cycles, with 32 link errors, 7 hardware resets, 33 NDERR, 132
+timeouts, 483 one-bit and 67 two-bit flips and 269 atomics, 69 of them
+raced.
 
 The other random tests of the lists ran on new seeds with their own settings,
 through ``dv/run_top.sh`` with one ``test:seed`` argument per run, on the same
