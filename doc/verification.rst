@@ -1948,7 +1948,8 @@ raced.
 
 The other random tests of the lists ran on new seeds with their own settings,
 through ``dv/run_top.sh`` with one ``test:seed`` argument per run, on the same
-two testbenches, before the fix. test_throughput_snooped ran in the Large build only, because
+two testbenches, before the fix. The Large seeds 1006 to 1015 ran after the
+first five, beyond the five that were asked for. test_throughput_snooped ran in the Large build only, because
 its target is defined for the Large build and the test fails the Small build
 by design. Every run passed.
 
@@ -1959,53 +1960,53 @@ by design. Every run passed.
    * - Test
      - Small seeds 1001 to 1020
      - Small cycles
-     - Large seeds 1001 to 1005
+     - Large seeds 1001 to 1015
      - Large cycles
    * - test_random_writes
      - 20 pass
      - 180,419
-     - 5 pass
-     - 58,561
+     - 15 pass
+     - 168,478
    * - test_random_mixed
      - 20 pass
      - 168,183
-     - 5 pass
-     - 45,987
+     - 15 pass
+     - 135,345
    * - test_reset_midtraffic
      - 20 pass
      - 76,377
-     - 5 pass
-     - 17,902
+     - 15 pass
+     - 52,114
    * - test_reset_atomics
      - 20 pass
      - 78,283
-     - 5 pass
-     - 18,477
+     - 15 pass
+     - 54,787
    * - test_link_parity
      - 20 pass
      - 185,317
-     - 5 pass
-     - 32,632
+     - 15 pass
+     - 102,942
    * - test_throughput_ordered
      - 20 pass
      - 148,351
-     - 5 pass
-     - 16,453
+     - 15 pass
+     - 49,356
    * - test_throughput_snooped
      - not run
      - none
-     - 5 pass
-     - 17,160
+     - 15 pass
+     - 51,461
    * - test_fill_snoop_bank_conflict
      - 20 pass
      - 54,316
-     - 5 pass
-     - 9,190
+     - 15 pass
+     - 28,319
 
 The Small test_throughput_ordered measured 0.424 lines per cycle in 15 seeds
-and 0.423 in 5. In the Large build test_throughput_ordered measured 0.996 to
-0.998 lines per cycle against its target of 0.90, and
-test_throughput_snooped 0.944 to 0.958 against 0.70, with 143 to 169 snoops
+and 0.423 in 5. In the Large build test_throughput_ordered measured 0.995 to
+0.999 lines per cycle against its target of 0.90, and
+test_throughput_snooped 0.944 to 0.958 against 0.70, with 138 to 174 snoops
 per run.
 
 Mutants
