@@ -1948,10 +1948,10 @@ raced.
 
 The other random tests of the lists ran on new seeds with their own settings,
 through ``dv/run_top.sh`` with one ``test:seed`` argument per run, on the same
-two testbenches, before the fix. The Large seeds 1006 to 1015 ran after the
-first five, beyond the five that were asked for. test_throughput_snooped ran in the Large build only, because
-its target is defined for the Large build and the test fails the Small build
-by design. Every run passed.
+two testbenches, before the fix. Large seeds 1006 to 1015 were added once
+seeds 1001 to 1005 had passed. test_throughput_snooped ran in the Large build
+only, because its target is defined for the Large build and the test fails
+the Small build by design. Every run passed.
 
 .. list-table::
    :header-rows: 1
