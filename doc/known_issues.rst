@@ -262,6 +262,15 @@ Formal proofs
 Testbench weaknesses
 --------------------
 
+* The top-level testbench forces ``rst_sync_n`` inside ``rim_top`` high for
+  the first half time unit, so that the synchronized reset has a falling edge
+  whatever its random initial value. The netlist builds leave the force out,
+  because the net has another name there. A Verilator netlist run whose
+  synchronizer output starts at 0 therefore keeps random flop values until
+  the first clock edge. The netlist builds have no bound checkers, and the
+  testbench checks the outputs from the first sample after that edge, so
+  nothing is known to fail on it.
+
 * test_fill_snoop_bank_conflict does not make a snoop or a write-back read
   meet a fill that rim_lbuf still queues, although its fills reach CompAck 5
   to 40 cycles after their CompData. rim_trk completes a fill only on
