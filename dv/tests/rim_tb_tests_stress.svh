@@ -1074,6 +1074,15 @@ class test_random_stress extends rim_tb_test;
       rim_tb_log::info("stress: link up after the reset, registers set again");
     end
 
+    // Fold a link error that comes during a drain into that drain
+    // A drain in progress is not restarted (Errors, Link drain and reset), so
+    // a parity error or a bad CompDBIDResp before its link reset brings no
+    // link reset of its own.
+    if (link_error && env.home.link_resets == link_resets_seen) begin
+      env.link.parity_injected = 1'b0;
+      bad_dbids_seen = env.home.bad_dbids;
+    end
+
     // Link errors, seen by their effects
     if (!link_error && ((parity_armed && env.link.parity_injected) ||
                         env.home.bad_dbids != bad_dbids_seen)) begin
