@@ -1946,6 +1946,21 @@ at 120 bursts on the Large testbench before the fix, and all 40 passed, in
 timeouts, 483 one-bit and 67 two-bit flips and 269 atomics, 69 of them
 raced.
 
+Small seeds 521 to 620 then ran at 60 bursts on the fixed Small testbench.
+99 passed, in 534,370 cycles, and seed 600 stopped on the cycle watchdog at
+150,000 cycles, with every accepted transaction answered and 28 of its 60
+bursts still to generate. An NDERR on a CompDBIDResp at cycle 1,315 started a
+drain, and the parity error that the test injected at cycle 1,327, on the
+second flit of a CompData, came during that drain. The errors chapter does
+not restart a drain in progress, so one link reset at cycle 2,357 ended both,
+and the link was up again at cycle 3,019. The test then took the parity error
+for a new link error and waited, with every stream held, for a second link
+reset that never came. Nothing was outstanding, so its own 20,000-cycle watch
+did not fire. This was a testbench fault. test_random_stress now folds a
+parity error or a bad CompDBIDResp seen before the link reset of the drain in
+progress into that drain. With the fix, seed 600 passes in 5,516 cycles at 60
+bursts and in 32,587 cycles at the default 500.
+
 The other random tests of the lists ran on new seeds with their own settings,
 through ``dv/run_top.sh`` with one ``test:seed`` argument per run, on the same
 two testbenches, before the fix. Large seeds 1006 to 1015 were added once
