@@ -38,11 +38,22 @@ no seed cut by time.
 
 On 6a6ec9e, ``make regress`` ran Small seeds 261 to 420 at 60 bursts and
 Large seeds 261 to 300 at 120 bursts, and the other random tests of the lists
-ran at Small seeds 1001 to 1020 and Large seeds 1001 to 1005, as
-:doc:`verification` gives under sweeps on 6a6ec9e. No design fault was found.
-Large test_random_stress seed 288 stopped in reset on the rim_axi_in
-assertion "a ready is high in reset". It was a testbench fault of the random
-initial values at time 0, now fixed.
+ran at Small seeds 1001 to 1020 and Large seeds 1001 to 1015, as
+:doc:`verification` gives under Sweeps on 6a6ec9e. Small seeds 421 to 620 at
+60 bursts and Large seeds 301 to 340 at 120 bursts followed. No design fault
+was found, and every failure was a testbench fault, now fixed.
+
+* Large test_random_stress seed 288 stopped in reset on the rim_axi_in
+  assertion "a ready is high in reset", because the output of the reset
+  synchronizer started at a random 0 and gave the flops behind it no reset
+  edge before the first clock edge. The fix was checked on a Small copy of
+  the testbench and with the Small list. The Large testbench has not been
+  rebuilt with it, so seed 288 has not been run again with the fix. Without
+  the fix and with the assertion made non-fatal, it passes its 120 bursts.
+* Small test_random_stress seed 600 ran into the 150,000-cycle watchdog,
+  because the test waited for a link reset for a parity error that came
+  during a drain already in progress, which brings none. It passes with the
+  fix.
 
 Earlier sweeps of test_random_stress_short, on Small seeds 1 to 200 and 401
 to 500 and Large seeds 201 to 240 and 301 to 460, found one more design
@@ -262,6 +273,11 @@ Formal proofs
 Testbench weaknesses
 --------------------
 
+* test_random_stress watches for a hang only while a transaction is
+  outstanding, once every transaction is generated, or while the link is
+  down. A wait of the test itself with nothing outstanding and traffic still
+  to generate, as in Small seed 600 before its fix, runs to the
+  150,000-cycle watchdog of the testbench.
 * The top-level testbench forces ``rst_sync_n`` inside ``rim_top`` high for
   the first half time unit, so that the synchronized reset has a falling edge
   whatever its random initial value. The netlist builds leave the force out,
