@@ -1961,7 +1961,10 @@ reset that never came. Nothing was outstanding, so its own 20,000-cycle watch
 did not fire. This was a testbench fault. test_random_stress now folds a
 parity error or a bad CompDBIDResp seen before the link reset of the drain in
 progress into that drain. With the fix, seed 600 passes in 5,516 cycles at 60
-bursts and in 32,587 cycles at the default 500.
+bursts and in 32,587 cycles at the default 500. With the fix, Small seeds
+521 to 620 ran again and all 100 passed, in 539,886 cycles. The other 99
+seeds took the same cycles as before it. The Small list's test_random_stress
+seeds 91 and 92 and test_random_stress_short seeds 35 and 135 pass with it.
 
 The other random tests of the lists ran on new seeds with their own settings,
 through ``dv/run_top.sh`` with one ``test:seed`` argument per run, on the same
