@@ -39,7 +39,7 @@ no seed cut by time.
 On 6a6ec9e, ``make regress`` ran Small seeds 261 to 420 at 60 bursts and
 Large seeds 261 to 300 at 120 bursts, and the other random tests of the lists
 ran at Small seeds 1001 to 1020 and Large seeds 1001 to 1015, as
-:doc:`verification` gives under Sweeps on 6a6ec9e. Small seeds 421 to 620 at
+:doc:`verification` gives under Sweeps on 6a6ec9e. Small seeds 421 to 720 at
 60 bursts and Large seeds 301 to 340 at 120 bursts followed. No design fault
 was found, and every failure was a testbench fault, now fixed.
 

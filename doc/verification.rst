@@ -1965,6 +1965,10 @@ bursts and in 32,587 cycles at the default 500. With the fix, Small seeds
 521 to 620 ran again and all 100 passed, in 539,886 cycles. The other 99
 seeds took the same cycles as before it. The Small list's test_random_stress
 seeds 91 and 92 and test_random_stress_short seeds 35 and 135 pass with it.
+Small seeds 621 to 720 then ran at 60 bursts on the same testbench, and all
+100 passed, in 523,700 cycles, with 60 link errors, 21 hardware resets, 31
+NDERR, 193 timeouts, 635 one-bit and 42 two-bit flips and 372 atomics, 96 of
+them raced.
 
 The other random tests of the lists ran on new seeds with their own settings,
 through ``dv/run_top.sh`` with one ``test:seed`` argument per run, on the same
