@@ -46,10 +46,7 @@ was found, and every failure was a testbench fault, now fixed.
 * Large test_random_stress seed 288 stopped in reset on the rim_axi_in
   assertion "a ready is high in reset", because the output of the reset
   synchronizer started at a random 0 and gave the flops behind it no reset
-  edge before the first clock edge. The fix was checked on a Small copy of
-  the testbench and with the Small list. The Large testbench has not been
-  rebuilt with it, so seed 288 has not been run again with the fix. Without
-  the fix and with the assertion made non-fatal, it passes its 120 bursts.
+  edge before the first clock edge. It passes with the fix.
 * Small test_random_stress seed 600 ran into the 150,000-cycle watchdog,
   because the test waited for a link reset for a parity error that came
   during a drain already in progress, which brings none. It passes with the

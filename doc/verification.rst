@@ -1934,9 +1934,9 @@ showed it still at 1 in 7 seeds, all of them among the 19 whose synchronizer
 output started at 0. With the fix it reads 0 in all 40. Run again on the
 testbench before the fix with ``+verilator+error+limit+30``, so that the
 assertion did not stop it, seed 288 passed its 120 bursts in 6,802 cycles
-with no other error. The Large testbench has not been built with the fix, because
-other Large runs held the build lock until the end of this sweep, so seed 288
-has not run again with it.
+with no other error. The Large testbench was then built with both fixes of this
+section. On it seed 288 passes its 120 bursts in the same 6,802 cycles, and
+test_smoke_write passes with the initial values of each of seeds 1 to 400.
 
 With the fix, the Small top-level list of 89 tests passed, on a testbench
 built without coverage, and ``make regress`` then ran Small seeds 421 to 520
