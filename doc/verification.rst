@@ -1937,6 +1937,9 @@ assertion did not stop it, seed 288 passed its 120 bursts in 6,802 cycles
 with no other error. The Large testbench was then built with both fixes of this
 section. On it seed 288 passes its 120 bursts in the same 6,802 cycles, and
 test_smoke_write passes with the initial values of each of seeds 1 to 400.
+Large seeds 261 to 300 ran again on it at 120 bursts, two at a time, and all
+40 passed, in 277,397 cycles, the other 39 seeds in the same cycles as
+before.
 
 With the fix, the Small top-level list of 89 tests passed, on a testbench
 built without coverage, and ``make regress`` then ran Small seeds 421 to 520
