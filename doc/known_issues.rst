@@ -40,6 +40,22 @@ with the fixed testbench, Large seeds 1 to 200 at 60 bursts, Large seeds 201
 to 260 at 120 bursts and Small seeds 201 to 260 at 60 bursts all passed, with
 no seed cut by time.
 
+On 6a6ec9e, ``make regress`` ran Small seeds 261 to 420 at 60 bursts and
+Large seeds 261 to 300 at 120 bursts, and the other random tests of the lists
+ran at Small seeds 1001 to 1020 and Large seeds 1001 to 1015, as
+:doc:`verification` gives under Sweeps on 6a6ec9e. Small seeds 421 to 720 at
+60 bursts and Large seeds 301 to 340 at 120 bursts followed. No design fault
+was found, and every failure was a testbench fault, now fixed.
+
+* Large test_random_stress seed 288 stopped in reset on the rim_axi_in
+  assertion "a ready is high in reset", because the output of the reset
+  synchronizer started at a random 0 and gave the flops behind it no reset
+  edge before the first clock edge. It passes with the fix.
+* Small test_random_stress seed 600 ran into the 150,000-cycle watchdog,
+  because the test waited for a link reset for a parity error that came
+  during a drain already in progress, which brings none. It passes with the
+  fix.
+
 Earlier sweeps of test_random_stress_short, on Small seeds 1 to 200 and 401
 to 500 and Large seeds 201 to 240 and 301 to 460, found one more design
 fault, now fixed, and testbench faults, all fixed.
@@ -292,6 +308,20 @@ Formal proofs
 
 Testbench weaknesses
 --------------------
+
+* test_random_stress watches for a hang only while a transaction is
+  outstanding, once every transaction is generated, or while the link is
+  down. A wait of the test itself with nothing outstanding and traffic still
+  to generate, as in Small seed 600 before its fix, runs to the
+  150,000-cycle watchdog of the testbench.
+* The top-level testbench forces ``rst_sync_n`` inside ``rim_top`` high for
+  the first half time unit, so that the synchronized reset has a falling edge
+  whatever its random initial value. The netlist builds leave the force out,
+  because the net has another name there. A Verilator netlist run whose
+  synchronizer output starts at 0 therefore keeps random flop values until
+  the first clock edge. The netlist builds have no bound checkers, and the
+  testbench checks the outputs from the first sample after that edge, so
+  nothing is known to fail on it.
 
 * test_fill_snoop_bank_conflict does not make a snoop or a write-back read
   meet a fill that rim_lbuf still queues, although its fills reach CompAck 5

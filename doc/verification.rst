@@ -933,6 +933,14 @@ brought out testbench faults, all now fixed:
 * The read return testbench left its cut input undriven until the first cut,
   so a random cut reached rim_rd's checker in the first cycle out of reset.
   The input is now cleared with the others.
+* The top-level testbench drops ``rst_n`` one time unit after time 0, but the
+  output of the reset synchronizer inside ``rim_top`` could start at a random
+  0, and then the drop was no edge on it. The flops behind it kept their
+  random values until the first clock edge, and in Large test_random_stress
+  seed 288 the rim_axi_in checker saw a ready high in reset there. The
+  testbench now forces the synchronized reset high for the first half time
+  unit, so that it falls at time 0.5 or with ``rst_n``. The netlist builds
+  leave this out, because their net names differ.
 
 Coverage
 --------
@@ -2269,6 +2277,173 @@ plusargs (test_random_stress seeds 91 and 92, test_random_stress_short
 seeds 35 and 135), and so does test_read_passes_held_read at its seed 40.
 The rest of the Small list and every test of the Large list have not been
 run on f8a0341 or 7cdd855.
+
+Sweeps on 6a6ec9e
+^^^^^^^^^^^^^^^^^
+
+These sweeps ran on 6a6ec9e, the main branch with the tracker groups, the
+grouped request pickers and the atomics' poison rules in the reference model.
+The testbenches were built once per build without coverage and reused
+(``RIM_TOP_SKIP_BUILD=1``), and every run had two simulations at a time on the
+shared machine, loaded to about 25. The stress seeds carry on from the last
+sweeps.
+
+.. code-block:: sh
+
+   RIM_COVERAGE=0 RIM_TOP_SKIP_BUILD=1 make regress SEEDS=160 FIRST_SEED=261 \
+     BUILDS=small PLUSARGS=+STRESS_TXNS=60
+   RIM_COVERAGE=0 RIM_TOP_SKIP_BUILD=1 make regress SEEDS=40 FIRST_SEED=261 \
+     BUILDS=large PLUSARGS=+STRESS_TXNS=120
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 10 24 10 32
+
+   * - Build
+     - Seeds
+     - Bursts
+     - Cycles
+     - Passed
+     - Failed
+   * - Small
+     - 261 to 420
+     - 60
+     - 898,362, a mean of 5,615 and at most 12,126
+     - 160
+     - none
+   * - Large
+     - 261 to 300
+     - 120
+     - 270,595 in the 39 seeds that passed, a mean of 6,938
+     - 39
+     - seed 288, a testbench fault, now fixed
+
+No seed reached the wall-clock limit. The longest Small seed took 37 s and the
+longest Large seed 63 s. The Small seeds held 128 link errors, 26 hardware
+resets, 47 NDERR, 310 request and write-back timeouts, 552 credit
+starvations, 1,022 one-bit and 67 two-bit flips and 541 atomics, 133 of them
+raced, with 1,302 answers that carried SLVERR. The 39 Large seeds that passed
+held 42 link errors, 5 hardware resets, 30 NDERR, 124 timeouts, 158
+starvations, 427 one-bit and 68 two-bit flips and 281 atomics, 72 of them
+raced.
+
+Large seed 288 stopped at the first clock edge, in reset, on the rim_axi_in
+assertion "a ready is high in reset". The fault depends on the random initial
+values alone, which stop test_smoke_write the same way. Of the initial values of
+seeds 1 to 400 under test_smoke_write, only 288 stops in the Large build and
+none in the Small build. The cause is a testbench fault, given with the
+others under `Random initial values`_. Simulation clears a flop with an
+asynchronous reset only on a falling edge of its reset, and the output of the
+reset synchronizer in ``rim_top`` started at a random 0 and got no edge from
+the first assertion of ``rst_n``. Every flop behind it then kept its random
+value until the first clock edge, at which the bound checkers already
+sample. A copy of the Small testbench that printed ``intake_alive_q`` of
+rim_axi_in 2 ns after the assertion, for the initial values of seeds 1 to 40,
+showed it still at 1 in 7 seeds, all of them among the 19 whose synchronizer
+output started at 0. With the fix it reads 0 in all 40. Run again on the
+testbench before the fix with ``+verilator+error+limit+30``, so that the
+assertion did not stop it, seed 288 passed its 120 bursts in 6,802 cycles
+with no other error. The Large testbench was then built with both fixes of this
+section. On it seed 288 passes its 120 bursts in the same 6,802 cycles, and
+test_smoke_write passes with the initial values of each of seeds 1 to 400.
+Large seeds 261 to 300 ran again on it at 120 bursts, two at a time, and all
+40 passed, in 277,397 cycles, the other 39 seeds in the same cycles as
+before.
+
+With the fix, the Small top-level list of 89 tests passed, on a testbench
+built without coverage, and ``make regress`` then ran Small seeds 421 to 520
+at 60 bursts on that testbench. All 100 passed, in 559,401 cycles, with 71
+link errors, 14 hardware resets, 44 NDERR, 212 timeouts, 695 one-bit and 42
+two-bit flips and 357 atomics, 108 of them raced. Large seeds 301 to 340 ran
+at 120 bursts on the Large testbench before the fix, and all 40 passed, in
+290,019 cycles, with 32 link errors, 7 hardware resets, 33 NDERR, 132
+timeouts, 483 one-bit and 67 two-bit flips and 269 atomics, 69 of them
+raced.
+
+Small seeds 521 to 620 then ran at 60 bursts on the fixed Small testbench.
+99 passed, in 534,370 cycles, and seed 600 stopped on the cycle watchdog at
+150,000 cycles, with every accepted transaction answered and 28 of its 60
+bursts still to generate. An NDERR on a CompDBIDResp at cycle 1,315 started a
+drain, and the parity error that the test injected at cycle 1,327, on the
+second flit of a CompData, came during that drain. The errors chapter does
+not restart a drain in progress, so one link reset at cycle 2,357 ended both,
+and the link was up again at cycle 3,019. The test then took the parity error
+for a new link error and waited, with every stream held, for a second link
+reset that never came. Nothing was outstanding, so its own 20,000-cycle watch
+did not fire. This was a testbench fault. test_random_stress now folds a
+parity error or a bad CompDBIDResp seen before the link reset of the drain in
+progress into that drain. With the fix, seed 600 passes in 5,516 cycles at 60
+bursts and in 32,587 cycles at the default 500. With the fix, Small seeds
+521 to 620 ran again and all 100 passed, in 539,886 cycles. The other 99
+seeds took the same cycles as before it. The Small list's test_random_stress
+seeds 91 and 92 and test_random_stress_short seeds 35 and 135 pass with it.
+Small seeds 621 to 720 then ran at 60 bursts on the same testbench, and all
+100 passed, in 523,700 cycles, with 60 link errors, 21 hardware resets, 31
+NDERR, 193 timeouts, 635 one-bit and 42 two-bit flips and 372 atomics, 96 of
+them raced.
+
+The other random tests of the lists ran on new seeds with their own settings,
+through ``dv/run_top.sh`` with one ``test:seed`` argument per run, on the same
+two testbenches, before the fix. Large seeds 1006 to 1015 were added once
+seeds 1001 to 1005 had passed. test_throughput_snooped ran in the Large build
+only, because its target is defined for the Large build and the test fails
+the Small build by design. Every run passed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 17 17 17 17
+
+   * - Test
+     - Small seeds 1001 to 1020
+     - Small cycles
+     - Large seeds 1001 to 1015
+     - Large cycles
+   * - test_random_writes
+     - 20 pass
+     - 180,419
+     - 15 pass
+     - 168,478
+   * - test_random_mixed
+     - 20 pass
+     - 168,183
+     - 15 pass
+     - 135,345
+   * - test_reset_midtraffic
+     - 20 pass
+     - 76,377
+     - 15 pass
+     - 52,114
+   * - test_reset_atomics
+     - 20 pass
+     - 78,283
+     - 15 pass
+     - 54,787
+   * - test_link_parity
+     - 20 pass
+     - 185,317
+     - 15 pass
+     - 102,942
+   * - test_throughput_ordered
+     - 20 pass
+     - 148,351
+     - 15 pass
+     - 49,356
+   * - test_throughput_snooped
+     - not run
+     - none
+     - 15 pass
+     - 51,461
+   * - test_fill_snoop_bank_conflict
+     - 20 pass
+     - 54,316
+     - 15 pass
+     - 28,319
+
+The Small test_throughput_ordered measured 0.424 lines per cycle in 15 seeds
+and 0.423 in 5. In the Large build test_throughput_ordered measured 0.995 to
+0.999 lines per cycle against its target of 0.90, and
+test_throughput_snooped 0.944 to 0.958 against 0.70, with 138 to 174 snoops
+per run.
 
 Mutants
 -------
