@@ -182,7 +182,7 @@ module rim_order
       .link_reset          (link_reset),
       .trk_code            (trk_code),
       .trk_stream          (trk_stream),
-      .fence_event         (fence_event_q),
+      .fence_event_next    (fence_event_d),
       .single_slot         (single_slot_q),
       .join_valid          (join_q.valid && join_q.listed),
       .join_idx            (join_q.idx),

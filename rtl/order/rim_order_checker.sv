@@ -511,7 +511,7 @@ bind rim_order rim_order_checker u_order_checker (
     .fetch_count             (u_streams.fetch_count),
     .fetch_port              (u_streams.port_q),
     .front_head              (u_streams.front_head_q),
-    .open_count              (u_trackers.open_count_q),
+    .open_count              (u_trackers.open_count_closed),
     .record_open             (u_bursts.open_q),
     .record_pending          (u_bursts.pending_q),
     .record_event            (record_event)

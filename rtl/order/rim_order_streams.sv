@@ -9,7 +9,7 @@ module rim_order_streams
     input  logic                               link_reset,
     input  entry_code_e  [    NumTrackers-1:0] trk_code,
     input  stream_t      [    NumTrackers-1:0] trk_stream,
-    input  fence_event_t [FenceEventCount-1:0] fence_event,
+    input  fence_event_t [FenceEventCount-1:0] fence_event_next,
     input  logic                               single_slot,
     input  logic                               join_valid,
     input  trk_idx_t                           join_idx,
@@ -46,19 +46,46 @@ module rim_order_streams
   // the window indices would take a tracker-wide selection per stream.
   trk_vec_t                      front_head_q;
 
-  // Head actions
-  // A tracker acts at the head unless its stream is being marked.
-  trk_vec_t                      head_act;
+  logic                          join_listed;
+
+  assign join_listed = join_valid && !link_reset;
+
+  // Head holds
+  // A head waits in the cycle in which its stream is being marked. The holds
+  // are registered from the fence events one cycle ahead, with the stream of
+  // a tracker that joins in that cycle, so the stream pick starts from flops.
+  trk_vec_t hold_q;
+  trk_vec_t hold_next;
 
   always_comb begin
     for (int unsigned trk = 0; trk < NumTrackers; trk++) begin
-      logic hold;
-      hold = 1'b0;
+      stream_t stream_next;
+      stream_next = (join_listed && (join_idx == trk_idx_t'(trk))) ? join_stream : trk_stream[trk];
+      hold_next[trk] = 1'b0;
       for (int unsigned event_index = 0; event_index < FenceEventCount; event_index++) begin
-        hold |= fence_event[event_index].valid &&
-            (fence_event[event_index].stream == trk_stream[trk]);
+        hold_next[trk] |= fence_event_next[event_index].valid &&
+            (fence_event_next[event_index].stream == stream_next);
       end
-      head_act[trk] = front_head_q[trk] && !link_reset && !hold && (trk_code[trk] != CODE_IDLE);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q <= '0;
+    end else begin
+      hold_q <= hold_next;
+    end
+  end
+
+  // Head actions
+  // A tracker acts at the head unless its stream is being marked. A link
+  // reset discards the head actions after the pick, in rim_order and at the
+  // registers here, so it stays off the pick's requests.
+  trk_vec_t head_act;
+
+  always_comb begin
+    for (int unsigned trk = 0; trk < NumTrackers; trk++) begin
+      head_act[trk] = front_head_q[trk] && !hold_q[trk] && (trk_code[trk] != CODE_IDLE);
     end
   end
 
@@ -81,7 +108,7 @@ module rim_order_streams
       .clk             (clk),
       .rst_n           (rst_n),
       .request_in      (head_act),
-      .advance_first_in(1'b1),
+      .advance_first_in(!link_reset),
       .advance_last_in (1'b0),
       .first_out       (head_first),
       .first_valid_out (stream_first_valid),
@@ -197,7 +224,6 @@ module rim_order_streams
   // A stream keeps its window full or holds every listed entry in it, and
   // only a popping stream gains room, so only the streams in the two slots
   // ever need a link read.
-  logic          join_listed;
   window_t       window_next      [NumStreams];
   window_count_t window_count_next[NumStreams];
   list_length_t  list_length_next [NumStreams];
@@ -206,8 +232,6 @@ module rim_order_streams
   stream_vec_t   window_enable;
   fetch_count_t  fetch_count      [NumStreams];
   trk_idx_t      fetch_addr       [NumStreams];
-
-  assign join_listed = join_valid && !link_reset;
 
   always_comb begin
     for (int unsigned stream = 0; stream < NumStreams; stream++) begin
@@ -301,6 +325,8 @@ module rim_order_streams
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      port_q <= '0;
+    end else if (link_reset) begin
       port_q <= '0;
     end else begin
       port_q <= port_d;

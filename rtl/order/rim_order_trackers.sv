@@ -380,20 +380,29 @@ module rim_order_trackers
 
   // Unfinished writes per stream
   // Each stream counts its listed writes and atomics that are not resolved.
-  // A join adds one and every event that resolves such an entry takes one
-  // off, so a link reset finds the streams to fence without a search of the
-  // trackers. An event naming a tracker that an earlier event of the cycle
-  // names too is counted once.
+  // A join adds one at once. The events that resolve such entries are
+  // registered and take one off a cycle later, so the counts stay off the
+  // grant paths. counted_q marks the entries that the counts hold, and an
+  // event naming a tracker that an earlier event of the cycle names too is
+  // counted once.
   localparam int unsigned CloseEventCount = SlotCount + 2;
 
   trk_idx_t     [CloseEventCount-1:0] close_idx;
   logic         [CloseEventCount-1:0] close_request;
+  trk_idx_t     [CloseEventCount-1:0] close_idx_q;
+  logic         [CloseEventCount-1:0] close_request_q;
   logic         [CloseEventCount-1:0] close_valid;
   stream_t      [CloseEventCount-1:0] close_stream;
+  trk_vec_t                           counted_q;
+  trk_vec_t                           counted_next;
   list_length_t                       open_count_q      [NumStreams];
+  list_length_t                       open_count_closed [NumStreams];
   list_length_t                       open_count_next   [NumStreams];
   stream_vec_t                        open_count_enable;
 
+  // Collect the events of this cycle
+  // An event naming the tracker that joins in the same cycle concerns the
+  // entry that left it, which the counts no longer hold.
   always_comb begin
     for (int unsigned slot = 0; slot < SlotCount; slot++) begin
       close_idx[slot] = final_slot[slot].idx;
@@ -404,32 +413,77 @@ module rim_order_trackers
     close_request[SlotCount] = done_ref.valid;
     close_idx[SlotCount+1] = fail_ref.idx;
     close_request[SlotCount+1] = fail_ref.valid;
+    for (int unsigned event_index = 0; event_index < CloseEventCount; event_index++) begin
+      close_request[event_index] &= !(join_write && (join_entry.idx == close_idx[event_index]));
+    end
+  end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_request_q <= '0;
+    end else if (link_reset) begin
+      close_request_q <= '0;
+    end else begin
+      close_request_q <= close_request;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    close_idx_q <= close_idx;
+  end
+
+  // Qualify the registered events
+  always_comb begin
     for (int unsigned event_index = 0; event_index < CloseEventCount; event_index++) begin
       logic repeated;
       repeated = 1'b0;
       for (int unsigned earlier = 0; earlier < event_index; earlier++) begin
-        repeated |= close_request[earlier] && (close_idx[earlier] == close_idx[event_index]);
+        repeated |= close_request_q[earlier] && (close_idx_q[earlier] == close_idx_q[event_index]);
       end
-      close_valid[event_index] = close_request[event_index] && !repeated &&
-          stream_listed_q[close_idx[event_index]] && !resolved_q[close_idx[event_index]] &&
-          !read_q[close_idx[event_index]];
-      close_stream[event_index] = stream_q[close_idx[event_index]];
+      close_valid[event_index] = close_request_q[event_index] && !repeated &&
+          counted_q[close_idx_q[event_index]];
+      close_stream[event_index] = stream_q[close_idx_q[event_index]];
     end
   end
 
+  // Counted entries
+  always_comb begin
+    for (int unsigned trk = 0; trk < NumTrackers; trk++) begin
+      logic closed;
+      closed = 1'b0;
+      for (int unsigned event_index = 0; event_index < CloseEventCount; event_index++) begin
+        closed |= close_request_q[event_index] && (close_idx_q[event_index] == trk_idx_t'(trk));
+      end
+      counted_next[trk] = join_hit[trk] ? join_pair : (counted_q[trk] && !closed);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counted_q <= '0;
+    end else if (link_reset) begin
+      counted_q <= '0;
+    end else begin
+      counted_q <= counted_next;
+    end
+  end
+
+  // Take off the registered events, then add the join
   always_comb begin
     for (int unsigned stream = 0; stream < NumStreams; stream++) begin
       logic joined;
+      logic closed;
       joined = join_pair && (join_entry.stream == stream_t'(stream));
-      open_count_next[stream] = open_count_q[stream] + list_length_t'(joined);
-      open_count_enable[stream] = joined;
+      closed = 1'b0;
+      open_count_closed[stream] = open_count_q[stream];
       for (int unsigned event_index = 0; event_index < CloseEventCount; event_index++) begin
         if (close_valid[event_index] && (close_stream[event_index] == stream_t'(stream))) begin
-          open_count_next[stream]   = open_count_next[stream] - list_length_t'(1);
-          open_count_enable[stream] = 1'b1;
+          open_count_closed[stream] = open_count_closed[stream] - list_length_t'(1);
+          closed = 1'b1;
         end
       end
+      open_count_next[stream]   = open_count_closed[stream] + list_length_t'(joined);
+      open_count_enable[stream] = joined || closed;
     end
   end
 
@@ -452,11 +506,11 @@ module rim_order_trackers
   end
 
   // Streams with an unfinished write or atomic
-  // An entry joining in the reset cycle counts too, because the reset fails
-  // it before it is listed.
+  // The events of the cycle before still count as closed. An entry joining in
+  // the reset cycle counts too, because the reset fails it before it is listed.
   always_comb begin
     for (int unsigned stream = 0; stream < NumStreams; stream++) begin
-      reset_fence[stream] = (open_count_q[stream] != '0) ||
+      reset_fence[stream] = (open_count_closed[stream] != '0) ||
           (join_entry.valid && join_entry.listed && (join_entry.kind != KIND_READ) &&
            (join_entry.stream == stream_t'(stream)));
     end
