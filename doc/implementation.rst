@@ -228,10 +228,9 @@ Results
 -------
 
 Each table names the commit that was checked out for each run, which
-``make synth`` records. The landed RTL is that of 924e87f. A row of an older
-commit holds for the landed RTL only where the unit and everything it reads
-are unchanged since, and the text under each table says which rows read
-older RTL. The area includes the register-file macros.
+``make synth`` records. A row holds for the landed RTL only where the unit
+and everything it reads are unchanged since its commit, and the text under
+each table says which rows read older RTL. The area includes the register-file macros.
 
 Small build
 ~~~~~~~~~~~
@@ -259,120 +258,115 @@ SYNTH_BUILDS=small SYNTH_UNITS=<unit>``.
      - 2.6
      - 2.6, 0 buffers
    * - rim_trk
-     - 924e87f
-     - 97,668
-     - 11,455
-     - 838.5
+     - c04b639, hierarchical
+     - 100,918
+     - 11,541
+     - 776.4
      - 2.6
      - 2.6, 0 buffers
+   * - rim_rd
+     - c04b639
+     - 86,590
+     - 11,899
+     - 1,187.1
+     - 4.5
+     - 4.5, 0 buffers
+   * - rim_order
+     - c04b639
+     - 72,669
+     - 8,973
+     - 70.4
+     - 36.9
+     - 36.9, 0 buffers
    * - rim_lbuf
-     - 924e87f
-     - 69,600
-     - 12,421
-     - 1,013.8
-     - 27.2
-     - 27.2, 0 buffers
-   * - rim_ras
-     - 924e87f
-     - 1,970
-     - 270
-     - 1,239.9
-     - 37.8
-     - 37.8, 0 buffers
-   * - rim_link
-     - 924e87f
-     - 11,955
-     - 1,708
-     - 1,241.0
-     - 34.9
-     - 34.9, 0 buffers
+     - c04b639
+     - 67,933
+     - 12,356
+     - 1,037.2
+     - 20.9
+     - 20.9, 0 buffers
    * - rim_snp
-     - 924e87f
+     - c04b639
      - 32,922
      - 4,225
      - 1,083.5
      - 40.4
      - 40.4, 0 buffers
-   * - rim_axi_in
-     - 924e87f
-     - 22,993
-     - 3,319
-     - 815.6
-     - 35.2
-     - 35.2, 0 buffers
    * - rim_atom
-     - 924e87f
+     - c04b639
      - 31,231
      - 5,452
      - 1,206.4
      - 5.6
      - 5.6, 0 buffers
    * - rim_req
-     - 924e87f
-     - 31,507
-     - 3,477
-     - 626.4
-     - 37.4
-     - 37.4, 0 buffers
-   * - rim_lbuf
-     - e6f2ceb
-     - 67,933
-     - 12,356
-     - 1,037.2
-     - 20.9
-     - 20.9, 0 buffers
+     - c04b639
+     - 28,323
+     - 3,252
+     - 706.7
+     - 38.4
+     - 38.4, 0 buffers
+   * - rim_axi_in
+     - c04b639
+     - 22,993
+     - 3,319
+     - 815.6
+     - 35.2
+     - 35.2, 0 buffers
+   * - rim_link
+     - c04b639
+     - 11,955
+     - 1,708
+     - 1,241.0
+     - 34.9
+     - 34.9, 0 buffers
    * - rim_ras
-     - e6f2ceb
-     - 2,219
-     - 287
-     - 1,273.7
-     - 37.7
-     - 37.7, 0 buffers
-   * - rim_order
-     - 924e87f
-     - 75,766
-     - 9,198
-     - 310.0
-     - 36.9
-     - 36.9, 0 buffers
-   * - rim_rd
-     - 924e87f
-     - 86,345
-     - 11,891
-     - 1,164.4
-     - 4.5
-     - 4.5, 0 buffers
+     - c04b639
+     - 2,013
+     - 274
+     - 1,228.1
+     - 35.6
+     - 35.6, 0 buffers
 
-Every row but two reads 924e87f. Later commits changed rim_lbuf and
-rim_ras, which now count ECC errors per row read, and a line of rim_lbuf that
-loads the register taking the banks' uncorrectable errors in turn. The
-rim_lbuf and rim_ras rows of e6f2ceb read that RTL, which is the landed RTL
-of every unit. The other units are unchanged since 924e87f. The worst setup path of ``rim_top`` runs over 58 cells
-from a rim_order tracker register (``u_order.u_trackers/read_q``) into a
-rim_trk response register (``u_trk/u_rsp/trk_req_retry``). Its worst hold
-path runs from a rim_trk select register (``u_trk/u_select/err_a_idx``)
-straight into the read address of a rim_trk information macro, and its
-worst path from register to register is the setup path above. The hold
-repair found nothing to fix.
 
-The worst setup path of rim_trk runs from a snoop input (``snp_trk_snoop``)
-to an output (``trk_atom_start``) against the port delays, and its worst
-hold path is the one of ``rim_top`` into the information macro. The worst
-setup path of rim_lbuf runs from an atomic write input (``atom_lbuf_write``)
-into a bank's read index register, and that of rim_rd from a tracker read
-data input (``trk_rd_data``) into the R user register. The rim_order, rim_rd,
-rim_snp, rim_axi_in and rim_atom rows give the same cells and slacks as
-their rows of older commits, whose RTL of those units is the same.
+The rim_trk row adds ``SYNTH_HIERARCHICAL=1``, which maps each group of eight
+trackers on its own. Every unit row reads c04b639, which holds the landed RTL
+of every unit, so the Small units have all been synthesized on one commit.
+The ``rim_top`` row reads 924e87f, and the whole bridge has not been
+synthesized again since. `Paths between units`_ times the Small build of
+c04b639 from these unit netlists.
+
+The worst setup path of rim_order runs from the ready input
+``trk_order_start_ready`` to the grant output ``order_trk_grant`` against
+the port delays, where its run of 924e87f met with 310.0 ps. The change of
+c04b639 that takes the Large rim_order's worst register path apart leaves
+this path as the unit's worst (see `Large build`_). The worst setup path of
+rim_trk runs from the ``link_reset`` input into a retry response register
+(``u_rsp/trk_req_retry``), and that of rim_req from the ``link_drain`` input
+to the ``req_trk_sent`` output. The worst hold path of rim_trk, at 2.6 ps,
+runs from a select register straight into the read address of an
+information macro. The rim_lbuf, rim_snp, rim_atom, rim_axi_in and rim_link
+rows give the same cells and slacks as their rows of older commits.
+
+The worst setup path of ``rim_top`` of 924e87f runs over 58 cells from a
+rim_order tracker register (``u_order.u_trackers/read_q``) into a rim_trk
+response register (``u_trk/u_rsp/trk_req_retry``), and its worst hold path
+is the one into the rim_trk information macro. The hold repair found
+nothing to fix.
 
 Large build
 ~~~~~~~~~~~
 
-Each row comes from ``make synth SYNTH_BUILDS=large SYNTH_UNITS=<unit>``.
-These runs predate the hold repair step.
+Each unit row comes from ``make synth SYNTH_BUILDS=large
+SYNTH_UNITS=<unit>``, and the rim_trk, rim_order and rim_req rows add
+``SYNTH_HIERARCHICAL=1``, which maps each kept module of the unit on its
+own. Most runs read 6a6ec9e. The second rim_order row comes from a clone of
+6a6ec9e with the rim_order change of c04b639 applied, so its rim_order is
+that of c04b639.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 14 14 14 14 14 14
+   :widths: 16 12 12 12 16 16 16
 
    * - Unit
      - RTL commit
@@ -381,48 +375,76 @@ These runs predate the hold repair step.
      - Worst setup slack at WC (ps)
      - Worst hold slack at BC (ps)
      - Hold slack after hold repair (ps)
-   * - rim_ras
-     - d98b7d8
-     - 2,375
-     - 327
-     - 1,275
-     - 37
-     - not run
-   * - rim_link
-     - d98b7d8
-     - 13,722
-     - 2,152
-     - 1,144
-     - 35
-     - not run
-   * - rim_atom
-     - d98b7d8
-     - 36,442
-     - 7,685
-     - 778
-     - 6
-     - not run
-   * - rim_axi_in
-     - d98b7d8
-     - 27,825
-     - 3,986
-     - 783
-     - 36
-     - not run
+   * - rim_trk, hierarchical
+     - 6a6ec9e
+     - 406,499
+     - 46,029
+     - 515.3
+     - 14.1
+     - 14.1, 0 buffers
+   * - rim_order, hierarchical
+     - 6a6ec9e
+     - 378,498
+     - 45,788
+     - -1,854.2
+     - 36.5
+     - 36.5, 0 buffers
+   * - rim_order, hierarchical
+     - c04b639
+     - 389,838
+     - 47,127
+     - -1,162.5
+     - 36.9
+     - 36.9, 0 buffers
+   * - rim_req, hierarchical
+     - 184eeec
+     - 116,448
+     - 13,353
+     - 434.2
+     - 36.9
+     - 36.9, 0 buffers
+   * - rim_lbuf
+     - 6a6ec9e
+     - 111,742
+     - 21,931
+     - 846.7
+     - 22.4
+     - 22.4, 0 buffers
    * - rim_snp
-     - d98b7d8
+     - 6a6ec9e
      - 124,675
      - 15,928
-     - 912
-     - 40
-     - not run
-   * - rim_lbuf
-     - d98b7d8
-     - 110,238
-     - 21,812
-     - 908
-     - 21
-     - not run
+     - 911.8
+     - 40.4
+     - 40.4, 0 buffers
+   * - rim_atom
+     - 6a6ec9e
+     - 36,442
+     - 7,685
+     - 777.5
+     - 5.6
+     - 5.6, 0 buffers
+   * - rim_axi_in
+     - 6a6ec9e
+     - 27,825
+     - 3,986
+     - 783.0
+     - 35.8
+     - 35.8, 0 buffers
+   * - rim_link
+     - 6a6ec9e
+     - 13,869
+     - 2,160
+     - 1,329.8
+     - 34.9
+     - 34.9, 0 buffers
+   * - rim_ras
+     - 6a6ec9e
+     - 2,611
+     - 353
+     - 1,258.9
+     - 38.7
+     - 38.7, 0 buffers
    * - rim_rd
      - 6cec47a
      - 304,832
@@ -431,45 +453,55 @@ These runs predate the hold repair step.
      - 13
      - not run
 
-The rim_atom, rim_axi_in and rim_snp rows hold for the landed RTL of those
-units, and the rim_rd row differs from it only by declarations in the common
-package. The rim_ras, rim_link and rim_lbuf rows read older RTL. Since
-d98b7d8, rim_ras has gained the parked tracker registers, rim_lbuf the
-count of corrected words and the full byte mask of WritePtl data when the
-stored mask is uncorrectable, and rim_link has changed as well, and those
-rows have not been measured again.
+The rim_rd row is an older run, made before the hold repair step, and the
+run of 6a6ec9e was stopped in ABC to give the machine to the rim_req and
+rim_order runs. The cells, area and slacks of rim_atom, rim_axi_in and
+rim_snp are those of their runs of d98b7d8, whose RTL of those units is the
+same.
 
-The Large rim_req row comes from ``make synth SYNTH_BUILDS=large
-SYNTH_UNITS=req SYNTH_HIERARCHICAL=1`` on 481d3f3, which holds the RTL of
-rim_req before the retry list rework of 3e029d0.
+Later commits changed rim_trk (two fixes of its handling of response
+errors), and renamed or retyped signals of rim_ras, rim_lbuf, rim_rd,
+rim_axi_in and ``rim_top`` in a way meant to leave their logic as it was.
+The rim_req row reads 184eeec, which holds the retry list rework and the
+landed RTL of rim_req. The rim_order row of c04b639 and the rim_req,
+rim_link, rim_atom and rim_snp rows hold for the landed RTL. The others have not been synthesized
+again.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 16 14 14 14 14 14 14
+The Large rim_req of 184eeec meets both corners with 434.2 ps of setup
+slack, where the run of 481d3f3, before the retry list rework, missed by
+337.5 ps. Its worst path still runs from a tracker request input
+(``trk_req_want``) into a previous-node link register of
+``rim_req_retry_list``, and its worst path from register to register has
+501.1 ps of slack. The rework costs 7% more cells (116,448 against
+108,883).
 
-   * - Unit
-     - RTL commit
-     - Cells
-     - Area (µm²)
-     - Worst setup slack at WC (ps)
-     - Worst hold slack at BC (ps)
-     - Hold slack after hold repair (ps)
-   * - rim_req, hierarchical
-     - 481d3f3
-     - 108,883
-     - 12,155
-     - -337.5
-     - 37.1
-     - 37.1, 0 buffers
+The Large rim_trk meets both corners. Its worst setup path runs from a read
+piece input (``axi_trk_rd_piece``) into a retry response register
+(``u_rsp/trk_req_retry``), and its worst path from register to register has
+800.0 ps of slack over 28 cells.
 
-The Large rim_req misses setup. Its worst path runs from a tracker request
-input (``trk_req_want``) into a previous-node link register of
-``rim_req_retry_list`` (``node_prev_q``), and its worst path from register to
-register, -238.0 ps, from the retry list's head node register into the same
-link registers. :doc:`known_issues` lists the miss.
+The Large rim_order of 6a6ec9e misses setup at WC by 1,854.2 ps, from the
+``link_reset`` input into a per-stream open count of the tracker table
+(``u_trackers/open_count_q``). Its worst path from register to register
+misses by 1,467.0 ps over 84 cells, from a fence event register of
+rim_order through the stream pick (``u_streams/u_stream_pick``), the window
+decisions of ``rim_order_streams`` and the merge of the window and vector
+grants, into the same open counts. The Small rim_order, at a quarter of the
+trackers and streams, met with 310.0 ps.
 
-The Large rim_order and rim_trk and the Large ``rim_top`` have no row,
-because their runs did not finish (see `Run times and memory`_).
+c04b639 takes three links off that chain. The open counts take their closes
+from registers and so count them a cycle later, and the one reader of the
+counts, the fence of every stream with open entries at a link reset,
+subtracts the registered closes. The holds of a stream's heads while it is
+being marked are registered from the fence events a cycle ahead, so the
+stream pick starts from registers. A link reset no longer reaches the
+pick's requests, and discards the head actions after the pick instead. The
+rim_order of c04b639 misses by 1,162.5 ps at WC, now from the
+``trk_order_start_ready`` input to the ``order_trk_grant`` output, which
+has the port budgets of the constraints at both ends, and by 590.7 ps from
+register to register over 63 cells, from a tracker's ``resolved_q`` to
+another's ``permitted_q`` in ``rim_order_trackers``. It is 3% larger.
+:doc:`known_issues` lists the miss.
 
 Retry list rework
 ~~~~~~~~~~~~~~~~~
@@ -500,8 +532,9 @@ list no longer filters a remove of an unlisted node or of the node being
 popped. rim_req never makes one, and the list checker asserts it, together
 with the link invariants that the compares rely on.
 
-The flow has not been run on 3e029d0. A quicker run, which is not the flow
-and has no make target, compares the two versions. Yosys maps the module
+The flow run of 184eeec, which holds 3e029d0, gives the rim_req row of
+`Large build`_. Before it, a quicker run, which is not the flow and has no
+make target, compared the two versions. Yosys maps the module
 with ``synth -noabc``, the slow-corner flop library and one pass of ABC with
 buffering and sizing, either with every module kept, as in the flow's
 hierarchical run, or flat. OpenSTA then times the netlist at the slow corner
@@ -627,7 +660,8 @@ tracker, and rim_order weighed 85,129 weighted bits in the Small build and
 512,031 in the Large one. The head flags take 17% off the Large figure and add
 4% to the Small one. One line of rim_order still grows with trackers times
 streams: each tracker selects the fence clear bit of its stream, which weighs
-16,384 weighted bits in the Large build.
+16,384 weighted bits in the Large build. :doc:`known_issues` gives the
+version without it that was tried and why it was not taken.
 
 Reduced build
 ~~~~~~~~~~~~~
@@ -997,6 +1031,56 @@ the largest process.
        synthesis and 57 min of ABC, in ABC on rim_order_streams with
        rim_order_trackers still to map
 
+   * - Large rim_trk, hierarchical
+     - 6a6ec9e
+     - 38 min for ``make synth``
+     - 2.6 GB
+     - finished
+   * - Large rim_order, hierarchical, third run
+     - 6a6ec9e
+     - 63 min for ``make synth``
+     - 2.3 GB
+     - finished, setup missed
+   * - Small rim_ras, rim_link, rim_axi_in, rim_atom, rim_snp, rim_lbuf,
+       rim_req, rim_rd and rim_order
+     - c04b639
+     - 1 to 6 min each for ``make synth``
+     - 0.7 GB at most
+     - finished
+   * - Small rim_trk, hierarchical
+     - c04b639
+     - 8 min for ``make synth``
+     - 0.9 GB
+     - finished
+   * - Large rim_order, hierarchical, fourth run
+     - c04b639
+     - 52 min for ``make synth``
+     - 2.4 GB
+     - finished, setup missed
+   * - Large rim_req, hierarchical
+     - 184eeec
+     - 16 min for ``make synth``
+     - 0.9 GB
+     - finished
+   * - Large rim_snp, rim_lbuf, rim_axi_in, rim_atom, rim_link and rim_ras
+     - 6a6ec9e
+     - 8, 4, 2, 2, 2 and 1 min for ``make synth``
+     - 0.9 GB at most
+     - finished
+   * - Large rim_rd
+     - 6a6ec9e
+     - 8 min
+     - not recorded
+     - stopped in ABC on the flat unit, to give the machine to the rim_req
+       and rim_order runs
+
+The Large runs of 6a6ec9e, 184eeec and c04b639 and the Small runs of
+c04b639 ran with ``YOSYS_MAX_THREADS=3`` in the environment, which lets
+Yosys run up to three ABC processes at once, on a machine at a load of
+about 10 to 25. Earlier runs did not set it. No run was
+repeated with and without it, so how much of the shorter times it explains
+is not known.
+
 A flat Small ``rim_top`` takes about twice as long as a
 hierarchical one, and a Large ``rim_top`` run needs a machine with several
 free cores for some hours, since ABC alone takes over an hour on the Large
@@ -1066,13 +1150,69 @@ The script fails on a missing report, an unparsed line or a miss.
      - 0
      - 0
      - ``make pnr PNR_BUILD=reduced PNR_UNITS=lbuf_bank``
+   * - rim_atom
+     - Small
+     - 6a6ec9e
+     - 34,542
+     - 5,794
+     - 42%
+     - 745.5
+     - 54.9
+     - 1,538.9
+     - 18.0
+     - 0
+     - 0
+     - ``make pnr PNR_UNITS=atom``
+   * - rim_axi_in
+     - Small
+     - 6a6ec9e
+     - 24,261
+     - 3,474
+     - 42%
+     - 594.0
+     - 48.0
+     - 1,193.5
+     - 36.1
+     - 0
+     - 0
+     - ``make pnr PNR_UNITS=axi_in``
+   * - rim_link
+     - Small
+     - 6a6ec9e
+     - 15,486
+     - 1,965
+     - 25%
+     - 863.6
+     - 37.7
+     - 1,477.9
+     - 29.0
+     - 0
+     - 0
+     - ``make pnr PNR_UNITS=link``
+   * - rim_snp
+     - Small
+     - 6a6ec9e
+     - 33,790
+     - 4,339
+     - 41%
+     - 542.1
+     - 33.6
+     - 1,082.8
+     - 23.3
+     - 0
+     - 0
+     - ``make pnr PNR_UNITS=snp``
 
 ``syn/pnr_summary.py`` prints each row with the commit whose RTL the run
 read, which ``make pnr`` records. The cell count includes tap, tie, clock and
 repair buffer cells and leaves out the filler cells. rim_link is laid out at
 22% core utilization, so that its 3,402 pins fit on the die edge, and every
-other unit at 40%. rim_ras, rim_link and rim_atom have not changed since
-723f856, so their rows hold for the landed RTL. The rim_lbuf_bank layout
+other unit at 40%. The utilization in the table is what the flow reports
+after placement. rim_link, rim_atom and rim_snp are unchanged since
+6a6ec9e, so their rows hold for the landed RTL. A later commit gave rim_axi_in named
+widths on some ports and burst fields and rim_ras packed register layouts,
+both meant to leave the logic as it was, and neither has been laid out
+again. The rim_lbuf_bank layout
 read the netlist of 924e87f, which synthesis of the landed RTL gives again
 line for line apart from source file names, so its row holds for the landed
 RTL too.
@@ -1085,91 +1225,75 @@ synthesis and global routing, and was stopped in detailed routing. The
 second part resumed at detailed routing with five cores (``PNR_CORES=5``),
 which took 2 h 43 min and a peak of 15.3 GB. The first pass left 9,949
 violations, and the next four passes left 1,354, 755, 7 and none. The final
-report and the routed timing took 10 min more. The earlier runs in these
-tables used three cores.
+report and the routed timing took 10 min more. The rim_ras run used three
+cores.
 
 Hold is repaired to a margin of 20 ps after clock tree synthesis and after
 global routing (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``). The fakeregfile
 models give every input pin a 50 ps hold time, and a repair to zero slack
 left a rim_atom operand pin 3.7 ps short at the fast corner once the global
-routes were laid again after the repair. The rim_ras and rim_atom runs
-predate the margin.
+routes were laid again after the repair. The rim_ras run predates the
+margin.
 
-The other runs have no routed figures yet. The table gives where each one
-stands and its figures after global routing, timed with the global routes'
-estimated parasitics and the propagated clock.
+The rim_atom, rim_axi_in, rim_link and rim_snp runs used two cores each,
+two runs at a time, beside a synthesis run and simulation. The table gives the
+violations left after each pass of the detailed router.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Elapsed
+     - Peak memory
+     - Violations after each detailed routing pass
+   * - rim_link
+     - 35 min
+     - 6.4 GB
+     - 2,916, 249, 150, 1, 0
+   * - rim_atom
+     - 1 h 30 min
+     - 10.9 GB
+     - 7,257, 717, 353, 14, 4, 4, 0
+   * - rim_axi_in
+     - 50 min of detailed routing, after a first part that was stopped at
+       its start to leave memory to rim_atom
+     - 8.1 GB
+     - 5,605, 575, 298, 16, 3, 3, 0
+   * - rim_snp
+     - 2 h 10 min
+     - 11.4 GB
+     - 13,273, 2,781, 2,463, 45, 5, 1, 1, 0
+
+The other units have no routed figures yet.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Build
-     - RTL commit
-     - Cells after synthesis
-     - Register-file macros
-     - Setup WC after global routing (ps)
-     - Worst hold after global routing (ps)
      - Where the run stands
-   * - rim_link
-     - Small
-     - 723f856
-     - 11,955
-     - 0
-     - 827.3
-     - 25.1
-     - detailed routing was killed by the out-of-memory killer in its second
-       pass, when the machine ran out of memory
-   * - rim_atom
-     - Small
-     - 8257d90, the RTL of 723f856
-     - 31,231
-     - 5
-     - 677.5
-     - -3.7
-     - detailed routing was stopped in its fourth pass, with 421 violations
-       left, when the time for the run was up
-   * - rim_order
-     - reduced
-     -
-     - 31,417
-     - 0
-     -
-     -
-     - not started
-   * - rim_axi_in
-     - Small
-     -
-     - 22,993
-     - 0
-     -
-     -
-     - not started
    * - rim_req
      - Small
-     -
-     - 31,147
-     - 0
-     -
-     -
+     - synthesized, placed and routed globally on e465fe8, which holds the
+       landed rim_req, and stopped in the first pass of detailed routing
+       (16,055 violations after it) when the time for the runs was up
+   * - rim_order
+     - reduced
      - not started
-   * - rim_snp
-     - Small
-     -
-     - 32,922
-     - 0
-     -
-     -
+   * - rim_trk
+     - reduced
+     - not started
+   * - rim_rd
+     - reduced
      - not started
 
-``make pnr PNR_UNITS=link`` resumes rim_link at detailed routing, because the
-flow keeps the results of the steps before it. Its detailed routing took
-6.6 GB and rim_atom's takes 10 GB, so a run needs that much memory free
-beside everything else on the machine. rim_lbuf, rim_order, rim_trk and
-rim_rd are too large to lay out whole at the Small size, so they are laid out
-in the reduced build (``make pnr PNR_BUILD=reduced PNR_UNITS=order``).
-rim_lbuf stays too large in every build, and its register-file macros are
-laid out with its bank (``PNR_UNITS=lbuf_bank``). `Reduced build`_ gives the
-reduced sizes.
+rim_lbuf, rim_order, rim_trk and rim_rd are too large to lay out whole at
+the Small size, so they are laid out in the reduced build
+(``make pnr PNR_BUILD=reduced PNR_UNITS=order``). rim_lbuf stays too large
+in every build, and its register-file macros are laid out with its bank
+(``PNR_UNITS=lbuf_bank``). `Reduced build`_ gives the reduced sizes. A run
+that is stopped resumes at the step where it stopped, because the flow
+keeps the results of the steps before it.
 
 Netlist tests
 ~~~~~~~~~~~~~
@@ -1177,7 +1301,8 @@ Netlist tests
 The netlist tests run on the units that ``make pnr`` laid out, on both the
 synthesized netlist and the routed one, and a target fails when either
 netlist is missing. The rows without a routed netlist come from earlier runs
-on the synthesized netlist alone.
+on the synthesized netlist alone. The routed rows ran with
+``make test-netlist PNR_UNITS=<unit>`` and ``make test-netlist-reset``.
 
 .. list-table::
    :header-rows: 1
@@ -1193,30 +1318,30 @@ on the synthesized netlist alone.
      - 8 of 8 pass on each netlist
      - passes on each netlist
    * - rim_link
-     - synthesized
-     - before 723f856
-     - 12 of 12 pass
-     - passes
+     - synthesized and routed
+     - 6a6ec9e
+     - 12 of 12 pass on each netlist
+     - passes on each netlist
    * - rim_axi_in
-     - synthesized
-     - before 723f856
-     - 1 of 1 passes
-     - passes
+     - synthesized and routed
+     - 6a6ec9e
+     - 1 of 1 passes on each netlist
+     - passes on each netlist
    * - rim_req
      - synthesized
      - before 723f856
      - 1 of 1 passes
      - passes
    * - rim_atom
-     - synthesized
-     - before 723f856
-     - 1 of 1 passes
-     - passes
+     - synthesized and routed
+     - 6a6ec9e
+     - 1 of 1 passes on each netlist
+     - passes on each netlist
    * - rim_snp
-     - synthesized
-     - before 723f856
-     - 1 of 1 passes
-     - passes
+     - synthesized and routed
+     - 6a6ec9e
+     - 1 of 1 passes on each netlist
+     - passes on each netlist
    * - rim_lbuf_bank, reduced build
      - synthesized and routed
      - 924e87f

@@ -156,42 +156,59 @@ the RAM wrapper's array. These cases are not covered at the top level:
 Missed or unmeasured targets
 ----------------------------
 
+* The Large rim_order misses setup at 2.78 ns after synthesis. The
+  hierarchical run of 6a6ec9e missed by 1,854.2 ps at WC from the
+  ``link_reset`` input and by 1,467.0 ps from register to register. Matched to the RTL by its module boundaries and cells,
+  the register path runs over 84 cells from a fence
+  event register of rim_order through the stream pick of
+  ``rim_order_streams``, the read of the entry behind the first stream's
+  head (a 64-way window multiplexer and then a 256-way one over the
+  tracker codes), the double-slot decision and its fanout to every
+  stream's window, and the merge of window and vector grants, into the
+  per-stream open counts of ``rim_order_trackers``. The ``link_reset``
+  input enters the same stream pick. The Small rim_order meets with
+  310.0 ps, so the chain grows with the build sizes. The landed RTL
+  (c04b639) counts closed entries a cycle later, registers the head holds
+  of marked streams and keeps the link reset off the pick, and misses by
+  1,162.5 ps at WC and by 590.7 ps from register to register, over 63 cells
+  from one tracker's ``resolved_q`` to another's ``permitted_q`` in
+  ``rim_order_trackers``. That is the second attempt, and the miss stays
+  open with that best figure. The worst path from ports now runs from the
+  ready input ``trk_order_start_ready`` of rim_trk through the pick to the
+  grant output ``order_trk_grant``, with the port budgets of the
+  constraints at both ends. The read of the entry behind the first head
+  could come from the head's own next link instead of the window
+  multiplexer, and the pick's high-fanout select could be duplicated, which
+  was estimated, not measured, to leave the register path about 300 ps
+  short. Closing it needs either the grant
+  a cycle later, whose cost to the throughput figures is not measured, or
+  a tighter input budget that bottom-up timing justifies, since rim_trk
+  drives those inputs from registers.
+* The Large build is not shown to close at 360 MHz. Its rim_trk (6a6ec9e)
+  and rim_req (184eeec) meet after synthesis, and so do rim_lbuf, rim_snp,
+  rim_atom, rim_axi_in, rim_link and rim_ras (6a6ec9e). The Large rim_rd
+  row is of 6cec47a, and its run on 6a6ec9e was stopped in ABC. The Large
+  rim_top has not been synthesized and ``make sta-bottom-up`` has not run
+  on the Large build, because no one commit has all ten unit netlists, so
+  no path between Large units has been timed.
 * The Small units and the Small rim_top were synthesized from 924e87f and
   met both corners, and rim_lbuf and rim_ras again from e6f2ceb. Since then
-  rim_order (head flags), rim_trk (tracker groups) and rim_req (grouped
-  pickers) have changed, so the Small rows of those three units and of
-  rim_top read older RTL than the landed one, no commit has every unit
-  synthesized, and the new paths through the head flags and the grouped
-  pickers have not been timed in any build. :doc:`implementation` gives every
-  row with its commit.
-* ``make sta-bottom-up`` has timed the Small build of 924e87f (274.3 ps of
-  setup slack between units, 2.6 ps of hold slack inside rim_trk), but not
-  the Large build, whose unit netlists are not all there.
-* The Large rim_order, rim_trk and rim_req and the Large rim_top have not
-  been synthesized to the end, so the Large build is not shown to close at
-  360 MHz and no path between its units has been timed. The Large rim_order
-  has run twice, hierarchically, and stopped both times in ABC on
-  rim_order_streams with rim_order_trackers still to map, the second time at
-  its two-hour limit on bdb6ecd, before the head flags. The Large rim_req
-  with its grouped pickers finished for the first time, hierarchically on
-  481d3f3 in 55 minutes, and misses setup at WC by 337.5 ps. Its worst path
-  runs from a tracker request input (``trk_req_want``) into a previous-node
-  link register of ``rim_req_retry_list``, and its worst path from register
-  to register misses by 238.0 ps, from the retry list's head node register
-  to the same kind of link register. The retry list did not change with the
-  grouped pickers, so the miss was in the Large build before too. 3e029d0
-  reworks the retry list so that no 256-way multiplexer on the removed node
-  feeds a link write enable, but the flow has not been run on it, so the miss
-  stays open until a Large rim_req synthesis shows it closed.
-  :doc:`implementation` compares the two versions in a quicker run that is
-  not the flow. It reproduces the miss on the old RTL and meets timing on the
-  new one, with a list more than a third larger. The Large rim_trk with its
-  tracker groups and the Large rim_order with its head flags have not been
-  run. ``make synth-stat`` sizes each unit before mapping. The head flags
-  take 17% off the Large rim_order, whose one remaining line that grows with
-  trackers times streams is each tracker's selection of its stream's fence
-  clear bit (16,384 weighted bits). The grouped pickers take 21% off the
-  Large rim_req, and rim_trk grows with the tracker count alone.
+  rim_order (head flags), rim_trk (tracker groups and two fixes of its
+  response errors) and rim_req (grouped pickers and the retry list rework)
+  have changed, so the Small rows of those three units and of rim_top read
+  older RTL than the landed one, and no commit has every Small unit
+  synthesized. ``make sta-bottom-up`` timed the Small build of 924e87f
+  (274.3 ps of setup slack between units, 2.6 ps of hold slack inside
+  rim_trk). :doc:`implementation` gives every row with its commit.
+* One line of rim_order still grows with trackers times streams, each
+  tracker's selection of its stream's fence clear bit (16,384 of the
+  426,311 weighted bits of the Large rim_order in ``make synth-stat``). A
+  version that sent the clears to the trackers through two clear ports
+  weighed 419,227, but when one clear named more than two fenced streams it
+  held every marked tracker for up to 31 cycles in the Large build while the
+  rest of the clears went out. That change of behaviour was not taken for
+  a 1.7% smaller unit. The unit test test_order_fence_batch, written for
+  it, clears every fence at once and runs on the landed RTL.
 * The Small rim_top is synthesized hierarchically, so no logic is optimized
   across the kept module boundaries. Its setup slack before placement is
   105.2 ps, on a path of 58 cells from a rim_order tracker register into a
@@ -204,22 +221,14 @@ Missed or unmeasured targets
   input a fixed 50 ps hold time at both corners. A flat Small rim_top missed
   hold on such a path. The hold repair of ``make synth`` found no violation
   in any netlist measured since, so it has not been seen closing such a miss
-  on a full netlist. In the rim_atom layout a repair to zero slack left an
-  operand macro pin 3.7 ps short at the fast corner after global routing.
-  Layout now repairs hold to a 20 ps margin, which no routed run has used
-  yet.
-* ``make pnr`` closes rim_ras (Small) and rim_lbuf_bank (reduced) only. The
-  rim_lbuf_bank layout took two runs, the second resumed at detailed
-  routing, and its routed netlist is tested as :doc:`implementation` gives.
-* The detailed routing of rim_link on 723f856 was killed by the
-  out-of-memory killer in its second pass. After global routing it met setup
-  by 827.3 ps and hold by 25.1 ps. rim_atom stopped in its fourth detailed
-  routing pass with 421 violations left and a hold slack of -3.7 ps after
-  global routing, from a repair to zero slack, and neither has been run again
-  with the 20 ps hold margin.
-* rim_axi_in, rim_req and rim_snp (23,000 to 33,000 cells) and the reduced
-  rim_order (31,417 cells) have been synthesized but not placed and routed.
-  No unit of the Large build has been laid out.
+  on a full netlist. Layout repairs hold to a 20 ps margin, and the routed
+  rim_atom, whose operand macro pin ended 3.7 ps short after a repair to
+  zero slack in an earlier run, meets hold at BC with 18.0 ps.
+* ``make pnr`` closes rim_ras, rim_link, rim_atom, rim_axi_in and rim_snp
+  in the Small build and rim_lbuf_bank in the reduced build. rim_req
+  (Small) was stopped in its first pass of detailed routing when the time
+  for the runs was up, and the reduced rim_order, rim_trk and rim_rd have
+  not been laid out. No unit of the Large build has been laid out.
 * rim_lbuf is too large to lay out whole in any build. In the reduced build
   it has 69,379 cells after synthesis, because its fill, write-back, snoop
   and W piece queues hold whole lines and keep their depths in every build.
@@ -239,7 +248,7 @@ Missed or unmeasured targets
 * The testbenches name the build Large or Small from ``IsLarge`` alone, so
   the logs of the reduced build call it the Small build.
 * ``make test-netlist`` and ``make test-netlist-reset`` fail for every unit
-  without a routed netlist, which is every unit but rim_ras and
+  without a routed netlist, which is every unit but rim_ras, rim_link, rim_atom, rim_axi_in, rim_snp and
   rim_lbuf_bank.
 * The top-level netlist tests have run only on the synthesized Small
   rim_top. They leave out the bound checkers, the cover modules and the line
@@ -263,6 +272,22 @@ Design gaps
   response error, holds the link drain until the write-back or Evict wait
   times out. With ``RegTimeoutBase`` and ``drain_timeout`` both at zero such
   a drain does not end, as the errors chapter states.
+
+* Every tracker's entry register in ``rim_trk_group`` is loaded in every
+  cycle, without an enable, which costs clock power that an enable on the
+  cycles that change the entry would save.
+* A reading of the RTL against the house rules left these in units that
+  were being synthesized or laid out at the time. ``rim_link.sv`` holds
+  about 644 lines of logic, past the size at which a module is split, and
+  would split into its transmit and receive sides. rim_link, rim_lbuf_bank,
+  rim_atom and rim_atom_alu keep about 30 banner comment lines. Some widths
+  and codes are written as numbers instead of named types (the drain
+  counter and the reserved response error code of rim_link, BRESP in
+  rim_order, the AWATOP slices of rim_atom and rim_axi_in, and the stream
+  window fields of rim_order_streams). The join register of rim_order
+  carries a valid bit that is never read and has no reset. The rim_link
+  checker has no assertion that a credit return never wraps its 5-bit
+  counter.
 
 Specification gaps
 ------------------

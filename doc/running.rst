@@ -72,6 +72,11 @@ data files that they leave.
    * - Run
      - Time
      - Conditions
+   * - ``.ci/run`` from a clean clone of c04b639
+     - 1,168 s
+     - eight cores shared with two layout runs and a synthesis run, three
+       make jobs. The Large top-level list of 135 tests took 1,109 s with
+       its build.
    * - ``.ci/run`` from a clean clone of 2b4ab36
      - 3,166 s
      - eight cores shared with a layout run, a synthesis run and other

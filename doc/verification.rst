@@ -112,7 +112,8 @@ Unit testbenches
    * - ``test-order``
      - stream and pair lists, relaxed writes, reads, fences, burst records and
        per-ID B order, B held for the burst's last W beat, also after a link
-       reset, and the catch-up rate after a stall
+       reset, the catch-up rate after a stall, and clears of every fence at
+       once while marked entries stand on several fenced streams
    * - ``test-lbuf``
      - row writes and fills, every read kind, ECC errors injected into the
        array, poison rules, the WritePtl data of a poisoned partial write,
@@ -1065,8 +1066,8 @@ unless ``dv/cover/known_misses.txt`` names it with its count and reason.
 Results
 ~~~~~~~
 
-The figures below come from ``make coverage`` in the ``.ci/run`` of 2b4ab36,
-over 346 data files from 34 runs.
+The figures below come from ``make coverage`` in the ``.ci/run`` of c04b639,
+over 396 data files from 34 runs.
 
 .. list-table::
    :header-rows: 1
@@ -1103,12 +1104,12 @@ over 346 data files from 34 runs.
      - 141 of 143
      - 98.6
    * - order
-     - 599 of 599
+     - 637 of 637
      - 100.0
-     - 137 of 137
+     - 150 of 150
      - 100.0
    * - ras
-     - 171 of 171
+     - 172 of 172
      - 100.0
      - 90 of 90
      - 100.0
@@ -1118,10 +1119,10 @@ over 346 data files from 34 runs.
      - 167 of 167
      - 100.0
    * - req
-     - 327 of 327
+     - 356 of 356
      - 100.0
-     - 109 of 110
-     - 99.1
+     - 117 of 118
+     - 99.2
    * - snp
      - 153 of 153
      - 100.0
@@ -1133,9 +1134,9 @@ over 346 data files from 34 runs.
      - 203 of 205
      - 99.0
    * - total
-     - 3,586 of 3,590
+     - 3,654 of 3,658
      - 99.9
-     - 1,301 of 1,306
+     - 1,322 of 1,327
      - 99.6
 
 The four missed lines are two in rim_link, where no home sends enough
@@ -1148,7 +1149,7 @@ each of them.
 The line figure is high partly because Verilator counts whole blocks, so a
 line is hit as soon as its block runs, whatever values it sees. The branch
 figure is the better guide. The lcov data counts every instance apart and
-gives 98.6% of 12,166 branch points, and the report prints that figure too.
+gives 98.6% of 12,455 branch points, and the report prints that figure too.
 
 All 168 cover points were hit in the last full run of ``make ci``. The four
 snoops that meet a tracker in ``TRK_FILL``, ``TRK_READ_DATA``,

@@ -74,14 +74,17 @@ simulation models of the ASAP7 register-file macros.
   rumur protocol models pass (`make model`, outside CI).
 - The synthesized Small `rim_top` of 924e87f passes the eight tests of
   `make test-netlist-top`, among them the four late-grant tests, and
-  `make test-netlist-top-reset`. rim_ras (Small) and the line buffer bank
+  `make test-netlist-top-reset`. rim_ras, rim_link,
+  rim_atom, rim_axi_in and rim_snp (Small) and the line buffer bank
   rim_lbuf_bank with its 15 register-file macros (reduced build) pass
-  `make pnr`: every net routed, no DRC violation and positive setup and hold
-  slack at both corners.
+  `make pnr`, with every net routed, no DRC violation and positive setup
+  and hold slack at both corners, and their routed netlists pass their
+  unit tests (`make test-netlist`).
 
-The bridge is not yet at release. The Large build has not been timed as a
-whole, most units are not yet laid out, and every failing test and missed
-target is in the known-issues list (`doc/known_issues.rst`).
+The bridge is not yet at release. The Large rim_order misses 360 MHz after
+synthesis, the Large build has not been timed across its units, not every
+unit is laid out, and every failing test and missed target is in the
+known-issues list (`doc/known_issues.rst`).
 
 ## Measured results
 
@@ -102,8 +105,8 @@ target is in the known-issues list (`doc/known_issues.rst`).
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| lines of the design | 90% | 99.9% (3,586 of 3,590) | `make coverage` |
-| branches of the design | 90% | 99.6% (1,301 of 1,306) | `make coverage` |
+| lines of the design | 90% | 99.9% (3,654 of 3,658) | `make coverage` |
+| branches of the design | 90% | 99.6% (1,322 of 1,327) | `make coverage` |
 | cover points of the test plan | all | 168 of 168 | `make coverage` |
 
 Synthesis on ASAP7 at 360 MHz, before placement, setup at the slow corner
@@ -112,7 +115,7 @@ and hold at the fast corner:
 | build | `rim_top` RTL commit | `rim_top` cells | area (µm²) | worst setup slack (ps) | worst hold slack (ps) | worst unit, setup slack (ps) |
 |---|---|---|---|---|---|---|
 | Small | 924e87f | 472,908 | 64,780 | 105.2 | 2.6 | rim_order, 310.0 (924e87f) |
-| Large | | not synthesized | | | | rim_req, -337.5, missed (481d3f3) |
+| Large | | not synthesized | | | | rim_order, -1,162.5, missed (c04b639) |
 
 The Small `rim_top` comes from a hierarchical run
 (`make synth SYNTH_UNITS=top SYNTH_HIERARCHICAL=1`). Timed from the flat
