@@ -918,8 +918,8 @@ allocation (``u_alloc/slot_valid_q``) into the retry response register
 ``u_alloc.slot_valid_q[1]`` to ``u_rsp.trk_req_retry[6]`` has 1,749.7 ps of
 slack in the unit run, 1,059 ps more than in the hierarchical netlist.
 rim_axi_in differs by 482 ps. rim_lbuf, rim_snp and rim_ras agree within
-40 ps, on different paths in rim_lbuf. rim_link keeps no module inside it and
-still differs by 297 ps, so not every difference comes from the inner
+40 ps, on different paths in rim_lbuf. rim_link kept no module inside it in
+that run and still differs by 297 ps, so not every difference comes from the inner
 boundaries. The cause of that one was not looked into. The worst hold paths
 agree within 1 ps wherever both runs report a path inside the unit.
 

@@ -1053,7 +1053,7 @@ hit when a unit test or a top-level test reaches it.
      - a CreditGrant arriving after its RetryAck (late) and before any
        refused tracker waits at its home (early), and a kept grant spent
    * - ``rim_link_cover``
-     - rim_link
+     - rim_link_rx
      - parity errors on RSP, SNP and DAT, and every incoming-message check
    * - ``rim_ras_cover``
      - rim_ras

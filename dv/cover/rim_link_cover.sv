@@ -4,6 +4,7 @@
 /* verilator lint_off UNUSEDSIGNAL */
 module rim_link_cover
   import rim_pkg::*;
+  import rim_link_pkg::*;
 (
     input logic        clk,
     input logic        rst_n,
@@ -18,8 +19,6 @@ module rim_link_cover
     input logic        dat_header_ok_s1,
     input logic        trk_link_protocol_error
 );
-
-  localparam txn_id_t TxnIdHighMask = ~txn_id_t'((1 << TagWidth) - 1);
 
   logic rsp_bad_opcode;
   logic rsp_reserved_err;
@@ -39,7 +38,7 @@ module rim_link_cover
     rsp_dbid_err     = 1'b0;
     rsp_grant_err    = 1'b0;
     rsp_txn_high     = 1'b0;
-    for (int slot = 0; slot < 2; slot++) begin
+    for (int slot = 0; slot < SlotsPerFlit; slot++) begin
       rsp_msg_t message;
       logic     checked;
       message = rsp_flit_s1.payload.slot[slot];
@@ -47,7 +46,7 @@ module rim_link_cover
       if (checked) begin
         unique case (message.opcode)
           RSP_COMP, RSP_RETRY_ACK: begin
-            rsp_reserved_err |= (message.err == resp_err_e'(2'd3));
+            rsp_reserved_err |= (message.err == RespErrReserved);
             rsp_txn_high |= |(message.txn_id & TxnIdHighMask);
           end
           RSP_COMP_DBID: begin
@@ -65,7 +64,7 @@ module rim_link_cover
   // The beat check is the only one left when the other header checks pass.
   assign dat_checked = dat_valid_s1 && dat_parity_ok;
   assign dat_bad_opcode = dat_checked && (dat_header_s1.opcode != DAT_COMP_DATA);
-  assign dat_reserved_err = dat_checked && (dat_header_s1.err == resp_err_e'(2'd3));
+  assign dat_reserved_err = dat_checked && (dat_header_s1.err == RespErrReserved);
   assign dat_txn_high = dat_checked && (|(dat_header_s1.txn_id & TxnIdHighMask));
   assign dat_beat_wrong = dat_checked && !dat_header_ok_s1 && !dat_bad_opcode &&
       !dat_reserved_err && !dat_txn_high;
@@ -103,7 +102,7 @@ module rim_link_cover
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
 
-bind rim_link rim_link_cover u_rim_link_cover (
+bind rim_link_rx rim_link_cover u_rim_link_cover (
     .clk                    (clk),
     .rst_n                  (rst_n),
     .rsp_valid_s1           (rsp_valid_s1),

@@ -2,6 +2,7 @@
 
 module rim_link_checker
   import rim_pkg::*;
+  import rim_link_pkg::*;
 #(
     parameter int unsigned SnpPendingWidth = $clog2(2 * SnoopQueueDepth + 1)
 ) (
@@ -9,15 +10,15 @@ module rim_link_checker
     input logic                              rst_n,
     input logic                              req_link_valid,
     input logic                              link_req_ready,
-    input req_msg_t    [                1:0] req_link_msg,
+    input req_msg_t    [   SlotsPerFlit-1:0] req_link_msg,
     input logic                              req_send,
-    input logic        [                4:0] req_credits_q,
+    input credit_t                           req_credits_q,
     input logic                              rsp_send,
-    input logic        [                4:0] rsp_credits_q,
+    input credit_t                           rsp_credits_q,
     input logic                              rsp_ack_go,
     input logic                              dat_send,
     input logic                              dat_take,
-    input logic        [                4:0] dat_credits_q,
+    input credit_t                           dat_credits_q,
     input logic                              lbuf_link_snp_valid,
     input logic                              link_lbuf_snp_ready,
     input dat_line_t                         lbuf_link_snp_dat,
@@ -42,11 +43,11 @@ module rim_link_checker
     input logic                              dat_busy_q,
     input logic                              drain_timeout_hit,
     input logic                              rsp_flit_ok_s1,
-    input logic        [                1:0] rsp_slot_valid_s1,
-    input logic        [                1:0] rsp_slot_bad_s1,
-    input logic        [                1:0] rsp_grant_early_s1,
-    input logic        [                1:0] link_trk_rsp_valid,
-    input logic        [                1:0] link_req_grant_valid,
+    input logic        [   SlotsPerFlit-1:0] rsp_slot_valid_s1,
+    input logic        [   SlotsPerFlit-1:0] rsp_slot_bad_s1,
+    input logic        [   SlotsPerFlit-1:0] rsp_grant_early_s1,
+    input logic        [   SlotsPerFlit-1:0] link_trk_rsp_valid,
+    input logic        [   SlotsPerFlit-1:0] link_req_grant_valid,
     input logic                              mesh_rim_snp_valid,
     input logic                              rim_mesh_snp_credit,
     input logic                              snp_valid_s1,
@@ -73,7 +74,8 @@ module rim_link_checker
   a_dat_credit :
   assert property (dat_send |-> dat_credits_q != '0);
   a_ack_reserve :
-  assert property (rsp_ack_go && !link_snp_resp_ready |-> rsp_credits_q > 5'(SnoopReserveCredits));
+  assert property (rsp_ack_go && !link_snp_resp_ready |->
+                   rsp_credits_q > credit_t'(SnoopReserveCredits));
 
   // Handshakes hold until taken
   a_req_hold :
@@ -154,7 +156,7 @@ module rim_link_checker
   // A message that passes its checks in a flit with good parity is delivered,
   // whatever the other slot holds. A grant that overtook its RetryAck is
   // dropped like a bad message.
-  for (genvar i = 0; i < 2; i++) begin : gen_slot
+  for (genvar i = 0; i < SlotsPerFlit; i++) begin : gen_slot
     a_good_slot_delivered :
     assert property (rsp_flit_ok_s1 && rsp_slot_valid_s1[i] && !rsp_slot_bad_s1[i] &&
                      !rsp_grant_early_s1[i] |=> link_trk_rsp_valid[i] || link_req_grant_valid[i]);
@@ -224,14 +226,14 @@ bind rim_link rim_link_checker u_rim_link_checker (
     .req_link_valid(req_link_valid),
     .link_req_ready(link_req_ready),
     .req_link_msg(req_link_msg),
-    .req_send(req_send),
-    .req_credits_q(req_credits_q),
-    .rsp_send(rsp_send),
-    .rsp_credits_q(rsp_credits_q),
-    .rsp_ack_go(rsp_ack_go),
-    .dat_send(dat_send),
-    .dat_take(dat_take),
-    .dat_credits_q(dat_credits_q),
+    .req_send(u_tx.req_send),
+    .req_credits_q(u_tx.req_credits_q),
+    .rsp_send(u_tx.rsp_send),
+    .rsp_credits_q(u_tx.rsp_credits_q),
+    .rsp_ack_go(u_tx.rsp_ack_go),
+    .dat_send(u_tx.dat_send),
+    .dat_take(u_tx.dat_take),
+    .dat_credits_q(u_tx.dat_credits_q),
     .lbuf_link_snp_valid(lbuf_link_snp_valid),
     .link_lbuf_snp_ready(link_lbuf_snp_ready),
     .lbuf_link_snp_dat(lbuf_link_snp_dat),
@@ -255,10 +257,12 @@ bind rim_link rim_link_checker u_rim_link_checker (
     .lbuf_link_dat_pending(lbuf_link_dat_pending),
     .dat_busy_q(dat_busy_q),
     .drain_timeout_hit(drain_timeout_hit),
-    .rsp_flit_ok_s1(rsp_flit_ok_s1),
-    .rsp_slot_valid_s1({rsp_flit_s1.payload.slot[1].valid, rsp_flit_s1.payload.slot[0].valid}),
-    .rsp_slot_bad_s1(rsp_slot_bad_s1),
-    .rsp_grant_early_s1(rsp_grant_early_s1),
+    .rsp_flit_ok_s1(u_rx.rsp_flit_ok_s1),
+    .rsp_slot_valid_s1({
+      u_rx.rsp_flit_s1.payload.slot[1].valid, u_rx.rsp_flit_s1.payload.slot[0].valid
+    }),
+    .rsp_slot_bad_s1(u_rx.rsp_slot_bad_s1),
+    .rsp_grant_early_s1(u_rx.rsp_grant_early_s1),
     .link_trk_rsp_valid({link_trk_rsp[1].valid, link_trk_rsp[0].valid}),
     .link_req_grant_valid({link_req_grant[1].valid, link_req_grant[0].valid}),
     .mesh_rim_snp_valid(mesh_rim_snp_valid),
@@ -266,9 +270,9 @@ bind rim_link rim_link_checker u_rim_link_checker (
     .snp_valid_s1(snp_valid_s1),
     .link_snp_snoop_valid(link_snp_snoop.valid),
     .snp_link_snoop_credit(snp_link_snoop_credit),
-    .snp_credit_pending(u_snp_credit_out.pending_q),
-    .parity_error_s1(parity_error_s1),
-    .protocol_error_s1(protocol_error_s1),
+    .snp_credit_pending(u_rx.u_snp_credit_out.pending_q),
+    .parity_error_s1(u_rx.parity_error_s1),
+    .protocol_error_s1(u_rx.protocol_error_s1),
     .parity_event_valid(link_ras_parity_error.valid),
     .protocol_event_valid(link_ras_protocol_error.valid),
     .snp_link_idle(snp_link_idle)
