@@ -282,8 +282,7 @@ Design gaps
   are written as numbers instead of named types (BRESP in rim_order, the
   AWATOP slices of rim_atom and rim_axi_in, and the stream window fields of
   rim_order_streams). The join register of rim_order carries a valid bit
-  that is never read and has no reset. The rim_link checker has no assertion
-  that a credit return never wraps its 5-bit counter.
+  that is never read and has no reset.
 
 Specification gaps
 ------------------

@@ -13,12 +13,15 @@ module rim_link_checker
     input req_msg_t    [   SlotsPerFlit-1:0] req_link_msg,
     input logic                              req_send,
     input credit_t                           req_credits_q,
+    input logic                              mesh_rim_req_credit,
     input logic                              rsp_send,
     input credit_t                           rsp_credits_q,
+    input logic                              mesh_rim_rsp_credit,
     input logic                              rsp_ack_go,
     input logic                              dat_send,
     input logic                              dat_take,
     input credit_t                           dat_credits_q,
+    input logic                              mesh_rim_dat_credit,
     input logic                              lbuf_link_snp_valid,
     input logic                              link_lbuf_snp_ready,
     input dat_line_t                         lbuf_link_snp_dat,
@@ -76,6 +79,14 @@ module rim_link_checker
   a_ack_reserve :
   assert property (rsp_ack_go && !link_snp_resp_ready |->
                    rsp_credits_q > credit_t'(SnoopReserveCredits));
+
+  // Credit returns never wrap a credit counter
+  a_req_credit_wrap :
+  assert property (mesh_rim_req_credit && !req_send && !link_reset |-> req_credits_q != '1);
+  a_rsp_credit_wrap :
+  assert property (mesh_rim_rsp_credit && !rsp_send && !link_reset |-> rsp_credits_q != '1);
+  a_dat_credit_wrap :
+  assert property (mesh_rim_dat_credit && !dat_send && !link_reset |-> dat_credits_q != '1);
 
   // Handshakes hold until taken
   a_req_hold :
@@ -228,12 +239,15 @@ bind rim_link rim_link_checker u_rim_link_checker (
     .req_link_msg(req_link_msg),
     .req_send(u_tx.req_send),
     .req_credits_q(u_tx.req_credits_q),
+    .mesh_rim_req_credit(mesh_rim_req_credit),
     .rsp_send(u_tx.rsp_send),
     .rsp_credits_q(u_tx.rsp_credits_q),
+    .mesh_rim_rsp_credit(mesh_rim_rsp_credit),
     .rsp_ack_go(u_tx.rsp_ack_go),
     .dat_send(u_tx.dat_send),
     .dat_take(u_tx.dat_take),
     .dat_credits_q(u_tx.dat_credits_q),
+    .mesh_rim_dat_credit(mesh_rim_dat_credit),
     .lbuf_link_snp_valid(lbuf_link_snp_valid),
     .link_lbuf_snp_ready(link_lbuf_snp_ready),
     .lbuf_link_snp_dat(lbuf_link_snp_dat),
