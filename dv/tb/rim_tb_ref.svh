@@ -45,6 +45,8 @@ class rim_tb_ref;
   int unsigned pc_loads;
   int unsigned pc_checked;
   int unsigned ordering_errors;
+  int unsigned passed_reads;
+  int unsigned swapped_reads;
 
   function new(rim_tb_cfg cfg);
     this.cfg = cfg;
@@ -403,6 +405,117 @@ class rim_tb_ref;
     end
   endfunction
 
+  // Whether a request's opcode suits a piece's kind
+  function bit request_fits(rim_tb_piece p, rim_pkg::req_opcode_e opcode);
+    case (p.kind)
+      rim_pkg::KIND_READ: return opcode == rim_pkg::REQ_READ_ONCE;
+      rim_pkg::KIND_WRITE_FULL:
+      return opcode == rim_pkg::REQ_MAKE_UNIQUE || opcode == rim_pkg::REQ_WRITE_PTL;
+      rim_pkg::KIND_WRITE_PARTIAL:
+      return opcode == rim_pkg::REQ_READ_UNIQUE || opcode == rim_pkg::REQ_WRITE_PTL;
+      default: return opcode == rim_pkg::REQ_READ_UNIQUE;
+    endcase
+  endfunction
+
+  // Move a write ahead of the unrequested reads that it passed
+  // A read held aside in rim_axi_in, or still being split, can take its
+  // tracker after a later write of another stream to its line, so the write
+  // requests the line first. A write never passes an earlier read of its own
+  // stream, because its AW waits until those reads are split. The passed
+  // reads are chained behind the write and see the line with its bytes.
+  local function void pass_unrequested_reads(rim_tb_line ln, rim_pkg::req_opcode_e opcode);
+    rim_tb_piece q;
+    int place;
+    place = -1;
+    foreach (ln.pieces[k]) begin
+      q = ln.pieces[k];
+      if (q.bound) begin
+        break;
+      end
+      if (q.is_write()) begin
+        if (k > 0 && request_fits(q, opcode)) begin
+          place = k;
+        end
+        break;
+      end
+    end
+    if (place < 0) begin
+      return;
+    end
+
+    // Leave a write of a passed read's stream where it is
+    for (int k = 0; k < place; k++) begin
+      if (ln.pieces[k].stream == ln.pieces[place].stream) begin
+        return;
+      end
+    end
+
+    // Raise the versions of the passed reads to the write's
+    q = ln.pieces[place];
+    for (int k = 0; k < place; k++) begin
+      rim_tb_log::note($sformatf(
+                       "reference: %s passes the unrequested %s", q.name(), ln.pieces[k].name()));
+      if (ln.pieces[k].version < q.version) begin
+        ln.pieces[k].version = q.version;
+      end
+    end
+    passed_reads += place;
+    ln.pieces.delete(place);
+    ln.pieces.push_front(q);
+  endfunction
+
+  // Whether every earlier write that a piece waits for is visible or granted
+  function bit preds_ready(rim_tb_piece p);
+    rim_tb_piece q;
+    if (!pending.exists(p.stream)) begin
+      return 1'b1;
+    end
+    foreach (pending[p.stream][k]) begin
+      q = pending[p.stream][k];
+      if (q.seq >= p.seq) begin
+        break;
+      end
+      if (!orders_before(q, p) || q.failed) begin
+        continue;
+      end
+      if ((q.escalated && !q.final_comp) || !(q.visible || q.granted)) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Take a ReadOnce for a later read when the line's first read must still wait
+  // A read held aside behind an earlier write of its stream cannot request
+  // its line yet, so the ReadOnce belongs to a later read of another ARID that
+  // passed it. The predecessor check of the held read is then made at its own
+  // ReadOnce. Reads of the held read's ARID are requested in their order and
+  // are skipped.
+  local function void pass_waiting_read(rim_tb_line ln);
+    rim_tb_piece head;
+    rim_tb_piece q;
+    head = ln.pieces[0];
+    if (head.bound || head.is_write() || preds_ready(head)) begin
+      return;
+    end
+    for (int k = 1; k < ln.pieces.size(); k++) begin
+      q = ln.pieces[k];
+      if (q.bound || q.is_write()) begin
+        return;
+      end
+      if (q.txn.id != head.txn.id && q.version == head.version && preds_ready(q)) begin
+        rim_tb_log::note(
+            $sformatf(
+            "reference: ReadOnce taken for %s, which passes the waiting %s", q.name(), head.name()
+            ));
+        passed_reads++;
+        ln.pieces.delete(k);
+        ln.pieces.push_front(q);
+        return;
+      end
+    end
+  endfunction
+
   // Request for a line arrives at its home
   function rim_tb_piece match_request(rim_pkg::line_addr_t line_addr, int unsigned tag,
                                       rim_pkg::req_opcode_e opcode);
@@ -427,6 +540,11 @@ class rim_tb_ref;
                         ));
       return null;
     end
+    if (opcode == rim_pkg::REQ_READ_ONCE) begin
+      pass_waiting_read(ln);
+    end else begin
+      pass_unrequested_reads(ln, opcode);
+    end
     head = ln.pieces[0];
     if (head.bound && head.tag != tag) begin
       rim_tb_log::error("chain", $sformatf(
@@ -443,14 +561,7 @@ class rim_tb_ref;
     end
 
     // Check the request against the piece's kind
-    case (head.kind)
-      rim_pkg::KIND_READ: kind_ok = opcode == rim_pkg::REQ_READ_ONCE;
-      rim_pkg::KIND_WRITE_FULL:
-      kind_ok = opcode == rim_pkg::REQ_MAKE_UNIQUE || opcode == rim_pkg::REQ_WRITE_PTL;
-      rim_pkg::KIND_WRITE_PARTIAL:
-      kind_ok = opcode == rim_pkg::REQ_READ_UNIQUE || opcode == rim_pkg::REQ_WRITE_PTL;
-      default: kind_ok = opcode == rim_pkg::REQ_READ_UNIQUE;
-    endcase
+    kind_ok = request_fits(head, opcode);
     if (!kind_ok) begin
       rim_tb_log::error("home", $sformatf("%s tag 0x%0h for %s", opcode.name(), tag, head.name()));
     end
@@ -607,6 +718,7 @@ class rim_tb_ref;
     ln = lines[p.line_addr];
     rim_tb_log::info($sformatf(
                      "reference: %s returns the line served for the held %s", p.name(), q.name()));
+    swapped_reads++;
     held = new();
     copy_request(held, p);
     copy_request(p, q);
