@@ -22,6 +22,7 @@ package rim_tb_test_pkg;
   typedef class rim_tb_gaps_factory;
   typedef class rim_tb_holes_factory;
   typedef class rim_tb_reads_factory;
+  typedef class rim_tb_held_read_factory;
   typedef class rim_tb_stranded_factory;
   typedef class rim_tb_wrap_factory;
 
@@ -40,6 +41,7 @@ package rim_tb_test_pkg;
   `include "rim_tb_tests_holes.svh"
   `include "rim_tb_tests_writeback.svh"
   `include "rim_tb_tests_reads.svh"
+  `include "rim_tb_tests_held_read.svh"
   `include "rim_tb_tests_stranded.svh"
   `include "rim_tb_tests_wrap.svh"
 

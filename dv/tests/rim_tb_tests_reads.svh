@@ -84,7 +84,7 @@ class rim_tb_reads_factory;
         test_read_passes_held_read t = new(env);
         return t;
       end
-      default: return null;
+      default: return rim_tb_held_read_factory::create(env);
     endcase
   endfunction
 endclass
