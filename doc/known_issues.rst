@@ -421,18 +421,34 @@ Testbench weaknesses
   data and CPU loads of that line are not compared with a version.
 * The home model serves the pieces of a line in arrival order and cannot
   tell which read's ReadOnce arrives when a read passes a held read of the
-  same line. It takes the request as the held read's, and the reference
-  model moves the served line to the passing read at that read's first R
-  beat, provided the two have different ARIDs and see the same version of
-  the line. The predecessor check of the passing read is therefore made at
-  that R beat, not at its ReadOnce. A write of another stream that passes a
-  held read of its line is not handled this way and would be reported as a
-  request out of order. test_random_stress reads only lines that no other
-  stream writes, so it never sends that case. The reference model keeps the
-  held read ahead of any later read of its own ARID that has not made its
-  request. Only Large seed 6 of test_random_stress with ``+FLIP2_FILLS=1
-  +FLIP2_RATE=40`` has reached that case, it has not run since the fix, and
-  no directed test sends it.
+  same line. If the held read still waits for an earlier write of its
+  stream, the reference model gives the ReadOnce at once to the first later
+  read of another ARID on the line whose writes are visible. Otherwise it
+  takes the request as the held read's and moves the served line to the
+  passing read at that read's first R beat, provided the two have different
+  ARIDs and see the same version of the line, and the predecessor check of
+  the passing read is then made at that R beat. Either way the held read
+  stays ahead of any later read of its own ARID that has not made its
+  request. Because the two reads return the same line, the model cannot
+  check which of them requested first. test_held_read_same_id_passed and
+  test_held_read_behind_write_passed check it instead through the end of the
+  hold and the request of a second line, and Large seed 6 of
+  test_random_stress with ``+FLIP2_FILLS=1 +FLIP2_RATE=40`` reaches the case
+  and passes on 1d3ad17.
+* A write of another stream whose request reaches a line ahead of reads that
+  have not requested it is moved ahead of them by the reference model, and
+  those reads must then return the line with the write's bytes.
+  test_write_passes_held_read sends this case. The model cannot see the
+  order in which the pieces took their trackers, so it accepts either order
+  of such a write and read, and a bridge that lets the write pass a read
+  chained ahead of it is not caught. A write that passes a read between the
+  CompData and the first R beat of a read that passed that read raises the
+  version of the wrong piece, and the move of the served line then fails
+  as an R beat without its line. A read that passes an earlier write of
+  another stream whose W beats have not all arrived is not handled either
+  and would be reported as a ReadOnce out of order. No test sends these two
+  cases, and test_random_stress reads only lines that no other stream
+  writes, so it sends none of the cases of this bullet.
 * test_random_stress flips two bits in full-line writes that wait for their
   grant, and with ``+FLIP2_FILLS=1`` also in partial writes that wait for
   their grant, whose fill or WritePtl data is then the first read of the
@@ -453,8 +469,8 @@ Testbench weaknesses
   Small seed 43 and Large seed 6, which showed two testbench faults, a
   forced refusal that took the CreditGrant of an earlier one and a held read
   placed behind a later read of its own ARID. Both are now fixed. With both
-  fixes, Small seeds 1 to 36, 43 and 54 pass. Large seed 6 has not run with
-  its fix, because the Large testbench was not built again. Seeds 7, 8, 9
+  fixes, Small seeds 1 to 36, 43 and 54 pass, and Large seed 6 passes on
+  1d3ad17. No other Large seed has run with both fixes. Seeds 7, 8, 9
   and 13, which had reached the 600 s wall-clock limit of ``dv/run_top.sh``
   on a loaded machine, pass without the limit in 28,821 to 32,271 cycles.
   They were slow, not hung, as :doc:`verification` gives under two-bit flips

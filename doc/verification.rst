@@ -777,17 +777,140 @@ clears the fences and writes the faulted line once more.
        needs no snoop. After the fence clear an ordered write to the line
        completes.
 
-Read order test
-~~~~~~~~~~~~~~~
+Read order tests
+~~~~~~~~~~~~~~~~
 
-``test_read_passes_held_read`` in ``dv/tests/rim_tb_tests_reads.svh`` shows
-the free order of two reads of one line when the earlier read is held aside.
-A 4 KB write of stream 3 waits 300 cycles for its W beats. An AR of stream 3
-and ID 4 is then held behind it, an AR of stream 7 and ID 4 is held behind
-that AR, and an AR of stream 7 and ID 1 to the same line as the second is
-split at once. The third read must send its ReadOnce first and be answered
-before the held read sends its own, and both must return the line as it was.
-The test runs in both builds.
+The read order tests show the free order of pieces on one line when an
+earlier read is held aside, as the ordering chapter gives under splitting and
+held reads. ``test_read_passes_held_read`` is in
+``dv/tests/rim_tb_tests_reads.svh`` and the others are in
+``dv/tests/rim_tb_tests_held_read.svh``.
+
+In the held read tests an ordered full-line write of stream 3 and AWID 2
+sends its one W beat 300 cycles after its AW, so every AR of stream 3
+accepted after it is held aside until that beat has been taken. The tests
+note the cycle of that beat as the end of the hold. A piece that requests its
+line before that cycle was not held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Test
+     - Builds
+     - What it shows
+   * - ``test_read_passes_held_read``
+     - Large, Small, Reduced
+     - A 4 KB write of stream 3 waits 300 cycles for its W beats. An AR of
+       stream 3 and ID 4 is then held behind it, an AR of stream 7 and ID 4
+       is held behind that AR, and an AR of stream 7 and ID 1 to the same
+       line as the second is split at once. The third read must send its
+       ReadOnce first and be answered before the held read sends its own,
+       and both must return the line as it was.
+   * - ``test_held_read_same_id_passed``
+     - Large, Small
+     - An AR of stream 3 and ARID 4 to another line is held behind the
+       write. An AR of stream 7 and ARID 4 to line L is held behind it by
+       the ARID rule, an AR of stream 9 and ARID 4 reads L and the line after
+       it, and an AR of stream 7 and ARID 1 reads L. The read of ARID 1 must
+       request L before the hold ends and be answered before any ReadOnce of
+       ARID 4 to L. Every piece of ARID 4, on both lines, must request after
+       the hold ends, the held read must finish its R beats before the read
+       of stream 9 sends its first, and all three must return the line as it
+       was. The reference model must move the line served for the held read
+       to the read of ARID 1 once.
+   * - ``test_held_read_behind_write_passed``
+     - Large, Small
+     - As above, but the read of ARID 4 to L is itself of stream 3 and held
+       behind the write. Its ReadOnce may not come before the write is
+       visible, so the reference model must give the first ReadOnce of L to
+       the read of ARID 1 when it arrives, once.
+   * - ``test_write_passes_held_read``
+     - Large, Small
+     - An AR of stream 3 reads 32 lines and ends on line L, so its last
+       piece is split well after the hold ends. A full-line write of stream 7
+       to L is accepted after that AR. The read's first piece must request
+       its line after the hold ends, the write must request L before the
+       read's piece on L, and the read must return the write's bytes on L.
+       The reference model must move the write ahead of exactly one read.
+
+Each check fails on a wrong bridge as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Check
+     - Fault it catches
+   * - The read of ARID 1 requests L before the hold ends
+     - rim_axi_in holds every later AR, or every AR of the stream, behind a
+       held read instead of only those of its ARID
+   * - Pieces of ARID 4 request after the hold ends, on L and on the next
+       line
+     - a later read of a held ARID is split ahead of the held read, or a held
+       read is split before the earlier write of its stream
+   * - The held read finishes R before the later read of its ARID starts
+     - R beats of one ARID leave rim_rd out of order. The two bursts differ
+       in length, so RLAST and the data checks of the AXI agent fail as well
+   * - The passed read returns the write's bytes
+     - a read chained behind a write takes the line from a stale row or
+       requests it before the write's data has left the bridge
+   * - The reference model's ordering and data checks
+     - the ReadOnce of a held read comes before an earlier write of its
+       stream is visible, or a ReadOnce or a write request reaches a line
+       that another tracker still holds
+
+Read order results
+^^^^^^^^^^^^^^^^^^
+
+These runs used the testbench that adds the held read tests, on the RTL of
+1d3ad17, through ``dv/run_top.sh``. Cycles are those of the whole test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 10 8 12 34
+
+   * - Test
+     - Build
+     - Seed
+     - Result
+     - Cycles and order seen
+   * - ``test_held_read_same_id_passed``
+     - Small
+     - 41
+     - pass
+     - 588. The read of ARID 1 requested L at 27 and was answered at 93,
+       the hold ended at 315, the held read was answered at 463 and the
+       later read of ARID 4 at 539.
+   * - ``test_held_read_behind_write_passed``
+     - Small
+     - 43
+     - pass
+     - 591. Request at 20, answer at 86, hold end at 315, answers at 465
+       and 542 as above.
+   * - ``test_write_passes_held_read``
+     - Small
+     - 42
+     - pass
+     - 578. The hold ended at 315, the write requested L at 328 and was
+       answered at 412, and the read's piece on L requested at 455.
+   * - ``test_read_passes_held_read``
+     - Small
+     - 40
+     - pass
+     - run again after the reference model change
+
+test_random_stress_short seeds 35 and 135 of the Small list also pass with
+the reference model change. To show that the new tests reach the cases that
+the reference model handles, they were also run in Small on a copy whose
+reference model neither kept a held read ahead of later reads of its ARID,
+nor gave a ReadOnce to the passing read when the held read must wait, nor
+moved a write ahead of the reads it passed. All three failed there.
+test_held_read_same_id_passed failed as Large seed 6 once did, with R beats
+of the held read ``before its home sent the line``.
+test_held_read_behind_write_passed failed with a ReadOnce of the held read
+while the write of its stream was not requested, and
+test_write_passes_held_read with a MakeUnique for the held read's piece.
 
 Wrapping write test
 ~~~~~~~~~~~~~~~~~~~
@@ -2211,11 +2334,19 @@ RTL is the same in all three.
      - 38
      - 0
      - 1,169,376, 28,119 to 34,200 a seed
+   * - Large
+     - 6
+     - 1d3ad17
+     - 1
+     - 0
+     - 20,454
 
-The Large testbench was not built again with the fixes in the time left,
-because its first build was killed for lack of memory and the resumed build
-waited about 50 minutes for the Large build lock. Large seed 6 has therefore
-not run with the second fix, and no Large seed has run on 7cdd855. A Small
+The Large testbench was not built again with the fixes in that round, so
+Large seed 6 ran with the second fix later, on 1d3ad17, whose RTL also holds
+the order list changes of c04b639. It placed 52 two-bit flips, counted 43
+uncorrectable errors, and reached the case of the second fault on eight lines,
+where a read of ARID 1 took the line served for a held read of ARID 6. It
+passed in 40 s of wall time. No other Large seed has run with both fixes. A Small
 seed placed 53 to 83 two-bit flips and a Large seed 48 to 72, 93% of the
 Small flips and 85% of the Large flips in partial writes. At the end of each
 seed in which a flipped word had left the bridge since the last reset, the
@@ -2268,8 +2399,9 @@ The runs found two testbench faults and no design fault.
   182's, as the second read's. The bridge requests the line for the reads of
   one ARID in their order, so the reference model now moves the held read
   ahead of a later read of its own ARID that has not made its request.
-  test_read_passes_held_read passes with the fix, but it has no second read
-  of the held ARID, so no directed test covers this case yet. Small seeds
+  test_read_passes_held_read passes with the fix. It has no second read of
+  the held ARID, so test_held_read_same_id_passed, under read order tests
+  above, now sends that case on purpose. Small seeds
   10, 14 and 54, the Small seeds in which a read took the line of a held
   read, pass on 7cdd855.
 
