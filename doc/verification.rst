@@ -899,6 +899,29 @@ These runs used the testbench that adds the held read tests, on the RTL of
      - 40
      - pass
      - run again after the reference model change
+   * - ``test_held_read_same_id_passed``
+     - Large
+     - 41
+     - pass
+     - 684. Request at 28, answer at 123, hold end at 315, answers at 530
+       and 635.
+   * - ``test_held_read_behind_write_passed``
+     - Large
+     - 43
+     - pass
+     - 672. Request at 26, answer at 121, hold end at 315, answers at 516
+       and 623.
+   * - ``test_write_passes_held_read``
+     - Large
+     - 42
+     - pass
+     - 608. The hold ended at 314, the write requested L at 319 and was
+       answered at 421, and the read's piece on L requested at 464.
+   * - ``test_read_passes_held_read``
+     - Large
+     - 40
+     - pass
+     - run again after the reference model change
 
 test_random_stress_short seeds 35 and 135 of the Small list also pass with
 the reference model change. To show that the new tests reach the cases that
