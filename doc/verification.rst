@@ -2426,7 +2426,8 @@ The runs found two testbench faults and no design fault.
   the held ARID, so test_held_read_same_id_passed, under read order tests
   above, now sends that case on purpose. Small seeds
   10, 14 and 54, the Small seeds in which a read took the line of a held
-  read, pass on 7cdd855.
+  read, pass on 7cdd855. They pass again on the testbench that adds the
+  held read tests, in 30,244, 29,814 and 29,970 cycles.
 
 On 7cdd855 the stress seeds of the Small list also pass without these
 plusargs (test_random_stress seeds 91 and 92, test_random_stress_short
