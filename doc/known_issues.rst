@@ -434,7 +434,7 @@ Testbench weaknesses
   test_held_read_behind_write_passed check it instead through the end of the
   hold and the request of a second line, and Large seed 6 of
   test_random_stress with ``+FLIP2_FILLS=1 +FLIP2_RATE=40`` reaches the case
-  and passes on 1d3ad17.
+  and passes on 1d3ad17 and on 2c047cf.
 * A write of another stream whose request reaches a line ahead of reads that
   have not requested it is moved ahead of them by the reference model, and
   those reads must then return the line with the write's bytes.
@@ -470,7 +470,7 @@ Testbench weaknesses
   forced refusal that took the CreditGrant of an earlier one and a held read
   placed behind a later read of its own ARID. Both are now fixed. With both
   fixes, Small seeds 1 to 36, 43 and 54 pass, and Large seed 6 passes on
-  1d3ad17. No other Large seed has run with both fixes. Seeds 7, 8, 9
+  1d3ad17 and 2c047cf. No other Large seed has run with both fixes. Seeds 7, 8, 9
   and 13, which had reached the 600 s wall-clock limit of ``dv/run_top.sh``
   on a loaded machine, pass without the limit in 28,821 to 32,271 cycles.
   They were slow, not hung, as :doc:`verification` gives under two-bit flips

@@ -923,8 +923,8 @@ These runs used the testbench that adds the held read tests, on the RTL of
      - pass
      - run again after the reference model change
 
-test_random_stress_short seeds 35 and 135 of the Small list also pass with
-the reference model change. To show that the new tests reach the cases that
+test_random_stress_short seeds 35 and 135 of the Small list and seeds 32 and
+106 of the Large list also pass with the reference model change. To show that the new tests reach the cases that
 the reference model handles, they were also run in Small on a copy whose
 reference model neither kept a held read ahead of later reads of its ARID,
 nor gave a ReadOnce to the passing read when the held read must wait, nor
@@ -2359,17 +2359,19 @@ RTL is the same in all three.
      - 1,169,376, 28,119 to 34,200 a seed
    * - Large
      - 6
-     - 1d3ad17
+     - 1d3ad17, 2c047cf
      - 1
      - 0
-     - 20,454
+     - 20,454 on each
 
 The Large testbench was not built again with the fixes in that round, so
 Large seed 6 ran with the second fix later, on 1d3ad17, whose RTL also holds
 the order list changes of c04b639. It placed 52 two-bit flips, counted 43
 uncorrectable errors, and reached the case of the second fault on eight lines,
 where a read of ARID 1 took the line served for a held read of ARID 6. It
-passed in 40 s of wall time. No other Large seed has run with both fixes. A Small
+passed in 40 s of wall time. It passed again in the same cycles on 2c047cf,
+whose testbench adds the held read tests and their reference model rules.
+No other Large seed has run with both fixes. A Small
 seed placed 53 to 83 two-bit flips and a Large seed 48 to 72, 93% of the
 Small flips and 85% of the Large flips in partial writes. At the end of each
 seed in which a flipped word had left the bridge since the last reset, the
