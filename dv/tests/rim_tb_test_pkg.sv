@@ -17,6 +17,7 @@ package rim_tb_test_pkg;
   typedef class rim_tb_ecc_stuck_factory;
   typedef class rim_tb_ecc_pairs_factory;
   typedef class rim_tb_ecc_atomics_factory;
+  typedef class rim_tb_ecc_atomics_more_factory;
   typedef class rim_tb_writeback_factory;
   typedef class rim_tb_stress_factory;
   typedef class rim_tb_gaps_factory;
@@ -35,6 +36,7 @@ package rim_tb_test_pkg;
   `include "rim_tb_tests_ecc_stuck.svh"
   `include "rim_tb_tests_ecc_pairs.svh"
   `include "rim_tb_tests_ecc_atomics.svh"
+  `include "rim_tb_tests_ecc_atomics_more.svh"
   `include "rim_tb_tests_stress.svh"
   `include "rim_tb_tests_gaps.svh"
   `include "rim_tb_tests_holes.svh"

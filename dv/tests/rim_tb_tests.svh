@@ -1526,6 +1526,9 @@ class rim_tb_test_factory;
         if (t == null) begin
           t = rim_tb_ecc_atomics_factory::create(env);
         end
+        if (t == null) begin
+          t = rim_tb_ecc_atomics_more_factory::create(env);
+        end
         return t;
       end
     endcase
