@@ -115,7 +115,17 @@ would cause (``dv/tests/rim_tb_tests_ecc_stuck.svh``). An uncorrectable error
 is also tested under an eight-byte and a four-byte AtomicSwap, a four-byte
 AtomicLoad, a one-byte AtomicStore, in each compared word of a 32-byte
 AtomicCompare, in row words outside the value, and in the poison word under
-an eight-byte AtomicSwap (``dv/tests/rim_tb_tests_ecc_atomics.svh``).
+an eight-byte AtomicSwap (``dv/tests/rim_tb_tests_ecc_atomics.svh``). It is
+tested under the value of every other size, AtomicCompare of 2, 4, 8 and 16
+bytes, AtomicStore of 2, 4 and 8 bytes, AtomicLoad of 1 and 2 bytes and
+AtomicSwap of 1 and 2 bytes, in the byte mask word under an eight-byte
+AtomicSwap, under an eight-byte AtomicLoad and a 16-byte AtomicCompare that
+lose their line to a CPU store once and run again, in the row of a first
+grant that the second grant's fill must replace, and under a four-byte
+AtomicSwap and in the byte mask word under a 16-byte AtomicCompare that
+escalate after four losses. A corrected error is tested under a 16-byte
+AtomicCompare, a two-byte AtomicSwap and in the byte mask word under a
+four-byte AtomicLoad (``dv/tests/rim_tb_tests_ecc_atomics_more.svh``).
 test_random_stress adds single-bit flips in any live row and two-bit flips in
 waiting full-line writes. Every flip goes through a simulation-only hook into
 the RAM wrapper's array. These cases are not covered at the top level:
@@ -134,13 +144,16 @@ the RAM wrapper's array. These cases are not covered at the top level:
   run with ``RegTimeoutBase`` at zero, which a set-up with all the WritePtls
   in one stream needed, and whether the final set-up would time out without
   it was not checked.
-* The atomic ECC tests flip data words, and the poison word under an
-  eight-byte AtomicSwap only. An error in the byte mask word of an atomic's
-  row is not tested, and neither is an error under an atomic that runs
-  again after a loss or after escalation.
-  AtomicCompare of 2 to 16 bytes, AtomicStore of 2 to 8 bytes, AtomicLoad of
-  1 or 2 bytes and AtomicSwap of 1 or 2 bytes get no flip under their value.
-  The reference model covers them by the same rules. Where a compared word
+* The atomic ECC tests flip the poison word under an eight-byte AtomicSwap
+  only. They flip the byte mask word under an eight-byte AtomicSwap, a
+  four-byte AtomicLoad and an escalated 16-byte AtomicCompare only, and no
+  test flips it in the row of a run that is then lost. A re-run is tested
+  after one loss and after four, never after two or three, and only with
+  the loss coming from a CPU store after the CompAck. Corrected errors under
+  AtomicStore and AtomicLoad of fewer than eight bytes and under
+  AtomicCompare of 2 to 8 and of 32 bytes, and corrected errors in the
+  poison word of an atomic's row, are not tested. The reference model
+  applies the same rules to these cases. Where a compared word
   is lost, the result data of the compared words is not compared, because
   the specification does not give the data that the decoder passes on for
   an uncorrectable word, so the outcome of the compare is not known.
@@ -440,7 +453,8 @@ Testbench weaknesses
   it. It puts no two-bit flip into an atomic's row or into a row after its
   fill, because the first read there is not known when the flip is placed.
   Two-bit flips under atomics are made only by the directed tests of
-  ``dv/tests/rim_tb_tests_ecc_atomics.svh``, with the atomic held at a
+  ``dv/tests/rim_tb_tests_ecc_atomics.svh`` and
+  ``dv/tests/rim_tb_tests_ecc_atomics_more.svh``, with the atomic held at a
   known point.
 * The reference model and the home model work out an atomic's result poison
   per 64-bit word by the Poison rules of the atomics chapter, from the

@@ -1676,6 +1676,189 @@ Words are numbered in the line. In the Small build the W beat holds half a
 line, so the poisoned beat word is the one that carries the named line
 bytes.
 
+The tests in ``dv/tests/rim_tb_tests_ecc_atomics_more.svh`` run in both
+builds and are set up as the tests of ``dv/tests/rim_tb_tests_ecc_atomics.svh``
+above, with the atomic behind a slow head and one flip once its granted line
+is in the row. They reach the value sizes that those tests leave out, a
+corrected word under the value, the byte mask word, and atomics that run
+again after a loss or after escalation. An uncorrectable flip sets two data
+bits of one word, or two bits of the byte mask word, and a corrected flip
+sets one. The expectations follow the table of atomic ECC rules under
+`Top-level testbench`_ and the errors in the row of the line buffer chapter.
+A corrected word must leave with its data and no poison, and
+``RegEccCorrected`` must read one with nothing logged. An uncorrectable byte
+mask word reads as a poisoned row with intact data, as the poison word does.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 26 8 9 9 18
+
+   * - Test
+     - Atomic, at line byte
+     - Flipped word
+     - Poisoned at the home
+     - Poisoned on R
+     - Fails if the bridge
+   * - ``test_ecc_atomic_compare2_uncorrectable``
+     - AtomicCompare of 2 bytes at 35 (WRAP), compare value equal to the
+       line
+     - 4
+     - 4
+     - 4
+     - takes a lost compared byte as a failed compare and leaves the word
+       unpoisoned
+   * - ``test_ecc_atomic_compare4_uncorrectable``
+     - AtomicCompare of 4 bytes at 10 (WRAP), compare value different
+     - 1
+     - 1
+     - 1
+     - poisons only a compare that succeeds
+   * - ``test_ecc_atomic_compare8_uncorrectable``
+     - AtomicCompare of 8 bytes at 16, compare value equal to the line
+     - 2
+     - 2
+     - 2
+     - marks the wrong RUSER bit for a value narrower than a word
+   * - ``test_ecc_atomic_compare16_uncorrectable``
+     - AtomicCompare of 16 bytes at 40 (WRAP), compare value equal to the
+       line, swap half in word 4
+     - 5
+     - 5
+     - 5
+     - poisons the swap half or drops the compared word's poison
+   * - ``test_ecc_atomic_store2_uncorrectable``
+     - AtomicStore EOR of 2 bytes, at 6
+     - 0
+     - 0
+     - no R
+     - keeps a narrow store's word unpoisoned
+   * - ``test_ecc_atomic_store4_uncorrectable``
+     - AtomicStore ADD of 4 bytes, big-endian, at 28
+     - 3
+     - 3
+     - no R
+     - as above
+   * - ``test_ecc_atomic_store8_uncorrectable``
+     - AtomicStore SMAX of 8 bytes, at 48
+     - 6
+     - 6
+     - no R
+     - drops the original poison of a whole-word store as for an eight-byte
+       AtomicSwap
+   * - ``test_ecc_atomic_load1_uncorrectable``
+     - AtomicLoad CLR of 1 byte, at 13
+     - 1
+     - 1
+     - 1
+     - marks the wrong RUSER bit for a value narrower than a word
+   * - ``test_ecc_atomic_load2_uncorrectable``
+     - AtomicLoad SMIN of 2 bytes, big-endian, at 38
+     - 4
+     - 4
+     - 4
+     - as above
+   * - ``test_ecc_atomic_swap1_uncorrectable``
+     - AtomicSwap of 1 byte, at 63
+     - 7
+     - 7
+     - 7
+     - drops the poison of a narrow swap's word as for an eight-byte
+       AtomicSwap, although the bytes beside the value are lost
+   * - ``test_ecc_atomic_swap2_uncorrectable``
+     - AtomicSwap of 2 bytes, at 50
+     - 6
+     - 6
+     - 6
+     - as above
+   * - ``test_ecc_atomic_compare16_corrected``
+     - AtomicCompare of 16 bytes at 40 (WRAP), compare value equal to the
+       line
+     - 5, one bit
+     - none
+     - none
+     - compares the stored bits before correction, so the swap is not made
+   * - ``test_ecc_atomic_swap2_corrected``
+     - AtomicSwap of 2 bytes, at 50
+     - 6, one bit
+     - none
+     - none
+     - returns or keeps the stored bits before correction, or poisons a
+       corrected word
+   * - ``test_ecc_atomic_mask_corrected``
+     - AtomicLoad ADD of 4 bytes, at 20
+     - byte mask, one bit
+     - none
+     - none
+     - takes a corrected byte mask word as uncorrectable, or does not
+       decode it on the ALU read
+   * - ``test_ecc_atomic_mask_uncorrectable``
+     - AtomicSwap of 8 bytes, at 24
+     - byte mask
+     - all but 3
+     - 3
+     - ignores the byte mask word on the ALU read, or leaves it in the row
+       so that the WriteBack data read finds it again
+   * - ``test_ecc_atomic_rerun_uncorrectable``
+     - AtomicLoad ADD of 8 bytes, at 8, run again after a loss
+     - 1
+     - 1
+     - 1
+     - commits the cancelled first run, or loses the poison of the run that
+       commits
+   * - ``test_ecc_atomic_rerun_compare16_uncorrectable``
+     - AtomicCompare of 16 bytes at 16, compare value equal to the line, run
+       again after a loss
+     - 2
+     - 2
+     - 2
+     - as above
+   * - ``test_ecc_atomic_rerun_stale_row_uncorrectable``
+     - AtomicLoad ADD of 8 bytes, at 8, run again after a loss
+     - 1, in the row of the first grant
+     - none
+     - none
+     - lets the ALU read a row that the fill of the second grant has not
+       replaced
+   * - ``test_ecc_atomic_escalated_uncorrectable``
+     - AtomicSwap of 4 bytes, at 36, escalated
+     - 4
+     - 4
+     - 4
+     - drops the error flag of an ALU read that comes straight after the
+       fill
+   * - ``test_ecc_atomic_escalated_mask_uncorrectable``
+     - AtomicCompare of 16 bytes at 16, compare value equal to the line,
+       escalated
+     - byte mask
+     - all
+     - 2
+     - as above, for the byte mask word
+
+In the re-run and escalated tests the atomic sits on a line that the CPU
+models use. The home snoops the line after a CompAck with a CPU store, which
+changes word 7, and the atomic loses the line and requests it again. This
+happens once in the re-run tests and four times in the escalated tests, so
+the atomic escalates and sends its last ReadUnique only after the slow head
+has let it commit. The test checks that the last grant differs from the one
+before and flips the row only once it holds the last grant. The escalated
+ALU read follows the fill at once, but the flip is applied before the edge
+after the fill's row write, which is the earliest edge at which the ALU can
+read. The line must see one grant more than its losses and no snoop supply,
+R must carry the original value of the last grant, and the line at its home
+must be the result on the last grant, so a committed earlier run shows in
+word 7. test_ecc_atomic_rerun_stale_row_uncorrectable flips the row of the
+first grant instead. The fill of the second grant must replace the row, so
+no word may come out poisoned and no error may be counted or logged.
+
+Four mutants of ``dv/mutants/mutants.tsv``, each applied to a copy of the
+tree, were run against these tests in the Small build. M04, which treats
+every AtomicSwap and every eight-byte value as a whole-word swap, is killed
+by the 16-byte AtomicCompare, eight-byte AtomicStore, one- and two-byte
+AtomicSwap and both re-run tests. M01, which takes the row metadata as
+uncorrectable only when both the byte mask and the poison word are, is
+killed by ``test_ecc_atomic_mask_uncorrectable``. M13 and M29 survive every
+test of the file.
+
 Random stress
 ~~~~~~~~~~~~~
 
