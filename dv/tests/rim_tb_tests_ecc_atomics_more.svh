@@ -207,7 +207,8 @@ class rim_tb_ecc_atomic_more_test extends rim_tb_atomic_check_test;
       rim_tb_lbuf_inject::flip_word(tracker, bad_word, '{9, 50});
       env.refm.ecc_word_lost(piece, bad_word);
     end else begin
-      rim_tb_lbuf_inject::flip_word(tracker, bad_word, '{50});
+      // Flip a bit of word byte 2, which the value of every corrected test covers
+      rim_tb_lbuf_inject::flip_word(tracker, bad_word, '{20});
     end
 
     // Log the tracker, with a zero stream and address
