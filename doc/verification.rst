@@ -1683,7 +1683,9 @@ is in the row. They reach the value sizes that those tests leave out, a
 corrected word under the value, the byte mask word, and atomics that run
 again after a loss or after escalation. An uncorrectable flip sets two data
 bits of one word, or two bits of the byte mask word, and a corrected flip
-sets one. The expectations follow the table of atomic ECC rules under
+sets one. A corrected data flip is placed in byte 2 of the word, which the
+value covers, so a bit left uncorrected shows in the original value on R.
+The expectations follow the table of atomic ECC rules under
 `Top-level testbench`_ and the errors in the row of the line buffer chapter.
 A corrected word must leave with its data and no poison, and
 ``RegEccCorrected`` must read one with nothing logged. An uncorrectable byte
@@ -1853,10 +1855,12 @@ no word may come out poisoned and no error may be counted or logged.
 Four mutants of ``dv/mutants/mutants.tsv``, each applied to a copy of the
 tree, were run against these tests in the Small build. M04, which treats
 every AtomicSwap and every eight-byte value as a whole-word swap, is killed
-by the 16-byte AtomicCompare, eight-byte AtomicStore, one- and two-byte
-AtomicSwap and both re-run tests. M01, which takes the row metadata as
-uncorrectable only when both the byte mask and the poison word are, is
-killed by ``test_ecc_atomic_mask_uncorrectable``. M13 and M29 survive every
+by the uncorrectable tests of the 16-byte AtomicCompare, the eight-byte
+AtomicStore and the one- and two-byte AtomicSwap, by both re-run tests and
+by both escalated tests. M01, which takes the row metadata as uncorrectable
+only when both the byte mask and the poison word are, is killed by
+``test_ecc_atomic_mask_uncorrectable`` and
+``test_ecc_atomic_escalated_mask_uncorrectable``. M13 and M29 survive every
 test of the file.
 
 Random stress
