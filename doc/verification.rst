@@ -1861,7 +1861,8 @@ by both escalated tests. M01, which takes the row metadata as uncorrectable
 only when both the byte mask and the poison word are, is killed by
 ``test_ecc_atomic_mask_uncorrectable`` and
 ``test_ecc_atomic_escalated_mask_uncorrectable``. M13 and M29 survive every
-test of the file.
+test of the file. On the unmutated tree every test of the file passes in
+both builds.
 
 Random stress
 ~~~~~~~~~~~~~
