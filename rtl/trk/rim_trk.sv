@@ -113,20 +113,26 @@ module rim_trk
   // tracker needs only a two-bit count of ticks.
   timeout_base_t prescale_q;
   logic          tick_q;
+  logic          prescale_enable;
+
+  // Stop the prescaler once it has settled with the timeouts off
+  assign prescale_enable = (ras_trk_timeout_base != '0) || (prescale_q != '0) || tick_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prescale_q <= '0;
       tick_q <= 1'b0;
-    end else if (ras_trk_timeout_base == '0) begin
-      prescale_q <= '0;
-      tick_q <= 1'b0;
-    end else if (prescale_q >= (ras_trk_timeout_base - 1'b1)) begin
-      prescale_q <= '0;
-      tick_q <= 1'b1;
-    end else begin
-      prescale_q <= prescale_q + 1'b1;
-      tick_q <= 1'b0;
+    end else if (prescale_enable) begin
+      if (ras_trk_timeout_base == '0) begin
+        prescale_q <= '0;
+        tick_q <= 1'b0;
+      end else if (prescale_q >= (ras_trk_timeout_base - 1'b1)) begin
+        prescale_q <= '0;
+        tick_q <= 1'b1;
+      end else begin
+        prescale_q <= prescale_q + 1'b1;
+        tick_q <= 1'b0;
+      end
     end
   end
 
@@ -432,12 +438,17 @@ module rim_trk
     end
   end
 
+  logic wb_leaving_enable;
+
+  // Update the flags only when rim_lbuf accepts data or the link takes some
+  assign wb_leaving_enable = (wb_accept != '0) || (lbuf_link_wb_valid && link_lbuf_wb_ready);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wb_leaving_q <= '0;
     end else if (link_reset) begin
       wb_leaving_q <= '0;
-    end else begin
+    end else if (wb_leaving_enable) begin
       wb_leaving_q <= (wb_leaving_q | wb_accept) & ~wb_sent;
     end
   end
@@ -456,10 +467,11 @@ module rim_trk
     end
   end
 
+  // Load the decision with each snoop and once more to clear it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trk_snp_decision <= '0;
-    end else begin
+    end else if (snp_trk_snoop.valid || trk_snp_decision.valid) begin
       trk_snp_decision.valid <= snp_trk_snoop.valid;
       trk_snp_decision.idx <= snp_trk_snoop.idx;
       trk_snp_decision.result <= snoop_pick.result;
@@ -528,17 +540,22 @@ module rim_trk
 
   park_group_count_t [NumParkGroups-1:0] park_group_count_q;
 
+  // Count a group only while it has parked trackers or a count to clear
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       park_group_count_q <= '0;
     end else begin
       for (int unsigned group = 0; group < NumParkGroups; group++) begin
-        park_group_count_t count;
+        park_group_count_t                         count;
+        logic              [ParkGroupTrackers-1:0] parked;
         count = '0;
         for (int unsigned member = 0; member < ParkGroupTrackers; member++) begin
-          count = count + park_group_count_t'(entry[group*ParkGroupTrackers+member].parked);
+          parked[member] = entry[group*ParkGroupTrackers+member].parked;
+          count = count + park_group_count_t'(parked[member]);
         end
-        park_group_count_q[group] <= count;
+        if ((parked != '0) || (park_group_count_q[group] != '0)) begin
+          park_group_count_q[group] <= count;
+        end
       end
     end
   end
@@ -546,7 +563,7 @@ module rim_trk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trk_ras_parked_count <= '0;
-    end else begin
+    end else if ((park_group_count_q != '0) || (trk_ras_parked_count != '0)) begin
       trk_count_t total;
       total = '0;
       for (int unsigned group = 0; group < NumParkGroups; group++) begin

@@ -188,15 +188,22 @@ module rim_trk_alloc
   assign free_read = |(free_grant_out & read_in);
 
   // Free pulse and chain wake events
+  // Load each stage with a free and once more to clear it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trk_free_pulse <= '0;
       free_event_out <= '0;
-      free_event_last_out <= '0;
-    end else begin
+    end else if (free_valid || free_event_out.valid) begin
       trk_free_pulse <= free_grant_out;
       free_event_out.valid <= free_valid;
       free_event_out.idx <= free_idx;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_event_last_out <= '0;
+    end else if (free_event_out.valid || free_event_last_out.valid) begin
       free_event_last_out <= free_event_out;
     end
   end
@@ -325,10 +332,15 @@ module rim_trk_alloc
     end
   end
 
+  logic pool_enable;
+
+  // Change the pool only when a slot loads, a tracker is freed or one unparks
+  assign pool_enable = (slot_load != '0) || free_valid || (unpark_in != '0);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pool_q <= '1;
-    end else begin
+    end else if (pool_enable) begin
       pool_q <= (pool_q & ~pool_remove) | pool_insert;
     end
   end

@@ -128,13 +128,25 @@ module rim_trk_rsp
     dat_rd_d.bypass = (dat_answer.status != RD_STATUS_SLVERR);
   end
 
+  // Load the answer bits in every cycle and the indexes only with a message
+  // The collected answers end the unit's worst paths, so their bits get no
+  // hold multiplexer. The same holds for the late count and the protocol
+  // error below.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trk_lbuf_fill <= '0;
       dat_rd_out <= '0;
     end else begin
-      trk_lbuf_fill <= fill_d;
-      dat_rd_out <= dat_rd_d;
+      trk_lbuf_fill.valid <= fill_d.valid;
+      trk_lbuf_fill.mode <= fill_d.mode;
+      trk_lbuf_fill.data_error <= fill_d.data_error;
+      dat_rd_out.valid <= dat_rd_d.valid;
+      dat_rd_out.status <= dat_rd_d.status;
+      dat_rd_out.bypass <= dat_rd_d.bypass;
+      if (link_rx_dat_valid) begin
+        trk_lbuf_fill.idx <= fill_d.idx;
+        dat_rd_out.idx <= dat_rd_d.idx;
+      end
     end
   end
 
@@ -145,7 +157,9 @@ module rim_trk_rsp
     end else begin
       for (int unsigned slot = 0; slot < 2; slot++) begin
         trk_req_retry[slot].valid <= rsp_valid[slot] && rsp_answer[slot].retry;
-        trk_req_retry[slot].idx   <= rsp_tag[slot].idx;
+        if (rsp_valid[slot]) begin
+          trk_req_retry[slot].idx <= rsp_tag[slot].idx;
+        end
       end
     end
   end

@@ -196,7 +196,7 @@ module rim_trk_select
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trk_order_done <= '0;
-    end else begin
+    end else if (done_grant_valid || trk_order_done.valid) begin
       trk_order_done.valid <= done_grant_valid;
       trk_order_done.idx   <= done_grant_idx;
       trk_order_done.error <= |(done_grant & done_error_in);
@@ -225,7 +225,7 @@ module rim_trk_select
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trk_order_fail <= '0;
-    end else begin
+    end else if (fail_grant_valid || trk_order_fail.valid) begin
       trk_order_fail.valid <= fail_grant_valid;
       trk_order_fail.idx   <= fail_grant_idx;
       trk_order_fail.error <= 1'b1;
@@ -361,7 +361,9 @@ module rim_trk_select
       late_count_q <= '0;
       late_idx_q   <= '0;
     end else begin
-      late_count_q <= late_count_d;
+      if ((late_events_in != '0) || late_send) begin
+        late_count_q <= late_count_d;
+      end
       if (late_events_in != '0) begin
         late_idx_q <= late_idx_in;
       end
@@ -378,7 +380,7 @@ module rim_trk_select
       err_a_valid <= 1'b0;
       err_a_idx   <= '0;
       err_a_code  <= ERR_NONE;
-    end else begin
+    end else if (err_grant_valid || late_send || err_a_valid) begin
       err_a_valid <= err_grant_valid || late_send;
       err_a_idx   <= err_grant_valid ? err_grant_idx : late_idx_q;
       err_a_code  <= err_grant_valid ? err_pick : ERR_LATE_RESPONSE;
@@ -448,7 +450,7 @@ module rim_trk_select
       err_b_valid <= 1'b0;
       err_b_idx   <= '0;
       err_b_code  <= ERR_NONE;
-    end else begin
+    end else if (err_a_valid || err_b_valid) begin
       err_b_valid <= err_a_valid;
       err_b_idx   <= err_a_idx;
       err_b_code  <= err_a_code;
