@@ -273,9 +273,14 @@ Design gaps
   times out. With ``RegTimeoutBase`` and ``drain_timeout`` both at zero such
   a drain does not end, as the errors chapter states.
 
-* Every tracker's entry register in ``rim_trk_group`` is loaded in every
-  cycle, without an enable, which costs clock power that an enable on the
-  cycles that change the entry would save.
+* No synthesis run has read the entry enables of ``rim_trk_group``, so the
+  cost of their hold multiplexers to the area and slack of rim_trk is not
+  measured.
+* A few rim_trk registers still load in every cycle. In ``rim_trk_rsp`` the
+  answer bits of the fill, read data and RetryAck registers, the late count
+  and the protocol error take the OR of every tracker's answer, which ends
+  the unit's worst paths, so they get no hold multiplexer and only their
+  indexes have enables. The link idle flag samples its level in every cycle.
 * A reading of the RTL against the house rules left these in units that
   were being synthesized or laid out at the time. ``rim_link.sv`` holds
   about 644 lines of logic, past the size at which a module is split, and
