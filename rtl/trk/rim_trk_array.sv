@@ -27,7 +27,8 @@ module rim_trk_array
 );
 
   // Next entries and their enables
-  // Only the checker reads them, to hold every entry whose enable is low.
+  // Only the checker reads them. It compares the next entry of every
+  // tracker whose enable is low with the entry it keeps.
   /* verilator lint_off UNUSEDSIGNAL */
   entry_t entry_next[NumTrackers];
   trk_vec_t entry_enable;
