@@ -42,7 +42,7 @@ module rim_ras
 );
 
   localparam int unsigned NumSources = 6;
-  localparam int unsigned NumCodes = 16;
+  localparam int unsigned NumCodes = 1 << $bits(err_code_e);
   localparam int unsigned CounterWidth = 32;
   localparam timeout_base_t TimeoutBaseReset = 16'h0400;
   localparam drain_timeout_t DrainTimeoutReset = 16'h0040;
@@ -60,6 +60,13 @@ module rim_ras
   // Register layouts
   localparam int unsigned ByteFieldWidth = 8;
   localparam int unsigned ControlFieldWidth = 16;
+  localparam int unsigned LinkStateWidth = $bits(link_state_e);
+  localparam int unsigned ErrorCodeWidth = $bits(err_code_e);
+  localparam int unsigned ControlReservedWidth = ApbDataWidth - 2;
+  localparam int unsigned StatusReservedWidth = ApbDataWidth - 2 - LinkStateWidth;
+  localparam int unsigned FirstErrorLowWidth = ControlFieldWidth - ByteFieldWidth - ErrorCodeWidth;
+  localparam int unsigned FirstErrorHighWidth = ControlFieldWidth - 1 - AxiStreamWidth;
+  localparam int unsigned OverflowReservedWidth = ApbDataWidth - 1;
 
   typedef logic [ByteFieldWidth-1:0] byte_field_t;
   typedef logic [ControlFieldWidth-1:0] control_field_t;
@@ -71,30 +78,30 @@ module rim_ras
   } reg_build_t;
 
   typedef struct packed {
-    logic [29:0] reserved;
-    logic        drain_request;
-    logic        hold_down;
+    logic [ControlReservedWidth-1:0] reserved;
+    logic                            drain_request;
+    logic                            hold_down;
   } reg_control_t;
 
   typedef struct packed {
-    logic [26:0] reserved;
-    logic        fenced;
-    logic        irq;
-    link_state_e link_state;
+    logic [StatusReservedWidth-1:0] reserved;
+    logic                           fenced;
+    logic                           irq;
+    link_state_e                    link_state;
   } reg_status_t;
 
   typedef struct packed {
-    logic                      valid;
-    logic [8:0]                reserved_high;
-    logic [AxiStreamWidth-1:0] stream;
-    byte_field_t               tracker;
-    logic [3:0]                reserved_low;
-    err_code_e                 code;
+    logic                           valid;
+    logic [FirstErrorHighWidth-1:0] reserved_high;
+    logic [AxiStreamWidth-1:0]      stream;
+    byte_field_t                    tracker;
+    logic [FirstErrorLowWidth-1:0]  reserved_low;
+    err_code_e                      code;
   } reg_first_error_t;
 
   typedef struct packed {
-    logic [30:0] reserved;
-    logic        overflow;
+    logic [OverflowReservedWidth-1:0] reserved;
+    logic                             overflow;
   } reg_overflow_t;
 
   // Error sources, most severe first
@@ -116,14 +123,14 @@ module rim_ras
   always_comb begin
     code_seen = '0;
     late_seen = 1'b0;
-    for (int s = 0; s < NumSources; s++) begin
-      source_logged[s] = source_error[s].valid &&
-                         (source_error[s].code != ERR_NONE) &&
-                         (source_error[s].code != ERR_ECC_CORRECTED) &&
-                         (source_error[s].code != ERR_LATE_RESPONSE);
-      if (source_error[s].valid) begin
-        code_seen[source_error[s].code] = 1'b1;
-        late_seen = late_seen || (source_error[s].code == ERR_LATE_RESPONSE);
+    for (int source = 0; source < NumSources; source++) begin
+      source_logged[source] = source_error[source].valid &&
+                              (source_error[source].code != ERR_NONE) &&
+                              (source_error[source].code != ERR_ECC_CORRECTED) &&
+                              (source_error[source].code != ERR_LATE_RESPONSE);
+      if (source_error[source].valid) begin
+        code_seen[source_error[source].code] = 1'b1;
+        late_seen = late_seen || (source_error[source].code == ERR_LATE_RESPONSE);
       end
     end
   end
@@ -149,11 +156,11 @@ module rim_ras
     log_valid   = 1'b0;
     log_event   = '0;
     log_several = 1'b0;
-    for (int s = NumSources - 1; s >= 0; s--) begin
-      if (source_logged[s]) begin
+    for (int source = NumSources - 1; source >= 0; source--) begin
+      if (source_logged[source]) begin
         log_several = log_valid;
         log_valid   = 1'b1;
-        log_event   = source_error[s];
+        log_event   = source_error[source];
       end
     end
   end
@@ -197,8 +204,8 @@ module rim_ras
                                                            logic [ApbDataWidth-1:0] new_value,
                                                            logic [ApbStrbWidth-1:0] strobe);
     logic [ApbDataWidth-1:0] merged;
-    for (int b = 0; b < ApbStrbWidth; b++) begin
-      merged[8*b+:8] = strobe[b] ? new_value[8*b+:8] : old_value[8*b+:8];
+    for (int lane = 0; lane < ApbStrbWidth; lane++) begin
+      merged[8*lane+:8] = strobe[lane] ? new_value[8*lane+:8] : old_value[8*lane+:8];
     end
     return merged;
   endfunction
@@ -460,12 +467,13 @@ module rim_ras
   assign fenced_wide = (2 * ApbDataWidth)'(order_ras_fenced);
 
   always_comb begin
-    for (int s = 0; s < NumStreams; s++) begin
-      if (s < ApbDataWidth) begin
-        fence_clear[s] = apb_write && (apb_paddr == RegFenceClearLow) && write_ones[s%ApbDataWidth];
+    for (int stream = 0; stream < NumStreams; stream++) begin
+      if (stream < ApbDataWidth) begin
+        fence_clear[stream] = apb_write && (apb_paddr == RegFenceClearLow) &&
+                              write_ones[stream%ApbDataWidth];
       end else begin
-        fence_clear[s] = apb_write && (apb_paddr == RegFenceClearHigh) &&
-                         write_ones[s%ApbDataWidth];
+        fence_clear[stream] = apb_write && (apb_paddr == RegFenceClearHigh) &&
+                              write_ones[stream%ApbDataWidth];
       end
     end
   end

@@ -2,44 +2,47 @@
 
 module rim_ras_checker
   import rim_pkg::*;
-(
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic                             apb_psel,
-    input logic                             apb_penable,
-    input logic                             apb_pready,
-    input logic                             apb_pslverr,
-    input logic                             first_valid_q,
-    input logic                             overflow_q,
-    input logic                             log_valid,
-    input logic                             log_several,
-    input err_event_t                       log_event,
-    input logic                             first_clear,
-    input logic                             overflow_clear,
-    input logic                             apb_write,
-    input logic        [  ApbAddrWidth-1:0] apb_paddr,
-    input logic        [  ApbDataWidth-1:0] apb_pwdata,
-    input logic        [ApbDataWidth/8-1:0] apb_pstrb,
-    input ecc_counts_t                      lbuf_ras_ecc_counts,
-    input logic                             ecc_clear_corrected,
-    input logic                             ecc_clear_uncorrected,
-    input logic        [              31:0] corrected_count_q,
-    input logic        [              31:0] uncorrected_count_q,
-    input logic        [              31:0] late_count_q,
-    input logic                             late_seen,
-    input logic                             late_clear,
-    input logic                             rim_irq,
-    input logic        [              15:0] irq_status_q,
-    input logic        [              15:0] irq_enable_q,
-    input stream_vec_t                      ras_order_fence_clear,
-    input stream_vec_t                      order_ras_fenced,
-    input logic                             trk_lost_valid,
-    input stream_t                          trk_error_stream,
-    input stream_vec_t                      ras_order_fence_set,
-    input err_code_e                        first_code_q,
-    input stream_t                          first_stream_q,
-    input trk_idx_t                         first_idx_q,
-    input line_addr_t                       first_line_q
+#(
+    localparam int unsigned CounterWidth = ApbDataWidth,
+    localparam int unsigned NumCodes = 1 << $bits(err_code_e)
+) (
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           apb_psel,
+    input logic                           apb_penable,
+    input logic                           apb_pready,
+    input logic                           apb_pslverr,
+    input logic                           first_valid_q,
+    input logic                           overflow_q,
+    input logic                           log_valid,
+    input logic                           log_several,
+    input err_event_t                     log_event,
+    input logic                           first_clear,
+    input logic                           overflow_clear,
+    input logic                           apb_write,
+    input logic        [ApbAddrWidth-1:0] apb_paddr,
+    input logic        [ApbDataWidth-1:0] apb_pwdata,
+    input logic        [ApbStrbWidth-1:0] apb_pstrb,
+    input ecc_counts_t                    lbuf_ras_ecc_counts,
+    input logic                           ecc_clear_corrected,
+    input logic                           ecc_clear_uncorrected,
+    input logic        [CounterWidth-1:0] corrected_count_q,
+    input logic        [CounterWidth-1:0] uncorrected_count_q,
+    input logic        [CounterWidth-1:0] late_count_q,
+    input logic                           late_seen,
+    input logic                           late_clear,
+    input logic                           rim_irq,
+    input logic        [    NumCodes-1:0] irq_status_q,
+    input logic        [    NumCodes-1:0] irq_enable_q,
+    input stream_vec_t                    ras_order_fence_clear,
+    input stream_vec_t                    order_ras_fenced,
+    input logic                           trk_lost_valid,
+    input stream_t                        trk_error_stream,
+    input stream_vec_t                    ras_order_fence_set,
+    input err_code_e                      first_code_q,
+    input stream_t                        first_stream_q,
+    input trk_idx_t                       first_idx_q,
+    input line_addr_t                     first_line_q
 );
 
   default clocking cb @(posedge clk);
@@ -75,13 +78,14 @@ module rim_ras_checker
   assert property (lbuf_ras_ecc_counts.uncorrected != '0 |=> irq_status_q[ERR_ECC_UNCORRECTED]);
 
   // Add a count, saturating, or restart from it on a clear
-  function automatic logic [31:0] next_count(logic [31:0] count, ecc_count_t amount, logic clear);
-    logic [32:0] sum;
-    sum = {1'b0, count} + 33'(amount);
+  function automatic logic [CounterWidth-1:0] next_count(logic [CounterWidth-1:0] count,
+                                                         ecc_count_t amount, logic clear);
+    logic [CounterWidth:0] sum;
+    sum = {1'b0, count} + (CounterWidth + 1)'(amount);
     if (clear) begin
-      return 32'(amount);
+      return CounterWidth'(amount);
     end
-    return sum[32] ? '1 : sum[31:0];
+    return sum[CounterWidth] ? '1 : sum[CounterWidth-1:0];
   endfunction
 
   a_corrected_count :
@@ -145,7 +149,8 @@ module rim_ras_checker
     for (int unsigned stream = 0; stream < NumStreams; stream++) begin
       fence_clear_expected[stream] = apb_write &&
           (apb_paddr == ((stream < ApbDataWidth) ? RegFenceClearLow : RegFenceClearHigh)) &&
-          apb_pwdata[stream%ApbDataWidth] && apb_pstrb[(stream%ApbDataWidth)/8];
+          apb_pwdata[stream%ApbDataWidth] &&
+          apb_pstrb[(stream%ApbDataWidth)/(ApbDataWidth/ApbStrbWidth)];
     end
   end
 
@@ -169,10 +174,13 @@ module rim_ras_checker
                    first_line_q == '0);
 
   // Only the enables and status bits of defined codes are kept
+  localparam logic [NumCodes-1:0] DefinedCodes =
+      NumCodes'((1 << (int'(ERR_LOST_LINE) + 1)) - (1 << int'(ERR_AXI_PROTOCOL)));
+
   a_irq_enable_defined :
-  assert property (irq_enable_q[0] == 1'b0 && irq_enable_q[15:14] == 2'b00);
+  assert property ((irq_enable_q & ~DefinedCodes) == '0);
   a_irq_status_defined :
-  assert property (irq_status_q[0] == 1'b0 && irq_status_q[15:14] == 2'b00);
+  assert property ((irq_status_q & ~DefinedCodes) == '0);
 
   // Interrupt follows enabled status
   a_irq :
