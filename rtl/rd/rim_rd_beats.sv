@@ -63,20 +63,20 @@ module rim_rd_beats
 
   // Read stage
 
-  logic                                    read_valid_q;
-  visit_kind_e                             read_kind_q;
-  visit_t                                  read_visit_q;
-  rd_burst_id_t                            read_rec_q;
-  logic                                    read_needed;
-  logic                                    read_advance;
-  visit_t                                  read_visit;
-  logic                                    read_atomic;
+  logic         read_valid_q;
+  visit_kind_e  read_kind_q;
+  visit_t       read_visit_q;
+  rd_burst_id_t read_rec_q;
+  logic         read_needed;
+  logic         read_advance;
+  visit_t       read_visit;
+  logic         read_atomic;
 
-  logic                                    fetch_valid_q;
-  logic                                    land_valid_q;
-  logic                                    fifo_valid;
-  inflight_t                               inflight;
-  logic         [$clog2(VisitDepth+1)-1:0] fifo_count;
+  logic         fetch_valid_q;
+  logic         land_valid_q;
+  logic         fifo_valid;
+  inflight_t    inflight;
+  inflight_t    fifo_count;
 
   // Read the row of a piece with data
   assign read_needed = read_valid_q && (read_kind_q == VISIT_PIECE) && !read_visit_q.slverr;
@@ -88,7 +88,7 @@ module rim_rd_beats
   // The queue never fills, because a visit is picked only when every visit
   // already on its way has a queue entry.
   assign inflight = inflight_t'(read_valid_q) + inflight_t'(fetch_valid_q) +
-      inflight_t'(land_valid_q) + inflight_t'(fifo_count);
+      inflight_t'(land_valid_q) + fifo_count;
   assign pick_ready_out = (!read_valid_q || read_advance) && (inflight < inflight_t'(VisitDepth));
 
   always_ff @(posedge clk or negedge rst_n) begin
