@@ -43,7 +43,9 @@ module rim_snp_checker
     input logic                                  answer_supply,
     input logic                                  snoop_data_sent,
     input logic            [QueueCountWidth-1:0] resp_count_q,
+    input logic                                  resp_push,
     input logic                                  resp_pop,
+    input logic            [QueueCountWidth-1:0] supply_count_q,
     input logic            [QueueCountWidth-1:0] credit_pending_q
 );
 
@@ -230,8 +232,10 @@ module rim_snp_checker
       snoop_valid_s2_q |-> cycle_q - stamp_q[stamp_read_q] <= stamp_t'(DecideBound))
   else $error("rim_snp: snoop answered %0d cycles after arrival", cycle_q - stamp_q[stamp_read_q]);
 
+  // Check the answer where it is queued, not where it is sorted, so that a
+  // SnpResp lost to a full queue also counts as no answer.
   assert property (@(posedge clk) disable iff (!rst_n)
-      snoop_valid_s2_q |-> answer_resp != answer_supply)
+      snoop_valid_s2_q == (resp_push || snp_lbuf_read.valid) && !(resp_push && snp_lbuf_read.valid))
   else $error("rim_snp: snoop answered twice or not at all");
 
   // CAM
@@ -347,6 +351,15 @@ module rim_snp_checker
 
   assert property (@(posedge clk) disable iff (!rst_n) snoop_data_sent |-> data_in_flight_q != '0)
   else $error("rim_snp: SnpRespData taken by the link without a supplied snoop");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      answer_supply |-> supply_count_q != QueueFullCount)
+  else $error("rim_snp: supply queue overflow");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      supply_count_q == data_in_flight_q[QueueCountWidth-1:0] &&
+      !data_in_flight_q[QueueCountWidth])
+  else $error("rim_snp: supply queue disagrees with the SnpRespData lines in flight");
 
   // Escalation
   assert property (@(posedge clk) disable iff (!rst_n) snp_trk_escalate == model_escalate)
@@ -477,6 +490,8 @@ bind rim_snp rim_snp_checker u_rim_snp_checker (
     .answer_supply(answer_supply),
     .snoop_data_sent(snoop_data_sent),
     .resp_count_q(resp_count_q),
+    .resp_push(resp_push),
     .resp_pop(resp_pop),
+    .supply_count_q(supply_count_q),
     .credit_pending_q(credit_pending_q)
 );
