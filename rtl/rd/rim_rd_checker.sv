@@ -45,11 +45,16 @@ module rim_rd_checker
     input trk_idx_t pick_idx,
 
     // Records
+    input record_vec_t  free_q,
     input record_vec_t  open_q,
     input record_vec_t  error_q,
     input record_vec_t  atomic_q,
+    input record_vec_t  chain_tail_q,
+    input record_vec_t  chain_match,
     input logic         open_valid_q,
     input rd_burst_id_t open_rec_q,
+    input logic         complete_valid_q,
+    input rd_burst_id_t complete_rec_q,
     input rd_burst_id_t atom_rec,
 
     // Trackers
@@ -93,6 +98,24 @@ module rim_rd_checker
       (!error_q[trk_alloc_rd_burst] && !atomic_q[trk_alloc_rd_burst])))
   else
     $error("rim_rd: read piece for record %0d that is not an open read record", trk_alloc_rd_burst);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_axi_burst_ready && !axi_rd_burst_valid |=> rd_axi_burst_ready && $stable(
+      rd_axi_burst_id
+  ))
+  else $error("rim_rd: offered record withdrawn or changed before it was taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (free_q & open_q) == '0)
+  else $error("rim_rd: record both free and open");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (chain_tail_q & ~open_q) == '0)
+  else $error("rim_rd: chain tail flag on a record that is not open");
+
+  assert property (@(posedge clk) disable iff (!rst_n) complete_valid_q |-> open_q[complete_rec_q])
+  else $error("rim_rd: record %0d completed while not open", complete_rec_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(chain_match))
+  else $error("rim_rd: two open chain tails for one ARID");
 
   // Trackers
   assert property (@(posedge clk) disable iff (!rst_n) alloc_read |-> !live_q[trk_alloc_idx])
@@ -170,7 +193,6 @@ module rim_rd_checker
       (s_axi_rdata == '0) && (s_axi_ruser == '0))
   else $error("rim_rd: SLVERR beat with data");
 
-  // Interesting cases
   // Record cuts
   // A cut names a record that is open, or opens in this cycle, and that is
   // not an error record already.
@@ -179,6 +201,7 @@ module rim_rd_checker
       || (open_valid_q && (open_rec_q == axi_rd_cut_rec)))
   else $error("rim_rd: cut of record %0d, which is not open or already failed", axi_rd_cut_rec);
 
+  // Interesting cases
   cover property (@(posedge clk) disable iff (!rst_n) bypass_fire);
   cover property (@(posedge clk) disable iff (!rst_n) trk_pick_fire && second_visit);
   cover property (@(posedge clk) disable iff (!rst_n) rec_pick_fire);
@@ -227,11 +250,16 @@ bind rim_rd rim_rd_checker u_rim_rd_checker (
     .rec_pick_fire      (rec_pick_fire),
     .pick_request       (u_trackers.arb_request),
     .pick_idx           (u_trackers.arb_idx),
+    .free_q             (u_records.free_q),
     .open_q             (u_records.open_q),
     .error_q            (u_records.error_q),
     .atomic_q           (u_records.atomic_q),
+    .chain_tail_q       (u_records.chain_tail_q),
+    .chain_match        (u_records.chain_match),
     .open_valid_q       (u_records.open_valid_q),
     .open_rec_q         (u_records.open_rec_q),
+    .complete_valid_q   (u_records.complete_valid_q),
+    .complete_rec_q     (u_records.complete_rec_q),
     .atom_rec           (atom_rec),
     .live_q             (u_trackers.live_q),
     .trk_atomic_q       (u_trackers.atomic_q),
