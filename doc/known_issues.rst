@@ -288,6 +288,40 @@ Design gaps
   carries a valid bit that is never read and has no reset. The rim_link
   checker has no assertion that a credit return never wraps its 5-bit
   counter.
+* rim_snp keeps three ring queues of its own, for snoops, supplies waiting
+  for the link and SnpResp messages, each emptied by the link reset. They
+  repeat ``rim_fifo``, which has no synchronous clear. A clear input on
+  ``rim_fifo`` would let all three use it, but the snoop-bound proofs read
+  the queue registers of rim_snp by name, so the change waits until those
+  harnesses can follow it. The snoop
+  and SnpResp queues take every push on the strength of the SNP credits,
+  and the checker asserts that no push meets a full queue.
+* The tracker index that goes with a valid bit is loaded in every cycle,
+  without an enable, in three places: ``complete_rec_q`` of
+  rim_rd_records, the index of ``rd_trk_done`` in rim_rd_beats and the
+  index of ``snp_trk_supply_done`` in rim_snp. Each is read only under its
+  valid bit, so the cost is clock power alone.
+* ``rim_pkg`` still writes some widths as numbers. The poison field of
+  ``dat_header_t`` is eight bits where ``line_poison_t`` would serve, the
+  AWATOP field constants are two and six bits wide where ``axi_atop_t``
+  slices would serve, and ``home_of`` counts with a loop variable named
+  ``i``. Changing them touches every unit that imports the package, so
+  they were left for a time when no unit is being synthesized.
+* The wrapper ``rim_ram_1r1w`` gives the macro column widths, 46 and 64
+  bits, as numbers beside the depth test that picks them. They are facts
+  of the ASAP7 register files, and a named constant per macro would tie
+  each to its macro.
+* rim_lbuf takes its banks' uncorrectable errors in turn with a remainder
+  by ``NumBanks`` on a signal. ``NumBanks`` is 1 or 2, so synthesis makes a
+  bit select of it, but the code reads like the divide that the house rules
+  forbid.
+* The netlist reset testbenches repeat the start-from-unknown check, about
+  35 lines, in eight files under ``dv/netlist``, and the snoop unit's port
+  wiring stands three times, in the rim_snp and trk_snp testbenches and in
+  the snoop-bound proof harness. One include file for each would keep them
+  from drifting apart. The one-hot encoders of rim_arb_prio, rim_arb_rr,
+  rim_req_lowest_two and rim_snp are alike too, but a package function
+  cannot take the width of each caller, so they stay written out.
 
 Specification gaps
 ------------------
