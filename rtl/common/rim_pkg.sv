@@ -62,6 +62,7 @@ package rim_pkg;
   localparam int unsigned DatHeaderWidth = 64;
   localparam int unsigned DatMaskWidth = 64;
   localparam int unsigned DatFlitWidth = DatHeaderWidth + DatMaskWidth + DataWidth;
+  localparam int unsigned FlitSlots = 2;
   localparam int unsigned ReqParityWidth = ReqFlitWidth / 64;
   localparam int unsigned RspParityWidth = RspFlitWidth / 64;
   localparam int unsigned SnpParityWidth = SnpFlitWidth / 64;

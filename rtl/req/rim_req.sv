@@ -13,20 +13,20 @@ module rim_req
     input  trk_vec_t                      trk_req_priority,
     input  trk_vec_t                      trk_req_retry_wait,
     input  gen_t        [NumTrackers-1:0] trk_req_gen,
-    output trk_ref_t    [            1:0] req_trk_sent,
-    input  trk_ref_t    [            1:0] trk_req_retry,
+    output trk_ref_t    [  FlitSlots-1:0] req_trk_sent,
+    input  trk_ref_t    [  FlitSlots-1:0] trk_req_retry,
 
     // Line address read port
-    output trk_idx_t   [1:0] req_snp_addr_idx,
-    input  line_addr_t [1:0] snp_req_line_addr,
+    output trk_idx_t   [FlitSlots-1:0] req_snp_addr_idx,
+    input  line_addr_t [FlitSlots-1:0] snp_req_line_addr,
 
     // Credit grants from homes
-    input rsp_msg_t [1:0] link_req_grant,
+    input rsp_msg_t [FlitSlots-1:0] link_req_grant,
 
     // REQ flits
-    output logic           req_link_valid,
-    input  logic           link_req_ready,
-    output req_msg_t [1:0] req_link_msg,
+    output logic                     req_link_valid,
+    input  logic                     link_req_ready,
+    output req_msg_t [FlitSlots-1:0] req_link_msg,
 
     // Link state
     input logic link_drain,
@@ -49,14 +49,14 @@ module rim_req
   // Slot 0 alone may carry a credited resend. The last picks of each class
   // move the round-robin pointers when the flit is sent.
   typedef struct packed {
-    logic [1:0]     valid;
-    trk_idx_t [1:0] idx;
-    logic           head;
-    home_t          head_home;
-    logic           priority_last_valid;
-    trk_idx_t       priority_last_idx;
-    logic           normal_last_valid;
-    trk_idx_t       normal_last_idx;
+    logic [FlitSlots-1:0]     valid;
+    trk_idx_t [FlitSlots-1:0] idx;
+    logic                     head;
+    home_t                    head_home;
+    logic                     priority_last_valid;
+    trk_idx_t                 priority_last_idx;
+    logic                     normal_last_valid;
+    trk_idx_t                 normal_last_idx;
   } pick_t;
 
   // Pick one home in round-robin order
@@ -182,17 +182,17 @@ module rim_req
   assign opcode_allowed = link_drain ? drain_allowed : '1;
 
   // Retry lists
-  logic      [         1:0] list_push_valid;
-  home_t     [         1:0] list_push_home;
-  trk_idx_t  [         1:0] list_push_node;
-  logic                     list_pop_valid;
-  home_t                    list_pop_home;
-  logic                     list_remove_valid;
-  trk_idx_t                 list_remove_node;
-  trk_vec_t                 list_remove_onehot;
-  home_vec_t                list_head_valid;
-  trk_idx_t  [NumHomes-1:0] list_head_node;
-  trk_vec_t                 listed;
+  logic      [FlitSlots-1:0] list_push_valid;
+  home_t     [FlitSlots-1:0] list_push_home;
+  trk_idx_t  [FlitSlots-1:0] list_push_node;
+  logic                      list_pop_valid;
+  home_t                     list_pop_home;
+  logic                      list_remove_valid;
+  trk_idx_t                  list_remove_node;
+  trk_vec_t                  list_remove_onehot;
+  home_vec_t                 list_head_valid;
+  trk_idx_t  [ NumHomes-1:0] list_head_node;
+  trk_vec_t                  listed;
 
   rim_req_retry_list #(
       .NumNodes(NumTrackers),
@@ -230,19 +230,19 @@ module rim_req
   // Kept grants
   // The flags beside the counters are registered copies of their zero and
   // one tests, so the build stage reads them without the counter compare.
-  kept_count_t [NumHomes-1:0] kept_q;
-  home_vec_t                  kept_any_q;
-  home_vec_t                  kept_several_q;
+  kept_count_t [ NumHomes-1:0] kept_q;
+  home_vec_t                   kept_any_q;
+  home_vec_t                   kept_several_q;
 
   // Pick register
   // Each slot is decoded once, and the members, the cleared wait and the
   // sent homes all take their trackers from these decodes.
-  pick_t                      pick_q;
-  trk_vec_t    [         1:0] pick_onehot;
-  trk_vec_t                   pick_member;
+  pick_t                       pick_q;
+  trk_vec_t    [FlitSlots-1:0] pick_onehot;
+  trk_vec_t                    pick_member;
 
   always_comb begin
-    for (int unsigned slot = 0; slot < 2; slot++) begin
+    for (int unsigned slot = 0; slot < FlitSlots; slot++) begin
       pick_onehot[slot] = trk_vec_t'(1) << pick_q.idx[slot];
     end
   end
@@ -375,23 +375,23 @@ module rim_req
   // A picked tracker is checked again before it goes, because its want, its
   // retry wait or the drain may have changed since the pick. When slot 0
   // drops out, slot 1 moves into it.
-  logic        [1:0] slot_still;
-  req_opcode_e [1:0] slot_opcode;
-  gen_t        [1:0] slot_gen;
-  line_addr_t  [1:0] slot_line;
-  home_t       [1:0] slot_line_home;
-  logic        [1:0] slot_credited_alone;
-  logic        [1:0] send_valid;
-  trk_idx_t    [1:0] send_idx;
-  trk_vec_t    [1:0] send_onehot;
-  req_opcode_e [1:0] send_opcode;
-  gen_t        [1:0] send_gen;
-  home_t       [1:0] send_home;
-  line_addr_t  [1:0] send_line;
-  logic        [1:0] send_credited;
-  logic              send_head;
-  logic              send_fire;
-  logic              head_send;
+  logic        [FlitSlots-1:0] slot_still;
+  req_opcode_e [FlitSlots-1:0] slot_opcode;
+  gen_t        [FlitSlots-1:0] slot_gen;
+  line_addr_t  [FlitSlots-1:0] slot_line;
+  home_t       [FlitSlots-1:0] slot_line_home;
+  logic        [FlitSlots-1:0] slot_credited_alone;
+  logic        [FlitSlots-1:0] send_valid;
+  trk_idx_t    [FlitSlots-1:0] send_idx;
+  trk_vec_t    [FlitSlots-1:0] send_onehot;
+  req_opcode_e [FlitSlots-1:0] send_opcode;
+  gen_t        [FlitSlots-1:0] send_gen;
+  home_t       [FlitSlots-1:0] send_home;
+  line_addr_t  [FlitSlots-1:0] send_line;
+  logic        [FlitSlots-1:0] send_credited;
+  logic                        send_head;
+  logic                        send_fire;
+  logic                        head_send;
 
   assign req_snp_addr_idx = pick_q.idx;
 
@@ -406,7 +406,7 @@ module rim_req
   // The opcode and generation are read by the picked index, not by the index
   // sent, so the reads start from the register and only the slot move follows.
   always_comb begin
-    for (int unsigned slot = 0; slot < 2; slot++) begin
+    for (int unsigned slot = 0; slot < FlitSlots; slot++) begin
       slot_opcode[slot] = trk_req_opcode[pick_q.idx[slot]];
       slot_gen[slot] = trk_req_gen[pick_q.idx[slot]];
       slot_line[slot] = snp_req_line_addr[slot];
@@ -455,7 +455,7 @@ module rim_req
   assign head_send = send_fire & send_head;
 
   always_comb begin
-    for (int unsigned slot = 0; slot < 2; slot++) begin
+    for (int unsigned slot = 0; slot < FlitSlots; slot++) begin
       req_link_msg[slot] = '{
           valid: send_valid[slot],
           opcode: send_opcode[slot],
@@ -515,7 +515,7 @@ module rim_req
 
   // Queue refused trackers
   always_comb begin
-    for (int unsigned slot = 0; slot < 2; slot++) begin
+    for (int unsigned slot = 0; slot < FlitSlots; slot++) begin
       list_push_valid[slot] = trk_req_retry[slot].valid;
       list_push_node[slot]  = trk_req_retry[slot].idx;
       list_push_home[slot]  = sent_home_q[trk_req_retry[slot].idx];
@@ -572,11 +572,11 @@ module rim_req
 
   always_comb begin
     for (int unsigned home = 0; home < NumHomes; home++) begin
-      logic [1:0] gained;
-      logic [1:0] spent;
-      logic [KeptWidth:0] total;
+      logic [FlitSlots-1:0] gained;
+      logic [FlitSlots-1:0] spent;
+      logic [  KeptWidth:0] total;
 
-      for (int unsigned slot = 0; slot < 2; slot++) begin
+      for (int unsigned slot = 0; slot < FlitSlots; slot++) begin
         gained[slot] = link_req_grant[slot].valid &
             (link_req_grant[slot].opcode == RSP_CREDIT_GRANT) &
             (link_req_grant[slot].home == home_t'(home));

@@ -12,12 +12,12 @@ module rim_req_checker
     input trk_vec_t                                     trk_req_priority,
     input trk_vec_t                                     trk_req_retry_wait,
     input gen_t        [NumTrackers-1:0]                trk_req_gen,
-    input trk_ref_t    [            1:0]                req_trk_sent,
-    input trk_ref_t    [            1:0]                trk_req_retry,
-    input rsp_msg_t    [            1:0]                link_req_grant,
+    input trk_ref_t    [  FlitSlots-1:0]                req_trk_sent,
+    input trk_ref_t    [  FlitSlots-1:0]                trk_req_retry,
+    input rsp_msg_t    [  FlitSlots-1:0]                link_req_grant,
     input logic                                         req_link_valid,
     input logic                                         link_req_ready,
-    input req_msg_t    [            1:0]                req_link_msg,
+    input req_msg_t    [  FlitSlots-1:0]                req_link_msg,
     input logic                                         link_drain,
     input logic                                         link_reset,
     input trk_vec_t                                     listed,
@@ -30,12 +30,12 @@ module rim_req_checker
     input trk_idx_t    [   NumHomes-1:0]                list_head_node,
     input logic        [   NumHomes-1:0]                head_ready,
     input logic        [   NumHomes-1:0]                head_picked,
-    input logic        [            1:0]                pick_valid,
-    input trk_idx_t    [            1:0]                pick_idx,
+    input logic        [  FlitSlots-1:0]                pick_valid,
+    input trk_idx_t    [  FlitSlots-1:0]                pick_idx,
     input logic                                         pick_head,
     input home_t                                        pick_head_home,
     input trk_vec_t                                     pick_member,
-    input logic        [            1:0]                slot_still,
+    input logic        [  FlitSlots-1:0]                slot_still,
     input logic                                         send_head,
     input trk_vec_t                                     eligible
 );
@@ -50,7 +50,7 @@ module rim_req_checker
 
   always_comb begin
     sent = '0;
-    for (int unsigned slot = 0; slot < 2; slot++) begin
+    for (int unsigned slot = 0; slot < FlitSlots; slot++) begin
       if (req_trk_sent[slot].valid) begin
         sent[req_trk_sent[slot].idx] = 1'b1;
       end
@@ -80,7 +80,7 @@ module rim_req_checker
       req_link_msg[1].valid |-> req_trk_sent[0].idx != req_trk_sent[1].idx)
   else $error("rim_req: one tracker in both slots");
 
-  for (genvar slot = 0; slot < 2; slot++) begin : gen_slot
+  for (genvar slot = 0; slot < FlitSlots; slot++) begin : gen_slot
     assert property (@(posedge clk) disable iff (!rst_n)
         req_trk_sent[slot].valid == (req_link_valid && req_link_msg[slot].valid))
     else $error("rim_req: sent report of slot %0d disagrees with the flit", slot);

@@ -4,14 +4,15 @@ module rim_req_retry_list #(
     parameter  int unsigned NumNodes  = 256,
     parameter  int unsigned NumLists  = 8,
     localparam int unsigned NodeWidth = (NumNodes > 1) ? $clog2(NumNodes) : 1,
-    localparam int unsigned ListWidth = (NumLists > 1) ? $clog2(NumLists) : 1
+    localparam int unsigned ListWidth = (NumLists > 1) ? $clog2(NumLists) : 1,
+    localparam int unsigned NumPushes = 2
 ) (
     input  logic                                clk,
     input  logic                                rst_n,
     input  logic                                clear_in,
-    input  logic [          1:0]                push_valid_in,
-    input  logic [          1:0][ListWidth-1:0] push_list_in,
-    input  logic [          1:0][NodeWidth-1:0] push_node_in,
+    input  logic [NumPushes-1:0]                push_valid_in,
+    input  logic [NumPushes-1:0][ListWidth-1:0] push_list_in,
+    input  logic [NumPushes-1:0][NodeWidth-1:0] push_node_in,
     input  logic                                pop_valid_in,
     input  logic [ListWidth-1:0]                pop_list_in,
     input  logic                                remove_valid_in,
@@ -131,8 +132,8 @@ module rim_req_retry_list #(
   assign remove_second = remove_fire & pop_fire & ~pop_single & (remove_node_in == pop_head_next);
 
   // Push side
-  logic [1:0] push_fire;
-  logic       push_chained;
+  logic [NumPushes-1:0] push_fire;
+  logic                 push_chained;
 
   assign push_fire[0] = push_valid_in[0] & ~node_listed_q[push_node_in[0]] & ~clear_in;
   assign push_fire[1] = push_valid_in[1] & ~node_listed_q[push_node_in[1]] & ~clear_in &
@@ -251,15 +252,15 @@ module rim_req_retry_list #(
   // is the removed node's previous node when the remove took the tail. That
   // node also takes the unlink of the removed tail, and the push link wins
   // because the removed node's next is stale.
-  logic  [1:0]               push_link;
-  node_t [1:0]               push_link_tail;
-  node_t [1:0]               push_tail;
-  logic  [1:0]               push_tail_removed;
-  logic  [1:0][NumNodes-1:0] push_onehot;
-  logic  [1:0][NumNodes-1:0] push_target;
+  logic  [NumPushes-1:0]               push_link;
+  node_t [NumPushes-1:0]               push_link_tail;
+  node_t [NumPushes-1:0]               push_tail;
+  logic  [NumPushes-1:0]               push_tail_removed;
+  logic  [NumPushes-1:0][NumNodes-1:0] push_onehot;
+  logic  [NumPushes-1:0][NumNodes-1:0] push_target;
 
   always_comb begin
-    for (int unsigned slot = 0; slot < 2; slot++) begin
+    for (int unsigned slot = 0; slot < NumPushes; slot++) begin
       push_onehot[slot] = NumNodes'(1) << push_node_in[slot];
       push_tail[slot] = list_tail_q[push_list_in[slot]];
       push_tail_removed[slot] = remove_fire & remove_is_tail[push_list_in[slot]];

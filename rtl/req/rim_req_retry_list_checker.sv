@@ -4,14 +4,15 @@ module rim_req_retry_list_checker #(
     parameter  int unsigned NumNodes  = 256,
     parameter  int unsigned NumLists  = 8,
     localparam int unsigned NodeWidth = (NumNodes > 1) ? $clog2(NumNodes) : 1,
-    localparam int unsigned ListWidth = (NumLists > 1) ? $clog2(NumLists) : 1
+    localparam int unsigned ListWidth = (NumLists > 1) ? $clog2(NumLists) : 1,
+    localparam int unsigned NumPushes = 2
 ) (
     input logic                                clk,
     input logic                                rst_n,
     input logic                                clear_in,
-    input logic [          1:0]                push_valid_in,
-    input logic [          1:0][ListWidth-1:0] push_list_in,
-    input logic [          1:0][NodeWidth-1:0] push_node_in,
+    input logic [NumPushes-1:0]                push_valid_in,
+    input logic [NumPushes-1:0][ListWidth-1:0] push_list_in,
+    input logic [NumPushes-1:0][NodeWidth-1:0] push_node_in,
     input logic                                pop_valid_in,
     input logic [ListWidth-1:0]                pop_list_in,
     input logic                                remove_valid_in,
@@ -20,7 +21,7 @@ module rim_req_retry_list_checker #(
     input logic [ NumLists-1:0]                head_valid_out,
     input logic [ NumLists-1:0][NodeWidth-1:0] head_node_out,
     input logic [ NumNodes-1:0]                node_listed_out,
-    input logic [          1:0]                push_fire,
+    input logic [NumPushes-1:0]                push_fire,
     input logic                                pop_fire,
     input logic                                remove_fire,
     input logic [ NumNodes-1:0]                node_is_head,
@@ -45,7 +46,7 @@ module rim_req_retry_list_checker #(
   assign remove_list = node_list_q[remove_node_in];
 
   always_ff @(posedge clk) begin
-    for (int unsigned slot = 0; slot < 2; slot++) begin
+    for (int unsigned slot = 0; slot < NumPushes; slot++) begin
       if (push_fire[slot]) begin
         node_list_q[push_node_in[slot]] <= push_list_in[slot];
       end
@@ -154,7 +155,7 @@ module rim_req_retry_list_checker #(
   /* verilator lint_off SYNCASYNCNET */
 
   // Legal requests
-  for (genvar slot = 0; slot < 2; slot++) begin : gen_push
+  for (genvar slot = 0; slot < NumPushes; slot++) begin : gen_push
     assert property (@(posedge clk) disable iff (!rst_n || clear_in)
         push_valid_in[slot] |-> !node_listed_out[push_node_in[slot]])
     else $error("rim_req_retry_list: push of listed node %0d", push_node_in[slot]);
