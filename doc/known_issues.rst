@@ -315,6 +315,15 @@ Design gaps
   by ``NumBanks`` on a signal. ``NumBanks`` is 1 or 2, so synthesis makes a
   bit select of it, but the code reads like the divide that the house rules
   forbid.
+* The rim_lbuf checker asserts that an accepted write-back is later
+  offered to the link with an unbounded delay (``##[0:$]``). Simulation
+  never fails such a property, and any older line at the queue head would
+  satisfy it anyway. The slot count assertion beside it catches a request
+  dropped between acceptance and the output queue, and the rim_lbuf
+  testbench reports write-back data still missing after its drain, but a
+  write-back starved inside its bank is found only by that end check. A
+  bound on the wait would need the worst case of snoop reads and crowded
+  fills ahead of it, which has not been worked out.
 * The netlist reset testbenches repeat the start-from-unknown check, about
   35 lines, in eight files under ``dv/netlist``, and the snoop unit's port
   wiring stands three times, in the rim_snp and trk_snp testbenches and in
