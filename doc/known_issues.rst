@@ -307,10 +307,6 @@ Design gaps
   slices would serve, and ``home_of`` counts with a loop variable named
   ``i``. Changing them touches every unit that imports the package, so
   they were left for a time when no unit is being synthesized.
-* The wrapper ``rim_ram_1r1w`` gives the macro column widths, 46 and 64
-  bits, as numbers beside the depth test that picks them. They are facts
-  of the ASAP7 register files, and a named constant per macro would tie
-  each to its macro.
 * rim_lbuf takes its banks' uncorrectable errors in turn with a remainder
   by ``NumBanks`` on a signal. ``NumBanks`` is 1 or 2, so synthesis makes a
   bit select of it, but the code reads like the divide that the house rules

@@ -51,9 +51,11 @@ module rim_ram_1r1w #(
     // data rule holds in the models only and must be confirmed with the real macro.
 
     // Macro shape
-    // The 32-row register file is 46 bits wide, so a 32-row array is tiled in
-    // 46-bit columns and a deeper one in 64-bit columns.
-    localparam int unsigned MacroWidth = (Depth == 32) ? 46 : 64;
+    // The 32-row register file is narrower than the deeper ones, so a 32-row
+    // array is tiled in columns of its width.
+    localparam int unsigned ShallowMacroWidth = 46;
+    localparam int unsigned DeepMacroWidth = 64;
+    localparam int unsigned MacroWidth = (Depth == 32) ? ShallowMacroWidth : DeepMacroWidth;
     localparam int unsigned Columns = (Width + MacroWidth - 1) / MacroWidth;
     localparam int unsigned PaddedWidth = Columns * MacroWidth;
 
