@@ -293,20 +293,20 @@ Design gaps
   repeat ``rim_fifo``, which has no synchronous clear. A clear input on
   ``rim_fifo`` would let all three use it, but the snoop-bound proofs read
   the queue registers of rim_snp by name, so the change waits until those
-  harnesses can follow it. The snoop
-  and SnpResp queues take every push on the strength of the SNP credits,
-  and the checker asserts that no push meets a full queue.
-* The tracker index that goes with a valid bit is loaded in every cycle,
-  without an enable, in three places: ``complete_rec_q`` of
-  rim_rd_records, the index of ``rd_trk_done`` in rim_rd_beats and the
-  index of ``snp_trk_supply_done`` in rim_snp. Each is read only under its
+  harnesses can follow it. The snoop and SnpResp queues take every push
+  on the strength of the SNP credits, and the checker asserts that no push
+  meets a full queue.
+* Three index registers beside a valid bit are loaded in every cycle
+  without an enable. They are ``complete_rec_q`` of rim_rd_records, the
+  index of ``rd_trk_done`` in rim_rd_beats and the index of
+  ``snp_trk_supply_done`` in rim_snp. Each is read only under its
   valid bit, so the cost is clock power alone.
 * ``rim_pkg`` still writes some widths as numbers. The poison field of
   ``dat_header_t`` is eight bits where ``line_poison_t`` would serve, the
   AWATOP field constants are two and six bits wide where ``axi_atop_t``
   slices would serve, and ``home_of`` counts with a loop variable named
   ``i``. Changing them touches every unit that imports the package, so
-  they were left for a time when no unit is being synthesized.
+  they wait until those units can change together.
 * rim_lbuf takes its banks' uncorrectable errors in turn with a remainder
   by ``NumBanks`` on a signal. ``NumBanks`` is 1 or 2, so synthesis makes a
   bit select of it, but the code reads like the divide that the house rules
