@@ -301,6 +301,45 @@ Design gaps
   AWATOP slices of rim_atom and rim_axi_in, and the stream window fields of
   rim_order_streams). The join register of rim_order carries a valid bit
   that is never read and has no reset.
+* rim_snp keeps three ring queues of its own, for snoops, supplies waiting
+  for the link and SnpResp messages, each emptied by the link reset. They
+  repeat ``rim_fifo``, which has no synchronous clear. A clear input on
+  ``rim_fifo`` would let all three use it, but the snoop-bound proofs read
+  the queue registers of rim_snp by name, so the change waits until those
+  harnesses can follow it. The snoop and SnpResp queues take every push
+  on the strength of the SNP credits, and the checker asserts that no push
+  meets a full queue.
+* Three index registers beside a valid bit are loaded in every cycle
+  without an enable. They are ``complete_rec_q`` of rim_rd_records, the
+  index of ``rd_trk_done`` in rim_rd_beats and the index of
+  ``snp_trk_supply_done`` in rim_snp. Each is read only under its
+  valid bit, so the cost is clock power alone.
+* ``rim_pkg`` still writes some widths as numbers. The poison field of
+  ``dat_header_t`` is eight bits where ``line_poison_t`` would serve, the
+  AWATOP field constants are two and six bits wide where ``axi_atop_t``
+  slices would serve, and ``home_of`` counts with a loop variable named
+  ``i``. Changing them touches every unit that imports the package, so
+  they wait until those units can change together.
+* rim_lbuf takes its banks' uncorrectable errors in turn with a remainder
+  by ``NumBanks`` on a signal. ``NumBanks`` is 1 or 2, so synthesis makes a
+  bit select of it, but the code reads like the divide that the house rules
+  forbid.
+* The rim_lbuf checker asserts that an accepted write-back is later
+  offered to the link with an unbounded delay (``##[0:$]``). Simulation
+  never fails such a property, and any older line at the queue head would
+  satisfy it anyway. The slot count assertion beside it catches a request
+  dropped between acceptance and the output queue, and the rim_lbuf
+  testbench reports write-back data still missing after its drain, but a
+  write-back starved inside its bank is found only by that end check. A
+  bound on the wait would need the worst case of snoop reads and crowded
+  fills ahead of it, which has not been worked out.
+* The netlist reset testbenches repeat the start-from-unknown check, about
+  35 lines, in eight files under ``dv/netlist``, and the snoop unit's port
+  wiring stands three times, in the rim_snp and trk_snp testbenches and in
+  the snoop-bound proof harness. One include file for each would keep them
+  from drifting apart. The one-hot encoders of rim_arb_prio, rim_arb_rr,
+  rim_req_lowest_two and rim_snp are alike too, but a package function
+  cannot take the width of each caller, so they stay written out.
 
 Specification gaps
 ------------------
