@@ -132,8 +132,11 @@ module rim_atom
   // Choose the next row read
   // A started atomic waits here while the read port or the result queue is
   // busy. Every operation holds a credit from its pick until it leaves the
-  // result queue, so the queue never overflows.
-  assign pick_request = pending_q & ~cancel_vec;
+  // result queue, so the queue never overflows. The pick reads registers
+  // only, because its index addresses the operand macros. A cancel in the
+  // cycle of the pick kills the read instead of withdrawing it, since the
+  // cancel arrives late from rim_trk in the Large build.
+  assign pick_request = pending_q;
 
   rim_arb_rr #(
       .Width(NumTrackers)
@@ -173,7 +176,7 @@ module rim_atom
       read_idx_q   <= '0;
     end else if (pick_fire) begin
       read_valid_q <= 1'b1;
-      read_kill_q  <= 1'b0;
+      read_kill_q  <= cancelled(pick_idx);
       read_idx_q   <= pick_idx;
     end else if (read_accept) begin
       read_valid_q <= 1'b0;

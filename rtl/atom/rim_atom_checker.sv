@@ -156,6 +156,8 @@ module rim_atom_checker
       atom_lbuf_read.valid && !lbuf_atom_read_ready);
   cover property (@(posedge clk) disable iff (!rst_n) trk_atom_cancel.valid && read_valid_q &&
                   (trk_atom_cancel.idx == read_idx_q));
+  cover property (@(posedge clk) disable iff (!rst_n) trk_atom_cancel.valid && pick_fire &&
+                  (trk_atom_cancel.idx == pick_idx));
 
   /* verilator lint_on SYNCASYNCNET */
 
