@@ -131,31 +131,33 @@ package rim_atom_pkg;
   // AWADDR points at and the swap value in the other half. The swap value is
   // moved onto the compared bytes here, so the ALU only merges.
   function automatic atom_prep_t atom_prepare(atom_operand_t operand);
-    atom_prep_t                             prep;
-    logic                                   is_compare;
-    logic                                   is_swap;
-    logic                                   signed_op;
-    value_bytes_t                           value_bytes;
-    logic            [ChunkOffsetWidth-1:0] chunk_offset;
-    logic            [ WordOffsetWidth-1:0] word_offset;
-    logic            [   LineOffsetWidth:0] window_start;
-    logic            [   LineOffsetWidth:0] window_end;
-    operand_poison_t                        operand_words;
-    logic                                   swap_half;
-    logic            [   LineOffsetWidth:0] field_end;
-    chunk_t                                 window_chunk;
-    chunk_t                                 swap_source;
-    word_t                                  raw_word;
-    word_mask_t                             raw_mask;
-    word_mask_t                             view_mask;
+    atom_prep_t                              prep;
+    axi_atop_fields_t                        atop_fields;
+    logic                                    is_compare;
+    logic                                    is_swap;
+    logic                                    signed_op;
+    value_bytes_t                            value_bytes;
+    logic             [ChunkOffsetWidth-1:0] chunk_offset;
+    logic             [ WordOffsetWidth-1:0] word_offset;
+    logic             [   LineOffsetWidth:0] window_start;
+    logic             [   LineOffsetWidth:0] window_end;
+    operand_poison_t                         operand_words;
+    logic                                    swap_half;
+    logic             [   LineOffsetWidth:0] field_end;
+    chunk_t                                  window_chunk;
+    chunk_t                                  swap_source;
+    word_t                                   raw_word;
+    word_mask_t                              raw_mask;
+    word_mask_t                              view_mask;
 
+    atop_fields = axi_atop_fields_t'(operand.atop);
     is_compare = (operand.atop == AtopCompare);
     is_swap = (operand.atop == AtopSwap);
-    signed_op = (operand.atop[2:0] == ATOM_SMAX) || (operand.atop[2:0] == ATOM_SMIN);
+    signed_op = (atop_fields.op == ATOM_SMAX) || (atop_fields.op == ATOM_SMIN);
 
     // Size of the value at AWADDR
     if (is_compare) begin
-      value_bytes = value_bytes_t'(1) << (operand.size - 3'd1);
+      value_bytes = value_bytes_t'(1) << (operand.size - axi_size_t'(1));
     end else begin
       value_bytes = value_bytes_t'(1) << operand.size;
     end
@@ -172,9 +174,9 @@ package rim_atom_pkg;
     end else begin
       prep.kind = ATOM_KIND_ARITH;
     end
-    prep.op = atom_op_e'(operand.atop[2:0]);
-    prep.big_endian = (prep.kind == ATOM_KIND_ARITH) && operand.atop[3];
-    prep.returns_data = operand.atop[5];
+    prep.op = atop_fields.op;
+    prep.big_endian = (prep.kind == ATOM_KIND_ARITH) && atop_fields.big_endian;
+    prep.returns_data = atop_returns_data(atop_fields);
     prep.chunk = operand.offset[LineOffsetWidth-1:ChunkOffsetWidth];
     prep.word = operand.offset[WordOffsetWidth];
 

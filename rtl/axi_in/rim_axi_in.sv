@@ -219,7 +219,7 @@ module rim_axi_in
     aw_entry.drop = aw_drop;
     aw_entry.violation = aw_violation;
     aw_entry.atomic = aw_atomic;
-    aw_entry.atomic_data = aw_atomic & s_axi_awatop[5];
+    aw_entry.atomic_data = aw_atomic & atop_returns_data(s_axi_awatop);
     aw_entry.atop = s_axi_awatop;
     aw_entry.wr_burst = order_axi_burst_id;
     aw_entry.id = s_axi_awid;

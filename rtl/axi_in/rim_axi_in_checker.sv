@@ -68,12 +68,13 @@ module rim_axi_in_checker
 
   logic wr_take;
   logic rd_take;
+  logic atom_returns_data;
   logic atom_data_take;
 
   assign wr_take = axi_trk_wr_valid & trk_axi_wr_ready;
   assign rd_take = axi_trk_rd_valid & trk_axi_rd_ready;
-  assign atom_data_take = wr_take & (axi_trk_wr_piece.kind == KIND_ATOMIC)
-                        & axi_atom_operand.atop[5];
+  assign atom_returns_data = atop_returns_data(axi_atom_operand.atop);
+  assign atom_data_take = wr_take & (axi_trk_wr_piece.kind == KIND_ATOMIC) & atom_returns_data;
 
   // Pieces still owed per open record
   // The shadow counts let every piece be matched to an open record, and let

@@ -17,6 +17,11 @@ package rim_axi_in_pkg;
   localparam int unsigned LineChunkBytes = 8;
   localparam logic [LineOffsetWidth-1:0] LineLastOffset = '1;
 
+  // Largest AWSIZE of an atomic
+  // AtomicCompare carries up to two 16-byte values, the others one 8-byte value.
+  localparam axi_size_t AtomicMaxSize = 3'd3;
+  localparam axi_size_t CompareMaxSize = 3'd5;
+
   typedef logic [PageWidth-1:0] page_offset_t;
   typedef logic [PageLineWidth-1:0] page_line_t;
   typedef logic [TotalWidth-1:0] total_t;
@@ -111,7 +116,8 @@ package rim_axi_in_pkg;
 
     // Checks
     size_bad = (32'(size) > MaxSize);
-    wrap_length_bad = !(len == 8'd1 || len == 8'd3 || len == 8'd7 || len == 8'd15);
+    wrap_length_bad = !(len == axi_len_t'(1) || len == axi_len_t'(3) || len == axi_len_t'(7) ||
+                        len == axi_len_t'(15));
     wrap_align_bad = ((addr & size_mask) != '0);
     cross_bad = (end_in_page >= total_t'(PageBytes));
     shape.violation = size_bad || !(is_fixed || is_incr || is_wrap)
@@ -152,7 +158,7 @@ package rim_axi_in_pkg;
 
     is_compare = (atop == AtopCompare);
     is_swap = (atop == AtopSwap);
-    is_store_load = (atop[5:4] == AtopStore) || (atop[5:4] == AtopLoad);
+    is_store_load = (atop_type_of(atop) == AtopStore) || (atop_type_of(atop) == AtopLoad);
 
     full_mask = LineOffsetWidth'((LineOffsetWidth + 2)'(1) << size) - LineOffsetWidth'(1);
     half_mask = full_mask >> 1;
@@ -160,11 +166,11 @@ package rim_axi_in_pkg;
 
     // Compare carries two values, so its address is aligned to half the data
     if (is_compare) begin
-      size_bad  = (size == 3'd0) || (size > 3'd5);
+      size_bad  = (size == '0) || (size > CompareMaxSize);
       align_bad = ((addr & half_mask) != '0);
       burst_bad = full_aligned ? (burst != AXI_BURST_INCR) : (burst != AXI_BURST_WRAP);
     end else begin
-      size_bad  = (size > 3'd3);
+      size_bad  = (size > AtomicMaxSize);
       align_bad = !full_aligned;
       burst_bad = (burst != AXI_BURST_INCR);
     end

@@ -314,7 +314,7 @@ module rim_axi_in_wsplit
         sent_q <= '0;
         assembly_valid_q <= 1'b0;
       end else begin
-        beat_count_q <= beat_count_q + 8'd1;
+        beat_count_q <= beat_count_q + axi_len_t'(1);
         cut_q <= cut_q | cut_now;
         logged_q <= logged_q | log_now;
         sent_q <= sent_q + piece_count_t'(emit);
@@ -354,7 +354,7 @@ module rim_axi_in_wsplit
     atom_rd_burst.len  = '0;
     atom_rd_burst.size = burst.size;
     if ((burst.atop == AtopCompare) && (burst.size != '0)) begin
-      atom_rd_burst.size = burst.size - 3'd1;
+      atom_rd_burst.size = burst.size - axi_size_t'(1);
     end
     atom_rd_burst.burst  = AXI_BURST_INCR;
     atom_rd_burst.atomic = 1'b1;

@@ -166,6 +166,30 @@ package rim_pkg;
     ATOM_UMIN = 3'd7
   } atom_op_e;
 
+  // AWATOP layout
+  localparam int unsigned AtopTypeWidth = 2;
+  localparam logic [AtopTypeWidth-1:0] AtopSwapCompare = 2'b11;
+
+  typedef struct packed {
+    logic [AtopTypeWidth-1:0] atomic_type;
+    logic big_endian;
+    atom_op_e op;
+  } axi_atop_fields_t;
+
+  // Atomic type of an AWATOP
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [AtopTypeWidth-1:0] atop_type_of(axi_atop_t atop);
+    axi_atop_fields_t fields;
+    fields = axi_atop_fields_t'(atop);
+    return fields.atomic_type;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Loads, swaps and compares return the original value
+  function automatic logic atop_returns_data(axi_atop_t atop);
+    return (atop_type_of(atop) == AtopLoad) || (atop_type_of(atop) == AtopSwapCompare);
+  endfunction
+
   // Coherent port home selection
   // Fold the whole line address into the home number
   function automatic home_t home_of(line_addr_t line_addr);
