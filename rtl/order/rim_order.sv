@@ -32,10 +32,10 @@ module rim_order
     output stream_vec_t        order_trk_stream_busy,
 
     // B channel
-    output logic          s_axi_bvalid,
-    input  logic          s_axi_bready,
-    output axi_id_t       s_axi_bid,
-    output logic    [1:0] s_axi_bresp,
+    output logic                    s_axi_bvalid,
+    input  logic                    s_axi_bready,
+    output axi_id_t                 s_axi_bid,
+    output logic    [RespWidth-1:0] s_axi_bresp,
 
     // Fences
     output stream_vec_t order_ras_fenced,
@@ -50,7 +50,7 @@ module rim_order
   // Allocations are registered first, so the list and pair searches start
   // from flops rather than behind the line-address CAM of the allocation.
   join_entry_t join_q;
-  join_entry_t join_data_q;
+  join_data_t  join_data_q;
   logic        join_valid_q;
   logic        alloc_listed;
 
@@ -66,7 +66,6 @@ module rim_order
 
   always_ff @(posedge clk) begin
     if (trk_alloc_valid) begin
-      join_data_q.valid <= 1'b1;
       join_data_q.listed <= alloc_listed;
       join_data_q.idx <= trk_alloc.idx;
       join_data_q.stream <= trk_alloc.stream;
@@ -78,8 +77,14 @@ module rim_order
   end
 
   always_comb begin
-    join_q = join_data_q;
     join_q.valid = join_valid_q;
+    join_q.listed = join_data_q.listed;
+    join_q.idx = join_data_q.idx;
+    join_q.stream = join_data_q.stream;
+    join_q.id = join_data_q.id;
+    join_q.kind = join_data_q.kind;
+    join_q.order_class = join_data_q.order_class;
+    join_q.burst = join_data_q.burst;
   end
 
   // Unused input fields

@@ -20,7 +20,7 @@ module rim_order_bursts
     output logic                                 s_axi_bvalid,
     input  logic                                 s_axi_bready,
     output axi_id_t                              s_axi_bid,
-    output logic          [                 1:0] s_axi_bresp
+    output logic          [       RespWidth-1:0] s_axi_bresp
 );
 
   typedef logic [NumWriteBursts-1:0] record_vec_t;
@@ -98,19 +98,19 @@ module rim_order_bursts
   assign open_head = !(|chain_match) || (|(chain_match & closing));
 
   // Choose the next B
-  record_vec_t        complete;
-  record_vec_t        b_pick;
-  logic               b_pick_valid;
-  wr_burst_id_t       b_pick_id_unused;
-  logic               b_valid_q;
-  axi_id_t            b_id_q;
-  logic         [1:0] b_resp_q;
-  logic               b_load;
+  record_vec_t  complete;
+  record_vec_t  b_pick;
+  logic         b_pick_valid;
+  wr_burst_id_t b_pick_id_unused;
+  logic         b_valid_q;
+  axi_id_t      b_id_q;
+  axi_resp_e    b_resp_q;
+  logic         b_load;
 
   // Hold B until the burst's last W beat is taken
   // A link reset or a WLAST violation can resolve every piece while W beats
   // are still coming, and AXI forbids B before the last of them.
-  record_vec_t        wlast_hit;
+  record_vec_t  wlast_hit;
 
   always_comb begin
     for (int unsigned record = 0; record < NumWriteBursts; record++) begin

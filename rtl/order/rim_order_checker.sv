@@ -23,7 +23,7 @@ module rim_order_checker
     input logic                                 s_axi_bvalid,
     input logic                                 s_axi_bready,
     input axi_id_t                              s_axi_bid,
-    input logic          [                 1:0] s_axi_bresp,
+    input logic          [       RespWidth-1:0] s_axi_bresp,
     input stream_vec_t                          order_ras_fenced,
     input stream_vec_t                          ras_order_fence_set,
     input trk_vec_t                             stream_listed,

@@ -6,11 +6,16 @@ package rim_order_pkg;
 
   // Window and slots
   localparam int unsigned WindowDepth = 4;
+  localparam int unsigned WindowIndexWidth = $clog2(WindowDepth);
   localparam int unsigned WindowCountWidth = $clog2(WindowDepth + 1);
   localparam int unsigned SlotCount = 2;
-  localparam int unsigned FetchCountWidth = 2;
   localparam int unsigned FenceEventCount = 2;
   localparam int unsigned RecordEventCount = 4;
+  localparam int unsigned EntryCodeWidth = 3;
+
+  // A link read returns the next entry and the one after it
+  localparam int unsigned LinksPerRead = 2;
+  localparam int unsigned FetchCountWidth = $clog2(LinksPerRead + 1);
 
   // List lengths and arrival numbers
   // Listed entries of one stream span fewer than NumTrackers arrival numbers,
@@ -18,6 +23,7 @@ package rim_order_pkg;
   localparam int unsigned LengthWidth = TrkIdxWidth + 1;
   localparam int unsigned ArrivalWidth = TrkIdxWidth + 1;
 
+  typedef logic [WindowIndexWidth-1:0] window_index_t;
   typedef logic [WindowCountWidth-1:0] window_count_t;
   typedef logic [LengthWidth-1:0] list_length_t;
   typedef logic [ArrivalWidth-1:0] arrival_t;
@@ -34,7 +40,7 @@ package rim_order_pkg;
   } fetch_port_t;
 
   // Entry action codes
-  typedef enum logic [2:0] {
+  typedef enum logic [EntryCodeWidth-1:0] {
     CODE_IDLE    = 3'd0,
     CODE_PASS    = 3'd1,
     CODE_COMMIT  = 3'd2,
@@ -54,6 +60,17 @@ package rim_order_pkg;
     order_class_e order_class;
     wr_burst_id_t burst;
   } join_entry_t;
+
+  // Join stage payload, qualified by its own valid flop
+  typedef struct packed {
+    logic listed;
+    trk_idx_t idx;
+    stream_t stream;
+    axi_id_t id;
+    piece_kind_e kind;
+    order_class_e order_class;
+    wr_burst_id_t burst;
+  } join_data_t;
 
   // Grant slot
   typedef struct packed {

@@ -19,7 +19,7 @@ module rim_order_streams
     output stream_vec_t                        stream_occupied_next
 );
 
-  typedef logic [2:0] code_bits_t;
+  typedef logic [EntryCodeWidth-1:0] code_bits_t;
 
   // Per-stream lists
   // Each window holds the first entries of its list in order. Entries beyond
@@ -134,8 +134,8 @@ module rim_order_streams
     for (int unsigned trk = 0; trk < NumTrackers; trk++) begin
       first_head_idx |= {TrkIdxWidth{head_first[trk]}} & trk_idx_t'(trk);
       last_head_idx |= {TrkIdxWidth{head_last[trk]}} & trk_idx_t'(trk);
-      first_head_bits |= {3{head_first[trk]}} & code_bits_t'(trk_code[trk]);
-      last_head_bits |= {3{head_last[trk]}} & code_bits_t'(trk_code[trk]);
+      first_head_bits |= {EntryCodeWidth{head_first[trk]}} & code_bits_t'(trk_code[trk]);
+      last_head_bits |= {EntryCodeWidth{head_last[trk]}} & code_bits_t'(trk_code[trk]);
       first_stream |= {StreamWidth{head_first[trk]}} & trk_stream[trk];
       last_stream |= {StreamWidth{head_last[trk]}} & trk_stream[trk];
     end
@@ -265,8 +265,8 @@ module rim_order_streams
            list_length_t'(window_count_q[stream]) + list_length_t'(deliver_count));
 
       for (int unsigned slot = 0; slot < WindowDepth; slot++) begin
-        logic [1:0] source;
-        source = 2'(slot) + 2'(pop_count[stream]);
+        window_index_t source;
+        source = window_index_t'(slot) + window_index_t'(pop_count[stream]);
         if (window_count_t'(slot) < kept) begin
           window_next[stream][slot] = window_idx_q[stream][source];
         end else if (window_count_t'(slot) < filled) begin
@@ -288,10 +288,12 @@ module rim_order_streams
       // Size the link read for the next cycle
       unfetched = list_length_next[stream] - list_length_t'(window_count_next[stream]);
       room = window_count_t'(WindowDepth) - window_count_next[stream];
-      fetch_limit = (room > window_count_t'(2)) ? fetch_count_t'(2) : fetch_count_t'(room);
+      fetch_limit = (room > window_count_t'(LinksPerRead)) ? fetch_count_t'(LinksPerRead) :
+          fetch_count_t'(room);
       fetch_count[stream] = (unfetched > list_length_t'(fetch_limit)) ? fetch_limit :
           fetch_count_t'(unfetched);
-      fetch_addr[stream] = window_next[stream][window_count_next[stream][1:0]-2'd1];
+      fetch_addr[stream] = window_next[stream][window_index_t'(window_count_next[stream]) -
+          window_index_t'(1)];
     end
   end
 
