@@ -44,10 +44,7 @@ module rim_atom
     return trk_atom_cancel.valid && (trk_atom_cancel.idx == idx);
   endfunction
 
-  //--------------------------------------------------------------------------
   // Operand buffer
-  //--------------------------------------------------------------------------
-
   logic                                operand_write;
   logic                                pick_fire;
   trk_idx_t                            pick_idx;
@@ -105,10 +102,7 @@ module rim_atom
   // the waiting row read when that read is taken.
   assign operand_read = bank_read_data[bank_of(read_idx_q)];
 
-  //--------------------------------------------------------------------------
   // Started operations
-  //--------------------------------------------------------------------------
-
   trk_vec_t start_vec;
   trk_vec_t cancel_vec;
   trk_vec_t pending_q;
@@ -159,10 +153,7 @@ module rim_atom
     end
   end
 
-  //--------------------------------------------------------------------------
   // Row read
-  //--------------------------------------------------------------------------
-
   // Hold the read until the line buffer takes it
   // A cancelled read still goes out, because the request may not be
   // withdrawn, and its data is dropped further down.
@@ -233,10 +224,7 @@ module rim_atom
     end
   end
 
-  //--------------------------------------------------------------------------
   // ALU
-  //--------------------------------------------------------------------------
-
   logic         result_valid;
   logic         result_kill;
   atom_result_t result;
@@ -255,10 +243,7 @@ module rim_atom
       .result_out      (result)
   );
 
-  //--------------------------------------------------------------------------
   // Result queue and row write
-  //--------------------------------------------------------------------------
-
   atom_result_t                    result_q      [ResultDepth];
   logic          [ResultDepth-1:0] entry_valid_q;
   logic          [ResultDepth-1:0] entry_kill_q;

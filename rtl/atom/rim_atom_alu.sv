@@ -23,10 +23,7 @@ module rim_atom_alu
     output atom_result_t result_out
 );
 
-  //--------------------------------------------------------------------------
   // Field selection
-  //--------------------------------------------------------------------------
-
   logic       select_valid_q;
   logic       select_kill_q;
   trk_idx_t   select_idx_q;
@@ -62,10 +59,7 @@ module rim_atom_alu
     end
   end
 
-  //--------------------------------------------------------------------------
   // Low halves of the add and the compares
-  //--------------------------------------------------------------------------
-
   logic                            low_valid_q;
   logic                            low_kill_q;
   trk_idx_t                        low_idx_q;
@@ -138,10 +132,7 @@ module rim_atom_alu
     end
   end
 
-  //--------------------------------------------------------------------------
   // High half, result and poison
-  //--------------------------------------------------------------------------
-
   word_t                        operand;
   word_t                        field;
   logic         [HalfWidth-1:0] sum_high;

@@ -112,10 +112,7 @@ module rim_lbuf_bank
   read_kind_e                              ram_rd_kind;
   row_code_t                               ram_rd_code;
 
-  //--------------------------------------------------------------------------
   // Queues
-  //--------------------------------------------------------------------------
-
   rim_lbuf_queue #(
       .T    (piece_entry_t),
       .Depth(PieceQueueDepth)
@@ -165,10 +162,7 @@ module rim_lbuf_bank
   assign fill_crowded = (32'(fill_count) >= FillCrowdedCount);
   assign fill_count_out = fill_count;
 
-  //--------------------------------------------------------------------------
   // Row hazards
-  //--------------------------------------------------------------------------
-
   // Match a queued W piece
   function automatic logic piece_hit(trk_idx_t idx);
     logic hit;
@@ -231,10 +225,7 @@ module rim_lbuf_bank
   assign atom_write_flight_hit = flight_hit(atom_write_idx);
   assign snoop_read_hazard = snoop_read_valid && row_pending(snoop_read_idx);
 
-  //--------------------------------------------------------------------------
   // Read port
-  //--------------------------------------------------------------------------
-
   // Fill at the queue head
   // Every fill writes its row two cycles after it leaves the queue, and a
   // merging fill reads the row as it leaves. The fixed distance keeps fill
@@ -295,10 +286,7 @@ module rim_lbuf_bank
     end
   end
 
-  //--------------------------------------------------------------------------
   // Write port
-  //--------------------------------------------------------------------------
-
   // Raise the W queue when something waits on it
   // W pieces have the lowest write priority, so a fill or read that waits for a
   // queued piece of its row lets the queue pass atomic writes. While a fill
@@ -364,10 +352,7 @@ module rim_lbuf_bank
       .code_out(ram_wr_code)
   );
 
-  //--------------------------------------------------------------------------
   // Row storage
-  //--------------------------------------------------------------------------
-
   rim_ram_1r1w #(
       .Width    (RowCodeWidth),
       .Depth    (BankRows),
@@ -383,10 +368,7 @@ module rim_lbuf_bank
       .rd_data_out  (ram_rd_code)
   );
 
-  //--------------------------------------------------------------------------
   // Read stage
-  //--------------------------------------------------------------------------
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_kind_q <= READ_NONE;
@@ -490,10 +472,7 @@ module rim_lbuf_bank
     read_result.data = read_row.data;
   end
 
-  //--------------------------------------------------------------------------
   // Fill merge
-  //--------------------------------------------------------------------------
-
   row_t         merge_row;
   line_data_t   merge_bits;
   line_poison_t merge_w_poison;
