@@ -276,18 +276,13 @@ Design gaps
 * Every tracker's entry register in ``rim_trk_group`` is loaded in every
   cycle, without an enable, which costs clock power that an enable on the
   cycles that change the entry would save.
-* A reading of the RTL against the house rules left these in units that
-  were being synthesized or laid out at the time. ``rim_link.sv`` holds
-  about 644 lines of logic, past the size at which a module is split, and
-  would split into its transmit and receive sides. rim_link, rim_lbuf_bank,
-  rim_atom and rim_atom_alu keep about 30 banner comment lines. Some widths
-  and codes are written as numbers instead of named types (the drain
-  counter and the reserved response error code of rim_link, BRESP in
-  rim_order, the AWATOP slices of rim_atom and rim_axi_in, and the stream
-  window fields of rim_order_streams). The join register of rim_order
-  carries a valid bit that is never read and has no reset. The rim_link
-  checker has no assertion that a credit return never wraps its 5-bit
-  counter.
+* A reading of the RTL against the house rules left these in rim_link,
+  which was being laid out at the time. ``rim_link.sv`` holds about 644
+  lines of logic, past the size at which a module is split, and would split
+  into its transmit and receive sides. It keeps its banner comment lines,
+  and its drain counter and reserved response error code are written as
+  numbers instead of named types. The rim_link checker has no assertion
+  that a credit return never wraps its 5-bit counter.
 
 Specification gaps
 ------------------
