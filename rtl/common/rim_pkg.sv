@@ -177,6 +177,7 @@ package rim_pkg;
   } axi_atop_fields_t;
 
   // Atomic type of an AWATOP
+  // The endianness and operation bits are not read here.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [AtopTypeWidth-1:0] atop_type_of(axi_atop_t atop);
     axi_atop_fields_t fields;
