@@ -2537,10 +2537,9 @@ design, or named in ``dv/mutants/known_survivors.txt`` and in
 :doc:`known_issues`. ``dv/mutants/prove_equivalent.py`` applies a row to a copy
 of its file and proves the module with and without it equivalent with eqy. A
 proved row carries the proof as its waiver, and the table waives at most two
-rows. Both proofs were run on the Small build. The proof of M21 was run
-before later changes to rim_atom moved its line and has not been run again.
-The proof of M16 was run again after the stream pick of rim_order_streams
-moved to per-tracker head flags. The Large build has not been proved.
+rows. Both proofs were run on the Small build, and both were run again after
+the named AWATOP fields and window widths changed rim_atom_pkg and
+rim_order_streams. The Large build has not been proved.
 
 .. code-block:: sh
 
