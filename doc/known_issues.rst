@@ -294,13 +294,6 @@ Design gaps
   and the protocol error take the OR of every tracker's answer, which ends
   the unit's worst paths, so they get no hold multiplexer and only their
   indexes have enables. The link idle flag samples its level in every cycle.
-* A reading of the RTL against the house rules left these in units that
-  were being synthesized or laid out at the time. rim_lbuf_bank, rim_atom
-  and rim_atom_alu keep about 30 banner comment lines. Some widths and codes
-  are written as numbers instead of named types (BRESP in rim_order, the
-  AWATOP slices of rim_atom and rim_axi_in, and the stream window fields of
-  rim_order_streams). The join register of rim_order carries a valid bit
-  that is never read and has no reset.
 * rim_snp keeps three ring queues of its own, for snoops, supplies waiting
   for the link and SnpResp messages, each emptied by the link reset. They
   repeat ``rim_fifo``, which has no synchronous clear. A clear input on
