@@ -26,14 +26,6 @@ module rim_trk_array
     output trk_vec_t     start_request_out
 );
 
-  // Next entries and their enables
-  // Only the checker reads them. It compares the next entry of every
-  // tracker whose enable is low with the entry it keeps.
-  /* verilator lint_off UNUSEDSIGNAL */
-  entry_t entry_next[NumTrackers];
-  trk_vec_t entry_enable;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   localparam int unsigned GroupTrackers = 8;
   localparam int unsigned NumGroups = NumTrackers / GroupTrackers;
 
@@ -52,7 +44,6 @@ module rim_trk_array
     entry_answer_t                     group_answer    [GroupTrackers];
     ack_request_t                      group_ack       [GroupTrackers];
     wb_request_t                       group_wb        [GroupTrackers];
-    entry_t                            group_next      [GroupTrackers];
 
     for (genvar member = 0; member < GroupTrackers; member++) begin : gen_member
       assign group_event[member] = event_in[group*GroupTrackers+member];
@@ -60,7 +51,6 @@ module rim_trk_array
       assign answer_out[group*GroupTrackers+member] = group_answer[member];
       assign ack_out[group*GroupTrackers+member] = group_ack[member];
       assign wb_out[group*GroupTrackers+member] = group_wb[member];
-      assign entry_next[group*GroupTrackers+member] = group_next[member];
     end
 
     assign group_snoop_hit = snoop_hit_in[group*GroupTrackers+:GroupTrackers];
@@ -81,9 +71,7 @@ module rim_trk_array
         .unpark_out       (unpark_out[group*GroupTrackers+:GroupTrackers]),
         .ack_out          (group_ack),
         .wb_out           (group_wb),
-        .start_request_out(start_request_out[group*GroupTrackers+:GroupTrackers]),
-        .entry_next_out   (group_next),
-        .entry_enable_out (entry_enable[group*GroupTrackers+:GroupTrackers])
+        .start_request_out(start_request_out[group*GroupTrackers+:GroupTrackers])
     );
   end : g_group
 

@@ -69,10 +69,6 @@ module rim_trk_checker
     input logic     [1:0] slot_valid,
     input trk_idx_t [1:0] slot_idx,
 
-    // Next entries and their enables
-    input entry_t   entry_next  [NumTrackers],
-    input trk_vec_t entry_enable,
-
     // Allocator free port
     input trk_vec_t free_request,
     input trk_vec_t free_grant,
@@ -235,26 +231,6 @@ module rim_trk_checker
   end
 
   assign ack_tag = tag_of(trk_link_comp_ack.txn_id);
-
-  // Entries held without an enable
-  // The next-state function must return the entry unchanged whenever the
-  // enable is low, so an event that the enable leaves out fails here in the
-  // first cycle it would have changed the entry.
-  trk_vec_t hold_bad_vec;
-  int       hold_bad_idx;
-
-  always_comb begin
-    hold_bad_idx = 0;
-    for (int index = NumTrackers - 1; index >= 0; index--) begin
-      hold_bad_vec[index] = !entry_enable[index] && (entry_next[index] != entry[index]);
-      if (hold_bad_vec[index]) begin
-        hold_bad_idx = index;
-      end
-    end
-  end
-
-  assert property (@(posedge clk) disable iff (!rst_n) hold_bad_vec == '0)
-  else $error("rim_trk: entry of tracker %0d would change while its enable is low", hold_bad_idx);
 
   // Allocation handshakes
   assert property (@(posedge clk) disable iff (!rst_n) !(trk_axi_wr_ready && trk_axi_rd_ready))
@@ -564,8 +540,6 @@ module rim_trk_checker
 
   cover property (@(posedge clk) disable iff (!rst_n) (parked_vec != '0));
 
-  cover property (@(posedge clk) disable iff (!rst_n) (~entry_enable & ~free_vec) != '0);
-
   // Parked count two cycles behind the parked trackers
   logic [1:0] count_settled_q;
 
@@ -734,8 +708,6 @@ bind rim_trk rim_trk_checker u_rim_trk_checker (
     .pool                   (u_alloc.pool_q),
     .slot_valid             (u_alloc.slot_valid_q),
     .slot_idx               (u_alloc.slot_idx_q),
-    .entry_next             (u_array.entry_next),
-    .entry_enable           (u_array.entry_enable),
     .free_request           (u_alloc.free_request_in),
     .free_grant             (u_alloc.free_grant_out),
     .free_park              (u_alloc.park_in),

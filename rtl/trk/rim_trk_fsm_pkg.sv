@@ -25,18 +25,6 @@ package rim_trk_fsm_pkg;
   endfunction
 
 
-  // Wait that the completion timer counts
-  function automatic logic timed_of(entry_t q);
-    logic timed;
-    unique case (q.state)
-      TRK_WAIT_GRANT, TRK_RETRY_WAIT, TRK_WRITE_BACK, TRK_EVICT:
-      timed = !q.timeout_logged && !q.stranded;
-      TRK_WRITE_PTL: timed = (q.phase != PTL_DATA);
-      default: timed = 1'b0;
-    endcase
-    return timed;
-  endfunction
-
   // Decode this cycle's inputs for one tracker
   function automatic entry_view_t entry_view(entry_t q, entry_event_t ev, entry_shared_t sh);
     entry_view_t v;
@@ -87,7 +75,12 @@ package rim_trk_fsm_pkg;
         (sh.free_event_last.valid && (sh.free_event_last.idx == q.pred));
 
     // Completion timer
-    v.timed = timed_of(q);
+    unique case (q.state)
+      TRK_WAIT_GRANT, TRK_RETRY_WAIT, TRK_WRITE_BACK, TRK_EVICT:
+      v.timed = !q.timeout_logged && !q.stranded;
+      TRK_WRITE_PTL: v.timed = (q.phase != PTL_DATA);
+      default: v.timed = 1'b0;
+    endcase
     v.timeout = sh.tick && v.timed && (q.timer == TimerLast);
 
     // Current CompAck and data the selectors may load
@@ -632,39 +625,6 @@ package rim_trk_fsm_pkg;
     x.snoop_answer = snoop_answer;
     x.dat_answer = dat_answer;
     return x;
-  endfunction
-
-  // Cycles in which the entry of one tracker can change
-  // Build the enable from the tracker's events, the shared levels and its own
-  // register, never from the next-state logic, so that it settles well before
-  // the next entry on the paths from the allocation and the link reset.
-  function automatic logic entry_enable_of(entry_t q, entry_event_t ev, entry_shared_t sh);
-    logic addressed;
-    logic wake;
-    logic settling;
-
-    // Events addressed to the tracker
-    // The escalation flag is read only while a release hold counts down, and
-    // the write-back leaving flag only at a link reset, so neither loads the
-    // entry on its own.
-    addressed = ev.alloc || ev.free_grant || (ev.grant_hit != '0) || ev.unlisted || ev.sent ||
-        (ev.rsp_hit != '0) || ev.dat_hit || ev.fill_done || ev.snoop || ev.supply_done ||
-        ev.written || ev.rd_done || ev.ack_load || ev.ack_accept || ev.wb_load || ev.wb_accept ||
-        ev.done_load || ev.fail_load || ev.rdrep_load || ev.err_load || ev.start_load;
-
-    // Free of the tracker ahead on the line
-    wake = (q.state == TRK_CHAINED) &&
-        ((sh.free_event.valid && (sh.free_event.idx == q.pred)) ||
-         (sh.free_event_last.valid && (sh.free_event_last.idx == q.pred)));
-
-    // Steps without an event
-    // A request that does not want the mesh yet counts down its hold, or
-    // raises its want in the first cycle after a drain.
-    settling = ((q.state == TRK_REQUEST) && !q.want) ||
-        ((q.state == TRK_READ_DATA) && q.rd_done) ||
-        ((q.state == TRK_FREE) && q.parked && !(&marked_of(q.mark)) && !q.err_pending);
-
-    return addressed || wake || settling || (sh.tick && timed_of(q)) || sh.drain || sh.reset;
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */

@@ -26,11 +26,7 @@ module rim_trk_group
     output logic         [GroupTrackers-1:0] unpark_out,
     output ack_request_t                     ack_out          [GroupTrackers],
     output wb_request_t                      wb_out           [GroupTrackers],
-    output logic         [GroupTrackers-1:0] start_request_out,
-
-    // Next entries and their enables for the checker
-    output entry_t                     entry_next_out  [GroupTrackers],
-    output logic   [GroupTrackers-1:0] entry_enable_out
+    output logic         [GroupTrackers-1:0] start_request_out
 );
 
   // Each step of the next-state function reads only part of the records it
@@ -343,18 +339,15 @@ module rim_trk_group
   endfunction
 
   // Tracker registers
-  entry_t                          entry_q      [GroupTrackers];
-  entry_step_t                     entry_step   [GroupTrackers];
-  logic        [GroupTrackers-1:0] entry_enable;
+  entry_t      entry_q   [GroupTrackers];
+  entry_step_t entry_step[GroupTrackers];
 
   always_comb begin
     for (int unsigned member = 0; member < GroupTrackers; member++) begin
-      entry_step[member]   = entry_next(entry_q[member], event_in[member], shared_in);
-      entry_enable[member] = entry_enable_of(entry_q[member], event_in[member], shared_in);
+      entry_step[member] = entry_next(entry_q[member], event_in[member], shared_in);
     end
   end
 
-  // Load an entry only in a cycle that can change it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unsigned member = 0; member < GroupTrackers; member++) begin
@@ -362,20 +355,15 @@ module rim_trk_group
       end
     end else begin
       for (int unsigned member = 0; member < GroupTrackers; member++) begin
-        if (entry_enable[member]) begin
-          entry_q[member] <= entry_step[member].entry;
-        end
+        entry_q[member] <= entry_step[member].entry;
       end
     end
   end
 
   for (genvar member = 0; member < GroupTrackers; member++) begin : gen_member
-    assign entry_out[member]      = entry_q[member];
-    assign answer_out[member]     = entry_step[member].answer;
-    assign entry_next_out[member] = entry_step[member].entry;
+    assign entry_out[member]  = entry_q[member];
+    assign answer_out[member] = entry_step[member].answer;
   end
-
-  assign entry_enable_out = entry_enable;
 
   // Requests of each tracker
   always_comb begin
