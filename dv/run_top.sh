@@ -144,15 +144,19 @@ run_one() {
 
 # Run the tests, a few at a time
 failures=0
-declare -a pids
 for i in "${!names[@]}"; do
   echo "top-${build}: running ${names[$i]} seed ${seeds[$i]}"
   run_one "${names[$i]}" "${seeds[$i]}" >"${build_dir}/logs/verdict_${i}" &
-  pids+=($!)
   while [ "$(jobs -rp | wc -l)" -ge "${jobs}" ]; do
     wait -n
   done
 done
+
+# Judge each test by its verdict line once all have ended
+# The shell forgets the exit status of a job that wait -n has collected once
+# its process ID is used again, which a long list on a busy machine reaches,
+# so the exit status of a test is not asked for after the loop.
+wait
 # A failing test that the known-issues list names is reported, not counted
 is_known() {
   grep -q -E "^$1[[:space:]]+$2[[:space:]]+$3[[:space:]]" dv/cases/known_failures.txt 2>/dev/null
@@ -160,9 +164,9 @@ is_known() {
 
 # Expect coverage data from every test but a known failure that left none
 known=0
-for i in "${!pids[@]}"; do
+for i in "${!names[@]}"; do
   data=${data_dir}/${names[$i]}_${seeds[$i]}.dat
-  if ! wait "${pids[$i]}"; then
+  if ! grep -q "^PASS ${build} ${names[$i]} seed ${seeds[$i]} " "${build_dir}/logs/verdict_${i}" 2>/dev/null; then
     if is_known "${build}" "${names[$i]}" "${seeds[$i]}"; then
       known=$((known + 1))
       [ -s "${data}" ] && echo "${data}" >>"${data_dir}/expected.txt"
