@@ -235,9 +235,14 @@ each table says which rows read older RTL. The area includes the register-file m
 Small build
 ~~~~~~~~~~~
 
-The ``rim_top`` row comes from ``make synth SYNTH_BUILDS=small
-SYNTH_UNITS=top SYNTH_HIERARCHICAL=1`` and each unit row from ``make synth
-SYNTH_BUILDS=small SYNTH_UNITS=<unit>``.
+Each unit row comes from ``make synth SYNTH_BUILDS=small
+SYNTH_UNITS=<unit>``, and the rim_trk row adds ``SYNTH_HIERARCHICAL=1``,
+which maps each group of eight trackers on its own. Every unit row of both
+builds reads 03889ba, so each build has all ten units synthesized on one
+commit. The ``rim_top`` row comes from ``make synth SYNTH_BUILDS=small
+SYNTH_UNITS=top SYNTH_HIERARCHICAL=1`` on 924e87f, and the whole bridge has
+not been synthesized in one run since. `Paths between units`_ times
+``rim_top`` of both builds from the unit netlists instead.
 
 .. list-table::
    :header-rows: 1
@@ -257,84 +262,86 @@ SYNTH_BUILDS=small SYNTH_UNITS=<unit>``.
      - 105.2
      - 2.6
      - 2.6, 0 buffers
-   * - rim_trk
-     - c04b639, hierarchical
-     - 100,918
-     - 11,541
-     - 776.4
-     - 2.6
-     - 2.6, 0 buffers
-   * - rim_rd
-     - c04b639
-     - 86,590
-     - 11,899
-     - 1,187.1
-     - 4.5
-     - 4.5, 0 buffers
    * - rim_order
-     - c04b639
+     - 03889ba
      - 72,669
      - 8,973
      - 70.4
      - 36.9
      - 36.9, 0 buffers
-   * - rim_lbuf
-     - c04b639
-     - 67,933
-     - 12,356
-     - 1,037.2
-     - 20.9
-     - 20.9, 0 buffers
-   * - rim_snp
-     - c04b639
-     - 32,922
-     - 4,225
-     - 1,083.5
-     - 40.4
-     - 40.4, 0 buffers
-   * - rim_atom
-     - c04b639
-     - 31,231
-     - 5,452
-     - 1,206.4
-     - 5.6
-     - 5.6, 0 buffers
+   * - rim_trk, hierarchical
+     - 03889ba
+     - 108,249
+     - 12,310
+     - 736.7
+     - 11.8
+     - 11.8, 0 buffers
    * - rim_req
-     - c04b639
+     - 03889ba
      - 28,323
      - 3,252
      - 706.7
      - 38.4
      - 38.4, 0 buffers
+   * - rim_rd
+     - 03889ba
+     - 86,590
+     - 11,899
+     - 1,187.1
+     - 4.5
+     - 4.5, 0 buffers
+   * - rim_snp
+     - 03889ba
+     - 32,922
+     - 4,225
+     - 1,083.5
+     - 40.4
+     - 40.4, 0 buffers
+   * - rim_lbuf
+     - 03889ba
+     - 67,933
+     - 12,356
+     - 1,037.2
+     - 20.9
+     - 20.9, 0 buffers
+   * - rim_atom
+     - 03889ba
+     - 30,669
+     - 5,399
+     - 1,566.1
+     - 5.6
+     - 5.6, 0 buffers
    * - rim_axi_in
-     - c04b639
+     - 03889ba
      - 22,993
      - 3,319
      - 815.6
      - 35.2
      - 35.2, 0 buffers
    * - rim_link
-     - c04b639
-     - 11,955
-     - 1,708
-     - 1,241.0
-     - 34.9
-     - 34.9, 0 buffers
+     - 03889ba
+     - 11,862
+     - 1,696
+     - 1,201.1
+     - 35.3
+     - 35.3, 0 buffers
    * - rim_ras
-     - c04b639
+     - 03889ba
      - 2,013
      - 274
      - 1,228.1
      - 35.6
      - 35.6, 0 buffers
 
+``python3 syn/report.py build/synth small -- order trk req rd snp lbuf atom
+axi_in link ras`` prints the table from the reports.
 
-The rim_trk row adds ``SYNTH_HIERARCHICAL=1``, which maps each group of eight
-trackers on its own. Every unit row reads c04b639, which holds the landed RTL
-of every unit, so the Small units have all been synthesized on one commit.
-The ``rim_top`` row reads 924e87f, and the whole bridge has not been
-synthesized again since. `Paths between units`_ times the Small build of
-c04b639 from these unit netlists.
+The landed RTL differs from 03889ba in rim_trk, whose tracker entry
+registers 03889ba loaded only in cycles with an event. That cost the Small
+rim_trk 7% more cells than the 100,918 of c04b639 and was taken out again
+(see :doc:`known_issues`). The other units of the landed RTL differ from
+03889ba in names and types only. `Paths between units`_ gives the Small
+build of the landed RTL.
 
 The worst setup path of rim_order runs from the ready input
 ``trk_order_start_ready`` to the grant output ``order_trk_grant`` against
@@ -343,10 +350,9 @@ c04b639 that takes the Large rim_order's worst register path apart leaves
 this path as the unit's worst (see `Large build`_). The worst setup path of
 rim_trk runs from the ``link_reset`` input into a retry response register
 (``u_rsp/trk_req_retry``), and that of rim_req from the ``link_drain`` input
-to the ``req_trk_sent`` output. The worst hold path of rim_trk, at 2.6 ps,
-runs from a select register straight into the read address of an
-information macro. The rim_lbuf, rim_snp, rim_atom, rim_axi_in and rim_link
-rows give the same cells and slacks as their rows of older commits.
+to the ``req_trk_sent`` output. The worst hold paths of rim_trk and rim_rd
+run from a register straight into the read address of a register-file
+macro.
 
 The worst setup path of ``rim_top`` of 924e87f runs over 58 cells from a
 rim_order tracker register (``u_order.u_trackers/read_q``) into a rim_trk
@@ -358,11 +364,9 @@ Large build
 ~~~~~~~~~~~
 
 Each unit row comes from ``make synth SYNTH_BUILDS=large
-SYNTH_UNITS=<unit>``, and the rim_trk, rim_order and rim_req rows add
+SYNTH_UNITS=<unit>``, and the rim_trk, rim_order, rim_req and rim_rd rows add
 ``SYNTH_HIERARCHICAL=1``, which maps each kept module of the unit on its
-own. Most runs read 6a6ec9e. The second rim_order row comes from a clone of
-6a6ec9e with the rim_order change of c04b639 applied, so its rim_order is
-that of c04b639.
+own. Every row reads 03889ba, as the Small rows do.
 
 .. list-table::
    :header-rows: 1
@@ -376,132 +380,118 @@ that of c04b639.
      - Worst hold slack at BC (ps)
      - Hold slack after hold repair (ps)
    * - rim_trk, hierarchical
-     - 6a6ec9e
-     - 406,499
-     - 46,029
-     - 515.3
-     - 14.1
-     - 14.1, 0 buffers
+     - 03889ba
+     - 436,590
+     - 49,166
+     - 531.2
+     - 21.1
+     - 21.1, 0 buffers
    * - rim_order, hierarchical
-     - 6a6ec9e
-     - 378,498
-     - 45,788
-     - -1,854.2
-     - 36.5
-     - 36.5, 0 buffers
-   * - rim_order, hierarchical
-     - c04b639
+     - 03889ba
      - 389,838
      - 47,127
      - -1,162.5
      - 36.9
      - 36.9, 0 buffers
+   * - rim_rd, hierarchical
+     - 03889ba
+     - 311,646
+     - 41,741
+     - 601.2
+     - 13.9
+     - 13.9, 0 buffers
+   * - rim_snp
+     - 03889ba
+     - 124,675
+     - 15,928
+     - 911.8
+     - 40.4
+     - 40.4, 0 buffers
    * - rim_req, hierarchical
-     - 184eeec
+     - 03889ba
      - 116,448
      - 13,353
      - 434.2
      - 36.9
      - 36.9, 0 buffers
    * - rim_lbuf
-     - 6a6ec9e
-     - 111,742
-     - 21,931
-     - 846.7
+     - 03889ba
+     - 110,225
+     - 21,830
+     - 868.6
      - 22.4
      - 22.4, 0 buffers
-   * - rim_snp
-     - 6a6ec9e
-     - 124,675
-     - 15,928
-     - 911.8
-     - 40.4
-     - 40.4, 0 buffers
    * - rim_atom
-     - 6a6ec9e
-     - 36,442
-     - 7,685
-     - 777.5
+     - 03889ba
+     - 36,029
+     - 7,622
+     - 1,458.1
      - 5.6
      - 5.6, 0 buffers
    * - rim_axi_in
-     - 6a6ec9e
+     - 03889ba
      - 27,825
      - 3,986
      - 783.0
      - 35.8
      - 35.8, 0 buffers
    * - rim_link
-     - 6a6ec9e
-     - 13,869
-     - 2,160
-     - 1,329.8
-     - 34.9
-     - 34.9, 0 buffers
+     - 03889ba
+     - 13,821
+     - 2,164
+     - 1,341.6
+     - 35.0
+     - 35.0, 0 buffers
    * - rim_ras
-     - 6a6ec9e
-     - 2,611
-     - 353
-     - 1,258.9
-     - 38.7
-     - 38.7, 0 buffers
-   * - rim_rd
-     - 6cec47a
-     - 304,832
-     - 41,020
-     - 934
-     - 13
-     - not run
+     - 03889ba
+     - 2,468
+     - 338
+     - 1,168.5
+     - 37.2
+     - 37.2, 0 buffers
 
-The rim_rd row is an older run, made before the hold repair step, and the
-run of 6a6ec9e was stopped in ABC to give the machine to the rim_req and
-rim_order runs. The cells, area and slacks of rim_atom, rim_axi_in and
-rim_snp are those of their runs of d98b7d8, whose RTL of those units is the
-same.
+``python3 syn/report.py build/synth large -- order trk req rd snp lbuf atom
+axi_in link ras`` prints the table from the reports. Nine units meet both
+corners. The flat rim_rd had stopped in ABC in earlier runs, and the
+hierarchical run, which maps its trackers, records and beat logic apart,
+finished in 13 minutes. The landed rim_trk loads its tracker entries in every
+cycle, as c04b639 did, whose Large rim_trk had 412,026 cells, 565.7 ps of
+setup slack and 14.1 ps of hold slack. Commits after 03889ba also split
+rim_link into its transmit and receive sides, which a Yosys equivalence check
+proved to be the same logic in the Small and the Large build, and gave named
+widths and codes to other units without a change of logic.
 
-Later commits changed rim_trk (two fixes of its handling of response
-errors), and renamed or retyped signals of rim_ras, rim_lbuf, rim_rd,
-rim_axi_in and ``rim_top`` in a way meant to leave their logic as it was.
-The rim_req row reads 184eeec, which holds the retry list rework and the
-landed RTL of rim_req. The rim_order row of c04b639 and the rim_req,
-rim_link, rim_atom and rim_snp rows hold for the landed RTL. The others have not been synthesized
-again.
-
-The Large rim_req of 184eeec meets both corners with 434.2 ps of setup
-slack, where the run of 481d3f3, before the retry list rework, missed by
-337.5 ps. Its worst path still runs from a tracker request input
-(``trk_req_want``) into a previous-node link register of
+The worst setup path of rim_trk runs from the ``link_reset`` input into a
+retry response register, and its worst path from register to register has
+767.2 ps of slack. The worst path of rim_req still runs from a tracker
+request input (``trk_req_want``) into a previous-node link register of
 ``rim_req_retry_list``, and its worst path from register to register has
-501.1 ps of slack. The rework costs 7% more cells (116,448 against
-108,883).
+501.1 ps of slack. rim_atom picks its next row read from registers only
+since 03889ba, and its worst setup slack rose from 777.5 ps on c04b639,
+where it ran from the cancel input ``trk_atom_cancel`` into the read address
+of an operand macro, to 1,458.1 ps.
 
-The Large rim_trk meets both corners. Its worst setup path runs from a read
-piece input (``axi_trk_rd_piece``) into a retry response register
-(``u_rsp/trk_req_retry``), and its worst path from register to register has
-800.0 ps of slack over 28 cells.
-
-The Large rim_order of 6a6ec9e misses setup at WC by 1,854.2 ps, from the
-``link_reset`` input into a per-stream open count of the tracker table
-(``u_trackers/open_count_q``). Its worst path from register to register
-misses by 1,467.0 ps over 84 cells, from a fence event register of
-rim_order through the stream pick (``u_streams/u_stream_pick``), the window
-decisions of ``rim_order_streams`` and the merge of the window and vector
-grants, into the same open counts. The Small rim_order, at a quarter of the
-trackers and streams, met with 310.0 ps.
-
-c04b639 takes three links off that chain. The open counts take their closes
-from registers and so count them a cycle later, and the one reader of the
-counts, the fence of every stream with open entries at a link reset,
-subtracts the registered closes. The holds of a stream's heads while it is
-being marked are registered from the fence events a cycle ahead, so the
-stream pick starts from registers. A link reset no longer reaches the
-pick's requests, and discards the head actions after the pick instead. The
-rim_order of c04b639 misses by 1,162.5 ps at WC, now from the
-``trk_order_start_ready`` input to the ``order_trk_grant`` output, which
-has the port budgets of the constraints at both ends, and by 590.7 ps from
+rim_order misses setup at WC by 1,162.5 ps, from the ready input
+``trk_order_start_ready`` to the grant output ``order_trk_grant``, which has
+the port budgets of the constraints at both ends, and by 590.7 ps from
 register to register over 63 cells, from a tracker's ``resolved_q`` to
-another's ``permitted_q`` in ``rim_order_trackers``. It is 3% larger.
-:doc:`known_issues` lists the miss.
+another's ``permitted_q`` in ``rim_order_trackers``. The Small rim_order, at
+a quarter of the trackers and streams, meets with 70.4 ps.
+
+The run of 6a6ec9e, before c04b639, missed by 1,854.2 ps from the
+``link_reset`` input into a per-stream open count of the tracker table
+(``u_trackers/open_count_q``), and by 1,467.0 ps from register to register
+over 84 cells, from a fence event register of rim_order through the stream
+pick (``u_streams/u_stream_pick``), the window decisions of
+``rim_order_streams`` and the merge of the window and vector grants, into the
+same open counts. c04b639 takes three links off that chain. The open counts
+take their closes from registers and so count them a cycle later, and the one
+reader of the counts, the fence of every stream with open entries at a link
+reset, subtracts the registered closes. The holds of a stream's heads while
+it is being marked are registered from the fence events a cycle ahead, so the
+stream pick starts from registers. A link reset no longer reaches the pick's
+requests, and discards the head actions after the pick instead. The change
+costs 3% more cells. :doc:`known_issues` lists the miss.
 
 Retry list rework
 ~~~~~~~~~~~~~~~~~
@@ -532,8 +522,10 @@ list no longer filters a remove of an unlisted node or of the node being
 popped. rim_req never makes one, and the list checker asserts it, together
 with the link invariants that the compares rely on.
 
-The flow run of 184eeec, which holds 3e029d0, gives the rim_req row of
-`Large build`_. Before it, a quicker run, which is not the flow and has no
+The rim_req row of `Large build`_ comes from the flow on RTL that holds
+3e029d0. It meets with 434.2 ps, where the run of 481d3f3, before the
+change, missed by 337.5 ps on the same path, and the change costs 7% more
+cells (116,448 against 108,883). Before the flow runs, a quicker run, which is not the flow and has no
 make target, compared the two versions. Yosys maps the module
 with ``synth -noabc``, the slow-corner flop library and one pass of ABC with
 buffering and sizing, either with every module kept, as in the flow's
@@ -743,19 +735,95 @@ prints the table from the reports.
 Paths between units
 ~~~~~~~~~~~~~~~~~~~
 
-The hierarchical ``rim_top`` run of 924e87f times every path between units
-against the real ports. Its worst setup path, 105.2 ps at WC, leaves rim_order
-for rim_trk, and its worst hold path, 2.6 ps at BC, lies inside rim_trk (see
-`Small build`_).
-
-``make sta-bottom-up`` times the Small ``rim_top`` from the ten unit netlists
-of 924e87f and the glue netlist of the same commit, which holds 5 cells (the
-two flip-flops of the reset synchronizer, two inverters and a tie cell). It
-passes. The whole design has a setup slack of 274.3 ps at WC and a hold slack
-of 2.6 ps at BC, and the worst path between units is also its worst setup
-path.
+``make sta-bottom-up`` times ``rim_top`` of a build from the ten unit
+netlists of one commit and the glue netlist of the same commit, which holds
+5 cells (the two flip-flops of the reset synchronizer, two inverters and a
+tie cell). Add ``BOTTOM_UP_BUILD=large`` for the Large build. The run of the
+landed RTL reads fc2543c, whose RTL is that of the landed commit.
 
 .. list-table::
+   :header-rows: 1
+   :widths: 10 12 14 14 34 16
+
+   * - Build
+     - RTL commit
+     - Worst setup slack at WC (ps)
+     - Worst hold slack at BC (ps)
+     - Worst setup path
+     - Result
+   * - Small
+     - 924e87f
+     - 274.3
+     - 2.6
+     - a rim_order tracker register into a rim_trk tracker entry
+     - passes
+   * - Small
+     - c04b639
+     - 17.2
+     - 2.6
+     - a rim_trk tracker entry through rim_order into
+       ``u_trk/u_rsp/trk_req_retry``
+     - passes
+   * - Small
+     - 03889ba
+     - -24.8
+     - 4.5
+     - the same
+     - fails
+   * - Small
+     - fc2543c
+     - -154.8
+     - 4.5
+     - ``u_order/u_trackers.mark_q[6]`` to ``u_trk/u_rsp/trk_req_retry[6]``
+     - fails
+   * - Large
+     - c04b639
+     - -1,395.5
+     - 13.9
+     - ``u_order/u_trackers/resolved_q[243]`` to
+       ``u_trk/u_rsp/trk_req_retry[8]``
+     - fails
+   * - Large
+     - 03889ba
+     - -1,597.1
+     - 13.9
+     - ``u_order/u_trackers/resolved_q[243]`` to
+       ``u_trk/u_rsp/trk_req_retry[17]``
+     - fails
+
+Every path that fails runs around one loop between rim_trk and rim_order.
+A tracker entry of rim_trk drives its ``trk_order_start_ready`` bit,
+rim_order picks the stream heads and forms ``order_trk_grant`` in the same
+cycle, and rim_trk decides with that grant the RetryAck answer that it
+registers in ``u_rsp/trk_req_retry``. The loop crosses the unit boundaries
+twice within one cycle, so the unit runs, which give each crossing a fifth
+of the cycle, do not see it whole. In the Large build the half of the loop
+from a tracker entry into a rim_order register (``permitted_q``) misses as
+well, by 559.0 ps on 03889ba. :doc:`known_issues` lists the miss.
+
+The Small rim_order of fc2543c and that of 03889ba differ in names and types
+only, and a Yosys equivalence check proved them the same logic, yet their
+unit runs give -36.8 ps and 70.4 ps on the ready to grant path. That spread
+of about 100 ps between two mappings of the same logic is also the spread
+of the Small results above, so the Small build sits on the edge of the
+clock on this loop, and the Large build is far from it.
+
+In the Large build of c04b639 a second chain missed by 284.2 ps, from the
+result queue head of rim_atom through the rim_lbuf write handshake and the
+rim_trk snoop decision to the cancel input of rim_atom, whose pick of the
+next row read fed the read address of the operand macros. 03889ba picks that
+read from registers only and kills a read cancelled in its pick cycle, and
+the same chain now meets, with 680.3 ps inside rim_atom.
+
+The tables give, for each unit, the worst setup and hold path that starts
+at one of its registers and ends at a register of another unit, for the
+Large build of 03889ba and the Small build of fc2543c. In both, the worst
+hold path of the whole design lies inside rim_rd, from a register straight
+into the read address of an atomic data macro (13.9 ps in the Large build
+and 4.5 ps in the Small one). The Large run took 15 minutes and 8.6 GB, and
+the Small run 4 minutes and 2.6 GB.
+
+.. list-table:: Large build of 03889ba
    :header-rows: 1
    :widths: 14 13 33 13 27
 
@@ -765,72 +833,164 @@ path.
      - Worst hold slack at BC (ps)
      - Start and end
    * - rim_order
-     - 274.3
-     - ``u_order/u_trackers.resolved_q[47]`` to
-       ``u_trk/u_array.entry_out[842]``
-     - 58.8
-     - ``u_order/u_trackers.order_trk_unlisted_pulse[62]`` to
-       ``u_trk/u_array.entry_out[144]``
-   * - rim_link
-     - 389.3
-     - ``u_link/link_reset`` to ``u_trk/u_array.entry_out[842]``
-     - 43.4
-     - ``u_link/link_req_grant[4]`` to ``u_trk/u_rsp.trk_req_retry[4]``
-   * - rim_axi_in
-     - 688.7
-     - ``u_axi_in/u_rsplit.piece_valid_q`` to
-       ``u_trk/u_array.entry_out[2582]``
-     - 12.7
-     - ``u_axi_in/u_wsplit.axi_atom_operand[0]`` to a rim_atom operand macro
+     - -1,597.1
+     - ``u_order/u_trackers/resolved_q[243]`` to
+       ``u_trk/u_rsp/trk_req_retry[17]``
+     - 62.9
+     - ``u_order/u_trackers/order_trk_unlisted_pulse[158]`` to
+       ``u_trk/u_array.g_group[19].u_group/entry_out[146]``
    * - rim_trk
-     - 748.2
-     - ``u_trk/u_select.trk_lbuf_wb[31]`` to ``u_atom/read_idx_q[4]``
-     - 44.7
-     - ``u_trk/u_select.trk_order_done[0]`` to
-       ``u_order/record_event[16]``
+     - -559.0
+     - ``u_trk/u_array.g_group[8].u_group/entry_out[492]`` to
+       ``u_order/u_trackers/permitted_q[220]``
+     - 37.3
+     - ``u_trk/u_select/trk_order_done[8]`` to
+       ``u_order/u_trackers/close_idx_q[23]``
+   * - rim_link
+     - 126.9
+     - ``u_link/link_reset`` to
+       ``u_trk/u_array.g_group[9].u_group/entry_out[169]``
+     - 46.0
+     - ``u_link/u_rx.link_rx_dat_valid`` to
+       ``u_trk/u_rsp/trk_lbuf_fill[11]``
+   * - rim_axi_in
+     - 361.3
+     - ``u_axi_in/u_rsplit.piece_valid_q`` to
+       ``u_trk/u_array.g_group[9].u_group/entry_out[169]``
+     - 18.8
+     - ``u_axi_in/u_wsplit.axi_atom_operand[0]`` to
+       a rim_atom operand macro
    * - rim_lbuf
-     - 790.1
-     - ``u_lbuf/wb_hold_valid_q`` to ``u_atom/read_idx_q[4]``
+     - 525.6
+     - ``u_lbuf/lbuf_trk_wpiece_ready`` to
+       ``u_trk/u_array.g_group[10].u_group/entry_out[73]``
+     - 50.0
+     - ``u_lbuf/lbuf_atom_data[512]`` to
+       ``u_atom/u_alu.select_line_q[512]``
+   * - rim_req
+     - 614.3
+     - ``u_req/req_snp_addr_idx[0]`` to
+       ``u_trk/u_rsp/trk_req_retry[17]``
+     - 113.9
+     - ``u_req/req_link_msg[108]`` to
+       ``u_link/u_tx.rim_mesh_req_flit[108]``
+   * - rim_atom
+     - 621.3
+     - ``u_atom/head_q[0]`` to
+       ``u_trk/u_rsp/trk_req_retry[8]``
+     - 68.2
+     - ``u_atom/result_q[3][528]`` to
+       a rim_lbuf bank macro
+   * - rim_snp
+     - 985.7
+     - ``u_snp/snoop_valid_s1_q`` to
+       ``u_trk/u_rsp/trk_req_retry[8]``
+     - 53.3
+     - ``u_snp/snoop_idx_s1_q[3]`` to
+       ``u_trk/trk_snp_decision[5]``
+   * - rim_rd
+     - 1,010.2
+     - ``u_rd/u_beats/rd_lbuf_read[4]`` to
+       ``u_trk/u_rsp/trk_req_retry[8]``
+     - 59.7
+     - ``u_rd/u_records/rd_axi_burst_id[7]`` to
+       ``u_axi_in/u_rsplit.side_split_q[0][26]``
+   * - rim_ras
+     - 1,590.3
+     - ``u_ras/hold_down_q`` to
+       ``u_order/u_bursts/chain_head_q[204]``
+     - 61.7
+     - ``u_ras/ras_order_fence_set[25]`` to
+       ``u_order/order_ras_fenced[25]``
+
+.. list-table:: Small build of fc2543c
+   :header-rows: 1
+   :widths: 14 13 33 13 27
+
+   * - Unit the path leaves
+     - Worst setup slack at WC (ps)
+     - Start and end registers
+     - Worst hold slack at BC (ps)
+     - Start and end
+   * - rim_order
+     - -154.8
+     - ``u_order/u_trackers.mark_q[6]`` to
+       ``u_trk/u_rsp/trk_req_retry[6]``
+     - 58.8
+     - ``u_order/u_trackers.order_trk_unlisted_pulse[50]`` to
+       ``u_trk/u_array.g_group[6].u_group/entry_out[504]``
+   * - rim_link
+     - 455.9
+     - ``u_link/link_ras_state[1]`` to
+       ``u_trk/u_rsp/trk_req_retry[6]``
+     - 61.0
+     - ``u_link/u_rx.link_snp_snoop[0]`` to
+       ``u_snp/queue_entry_q[1][0]``
+   * - rim_trk
+     - 540.2
+     - ``u_trk/u_array.g_group[0].u_group/entry_out[303]`` to
+       ``u_order/u_streams.front_head_q[58]``
+     - 36.2
+     - ``u_trk/u_select/trk_order_done[6]`` to
+       ``u_order/u_trackers.close_idx_q[17]``
+   * - rim_axi_in
+     - 647.6
+     - ``u_axi_in/u_rsplit.piece_valid_q`` to
+       ``u_trk/u_rsp/trk_req_retry[6]``
+     - 12.7
+     - ``u_axi_in/u_wsplit.axi_atom_operand[0]`` to
+       a rim_atom operand macro
+   * - rim_atom
+     - 652.1
+     - ``u_atom/head_q[0]`` to
+       ``u_trk/u_rsp/trk_req_retry[6]``
+     - 61.3
+     - ``u_atom/result_q[1][658]`` to
+       a rim_rd atomic data macro
+   * - rim_req
+     - 790.8
+     - ``u_req/req_snp_addr_idx[0]`` to
+       ``u_trk/u_rsp/trk_req_retry[6]``
+     - 104.6
+     - ``u_req/req_link_msg[106]`` to
+       ``u_link/u_tx.rim_mesh_req_flit[106]``
+   * - rim_lbuf
+     - 827.9
+     - ``u_lbuf/lbuf_trk_wpiece_ready`` to
+       ``u_trk/u_rsp/trk_req_retry[6]``
      - 50.1
      - ``u_lbuf/lbuf_atom_data[512]`` to
        ``u_atom/u_alu.select_line_q[512]``
    * - rim_rd
-     - 889.5
-     - ``u_rd/u_beats.rd_lbuf_read[2]`` to ``u_atom/read_idx_q[4]``
-     - 60.0
-     - ``u_rd/u_records.rd_axi_burst_id[0]`` to
-       ``u_axi_in/u_rsplit.side_split_q[3][19]``
-   * - rim_req
-     - 902.0
-     - ``u_req/req_snp_addr_idx[2]`` to ``u_trk/u_array.entry_out[2582]``
-     - 90.4
-     - ``u_req/pick_q[31]`` to ``u_link/rim_mesh_req_flit[59]``
-   * - rim_atom
-     - 936.7
-     - ``u_atom/head_q[0]`` to ``u_trk/u_array.entry_out[2582]``
-     - 60.4
-     - ``u_atom/result_q[1][527]`` to a rim_lbuf bank macro
+     - 1,056.7
+     - ``u_rd/u_beats.read_kind_q`` to
+       ``u_atom/result_q[2][536]``
+     - 64.9
+     - ``u_rd/u_records.rd_axi_burst_id[4]`` to
+       ``u_axi_in/u_rsplit.side_split_q[0][23]``
    * - rim_snp
-     - 1,153.8
-     - ``u_snp/snoop_valid_s1_q`` to ``u_atom/read_idx_q[4]``
-     - 37.1
-     - ``u_snp/snoop_idx_s1_q[1]`` to ``u_trk/trk_snp_decision[3]``
+     - 1,216.9
+     - ``u_snp/gen_cam_line[7].line_q[12]`` to
+       ``u_trk/u_rsp/trk_req_retry[13]``
+     - 53.6
+     - ``u_snp/snoop_idx_s1_q[0]`` to
+       ``u_trk/trk_snp_decision[2]``
    * - rim_ras
-     - 1,517.2
-     - ``u_ras/hold_down_q`` to ``u_order/u_bursts.chain_head_q[10]``
+     - 1,491.5
+     - ``u_ras/hold_down_q`` to
+       ``u_order/u_bursts.chain_head_q[36]``
      - 53.7
-     - ``u_ras/ras_order_fence_set[11]`` to ``u_order/order_ras_fenced[11]``
+     - ``u_ras/ras_order_fence_set[7]`` to
+       ``u_order/order_ras_fenced[7]``
 
-The worst hold slack of the whole design, 2.6 ps, lies inside rim_trk, from
-a select register straight into an information macro, as in the unit run.
-The worst setup path inside a unit is rim_trk's, at 295.9 ps, between two
-registers of its tracker array. The run took about 12 minutes on the shared
-machine.
-
-The bottom-up worst setup slack is 169 ps larger than the 105.2 ps of the
-hierarchical run. Both end in rim_trk on a path from rim_order, and the
-difference is what the kept modules inside rim_trk cost, as the comparison
-below shows for other paths.
+The hierarchical ``rim_top`` run of 924e87f times every path between units
+against the real ports. Its worst setup path, 105.2 ps at WC, leaves rim_order
+for rim_trk, and its worst hold path, 2.6 ps at BC, lies inside rim_trk (see
+`Small build`_). The bottom-up run of the same commit gives 274.3 ps, 169 ps
+more. Both end in rim_trk on a path from rim_order, and the difference is
+what the kept modules inside rim_trk cost, as the comparison below shows for
+other paths. The whole bridge has not been synthesized hierarchically on a
+later commit.
 
 Both ways of timing ``rim_top`` cross the same unit boundaries on the paths
 between units, and neither optimizes logic across them. They differ inside
@@ -1032,8 +1192,8 @@ the largest process.
        rim_order_trackers still to map
 
    * - Large rim_trk, hierarchical
-     - 6a6ec9e
-     - 38 min for ``make synth``
+     - c04b639
+     - 53 min for ``make synth``
      - 2.6 GB
      - finished
    * - Large rim_order, hierarchical, third run
@@ -1053,18 +1213,23 @@ the largest process.
      - 0.9 GB
      - finished
    * - Large rim_order, hierarchical, fourth run
-     - c04b639
+     - 6a6ec9e with the rim_order of c04b639
      - 52 min for ``make synth``
      - 2.4 GB
      - finished, setup missed
+   * - Large rim_order, hierarchical, fifth run
+     - c04b639
+     - 73 min for ``make synth``, beside two layout runs
+     - 2.4 GB
+     - finished, setup missed, with the figures of the fourth run
    * - Large rim_req, hierarchical
-     - 184eeec
-     - 16 min for ``make synth``
-     - 0.9 GB
+     - c04b639
+     - 18 min for ``make synth``
+     - 0.7 GB
      - finished
    * - Large rim_snp, rim_lbuf, rim_axi_in, rim_atom, rim_link and rim_ras
-     - 6a6ec9e
-     - 8, 4, 2, 2, 2 and 1 min for ``make synth``
+     - c04b639
+     - 10, 13, 2, 2, 1 and 1 min for ``make synth``
      - 0.9 GB at most
      - finished
    * - Large rim_rd
@@ -1073,18 +1238,49 @@ the largest process.
      - not recorded
      - stopped in ABC on the flat unit, to give the machine to the rim_req
        and rim_order runs
+   * - Large rim_rd, hierarchical
+     - c04b639
+     - 13 min for ``make synth``
+     - 1.9 GB
+     - finished
+   * - Large rim_order, hierarchical, sixth run
+     - 03889ba
+     - 51 min for ``make synth``
+     - 2.4 GB
+     - finished, setup missed, with the figures of the fourth run
+   * - Large rim_trk, hierarchical
+     - 03889ba
+     - 37 min for ``make synth``
+     - 2.8 GB
+     - finished
+   * - Large rim_rd and rim_req, hierarchical
+     - 03889ba
+     - 15 and 13 min for ``make synth``
+     - 1.9 GB
+     - finished
+   * - Large rim_snp, rim_lbuf, rim_axi_in, rim_atom, rim_link and rim_ras
+     - 03889ba
+     - 6, 4, 2, 2, 2 and 1 min for ``make synth``
+     - 0.9 GB at most
+     - finished
+   * - Small rim_trk, hierarchical, and the nine other Small units
+     - 03889ba
+     - 9 min for rim_trk and 1 to 6 min for each other unit
+     - 0.9 GB at most
+     - finished
 
-The Large runs of 6a6ec9e, 184eeec and c04b639 and the Small runs of
-c04b639 ran with ``YOSYS_MAX_THREADS=3`` in the environment, which lets
+The Large runs of 6a6ec9e, 184eeec, c04b639 and 03889ba and the Small runs
+of c04b639 and 03889ba ran with ``YOSYS_MAX_THREADS=3`` in the environment, which lets
 Yosys run up to three ABC processes at once, on a machine at a load of
 about 10 to 25. Earlier runs did not set it. No run was
 repeated with and without it, so how much of the shorter times it explains
 is not known.
 
-A flat Small ``rim_top`` takes about twice as long as a
-hierarchical one, and a Large ``rim_top`` run needs a machine with several
-free cores for some hours, since ABC alone takes over an hour on the Large
-rim_rd.
+A flat Small ``rim_top`` takes about twice as long as a hierarchical one. A
+flat Large rim_rd kept ABC busy for over an hour, while the hierarchical run
+took 13 minutes, so the Large units that grow with the tracker count are
+run hierarchically, and the Large ``rim_top`` is timed bottom-up from them
+instead of as one run.
 
 Layout
 ------
@@ -1202,17 +1398,44 @@ The script fails on a missing report, an unparsed line or a miss.
      - 0
      - 0
      - ``make pnr PNR_UNITS=snp``
+   * - rim_req
+     - Small
+     - c04b639
+     - 29,268
+     - 3,310
+     - 41%
+     - 360.9
+     - 54.2
+     - 1,107.6
+     - 38.8
+     - 0
+     - 0
+     - ``make pnr PNR_UNITS=req``
+   * - rim_order
+     - reduced
+     - c04b639
+     - 33,725
+     - 4,120
+     - 41%
+     - 20.9
+     - 81.1
+     - 901.5
+     - 36.8
+     - 0
+     - 0
+     - ``make pnr PNR_BUILD=reduced PNR_UNITS=order``
 
 ``syn/pnr_summary.py`` prints each row with the commit whose RTL the run
 read, which ``make pnr`` records. The cell count includes tap, tie, clock and
 repair buffer cells and leaves out the filler cells. rim_link is laid out at
 22% core utilization, so that its 3,402 pins fit on the die edge, and every
 other unit at 40%. The utilization in the table is what the flow reports
-after placement. rim_link, rim_atom and rim_snp are unchanged since
-6a6ec9e, so their rows hold for the landed RTL. A later commit gave rim_axi_in named
-widths on some ports and burst fields and rim_ras packed register layouts,
-both meant to leave the logic as it was, and neither has been laid out
-again. The rim_lbuf_bank layout
+after placement. rim_snp is unchanged since 6a6ec9e, so its row holds for
+the landed RTL. Later commits split rim_link into its transmit and receive
+sides, which a Yosys equivalence check proved to be the same logic, gave
+named widths and codes to rim_axi_in, rim_ras and rim_req without a change
+of logic, and changed the row read pick of rim_atom, and none of these units
+has been laid out again. The rim_lbuf_bank layout
 read the netlist of 924e87f, which synthesis of the landed RTL gives again
 line for line apart from source file names, so its row holds for the landed
 RTL too.
@@ -1235,8 +1458,9 @@ left a rim_atom operand pin 3.7 ps short at the fast corner once the global
 routes were laid again after the repair. The rim_ras run predates the
 margin.
 
-The rim_atom, rim_axi_in, rim_link and rim_snp runs used two cores each,
-two runs at a time, beside a synthesis run and simulation. The table gives the
+The rim_atom, rim_axi_in, rim_link, rim_snp, rim_req and rim_order runs
+used two cores each, two runs at a time, beside synthesis runs and
+simulation. The table gives the
 violations left after each pass of the detailed router.
 
 .. list-table::
@@ -1263,6 +1487,16 @@ violations left after each pass of the detailed router.
      - 2 h 10 min
      - 11.4 GB
      - 13,273, 2,781, 2,463, 45, 5, 1, 1, 0
+   * - rim_req
+     - 1 h 51 min, beside a second layout run and three synthesis runs
+     - 9.0 GB
+     - 16,055, 3,548, 3,046, 117, 4, 0
+   * - rim_order, reduced
+     - 1 h 7 min of detailed routing and the final steps, after a first
+       part that was stopped in detailed routing to leave memory to the
+       other runs
+     - 10.2 GB
+     - 10,577, 1,679, 1,268, 26, 2, 2, 0
 
 The other units have no routed figures yet.
 
@@ -1272,14 +1506,6 @@ The other units have no routed figures yet.
    * - Unit
      - Build
      - Where the run stands
-   * - rim_req
-     - Small
-     - synthesized, placed and routed globally on e465fe8, which holds the
-       landed rim_req, and stopped in the first pass of detailed routing
-       (16,055 violations after it) when the time for the runs was up
-   * - rim_order
-     - reduced
-     - not started
    * - rim_trk
      - reduced
      - not started
@@ -1328,10 +1554,10 @@ on the synthesized netlist alone. The routed rows ran with
      - 1 of 1 passes on each netlist
      - passes on each netlist
    * - rim_req
-     - synthesized
-     - before 723f856
-     - 1 of 1 passes
-     - passes
+     - synthesized and routed
+     - c04b639
+     - 1 of 1 passes on each netlist
+     - passes on each netlist
    * - rim_atom
      - synthesized and routed
      - 6a6ec9e
@@ -1346,6 +1572,11 @@ on the synthesized netlist alone. The routed rows ran with
      - synthesized and routed
      - 924e87f
      - 1 of 1 passes on each netlist
+     - passes on each netlist
+   * - rim_order, reduced build
+     - synthesized and routed
+     - c04b639
+     - not run, because the testbench reads internal registers of rim_order
      - passes on each netlist
 
 The rim_lbuf_bank netlist runs the bank's own testbench, which writes and

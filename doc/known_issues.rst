@@ -169,50 +169,28 @@ the RAM wrapper's array. These cases are not covered at the top level:
 Missed or unmeasured targets
 ----------------------------
 
-* The Large rim_order misses setup at 2.78 ns after synthesis. The
-  hierarchical run of 6a6ec9e missed by 1,854.2 ps at WC from the
-  ``link_reset`` input and by 1,467.0 ps from register to register. Matched to the RTL by its module boundaries and cells,
-  the register path runs over 84 cells from a fence
-  event register of rim_order through the stream pick of
-  ``rim_order_streams``, the read of the entry behind the first stream's
-  head (a 64-way window multiplexer and then a 256-way one over the
-  tracker codes), the double-slot decision and its fanout to every
-  stream's window, and the merge of window and vector grants, into the
-  per-stream open counts of ``rim_order_trackers``. The ``link_reset``
-  input enters the same stream pick. The Small rim_order meets with
-  310.0 ps, so the chain grows with the build sizes. The landed RTL
-  (c04b639) counts closed entries a cycle later, registers the head holds
-  of marked streams and keeps the link reset off the pick, and misses by
-  1,162.5 ps at WC and by 590.7 ps from register to register, over 63 cells
-  from one tracker's ``resolved_q`` to another's ``permitted_q`` in
-  ``rim_order_trackers``. That is the second attempt, and the miss stays
-  open with that best figure. The worst path from ports now runs from the
-  ready input ``trk_order_start_ready`` of rim_trk through the pick to the
-  grant output ``order_trk_grant``, with the port budgets of the
-  constraints at both ends. The read of the entry behind the first head
-  could come from the head's own next link instead of the window
-  multiplexer, and the pick's high-fanout select could be duplicated, which
-  was estimated, not measured, to leave the register path about 300 ps
-  short. Closing it needs either the grant
-  a cycle later, whose cost to the throughput figures is not measured, or
-  a tighter input budget that bottom-up timing justifies, since rim_trk
-  drives those inputs from registers.
-* The Large build is not shown to close at 360 MHz. Its rim_trk (6a6ec9e)
-  and rim_req (184eeec) meet after synthesis, and so do rim_lbuf, rim_snp,
-  rim_atom, rim_axi_in, rim_link and rim_ras (6a6ec9e). The Large rim_rd
-  row is of 6cec47a, and its run on 6a6ec9e was stopped in ABC. The Large
-  rim_top has not been synthesized and ``make sta-bottom-up`` has not run
-  on the Large build, because no one commit has all ten unit netlists, so
-  no path between Large units has been timed.
-* The Small units and the Small rim_top were synthesized from 924e87f and
-  met both corners, and rim_lbuf and rim_ras again from e6f2ceb. Since then
-  rim_order (head flags), rim_trk (tracker groups and two fixes of its
-  response errors) and rim_req (grouped pickers and the retry list rework)
-  have changed, so the Small rows of those three units and of rim_top read
-  older RTL than the landed one, and no commit has every Small unit
-  synthesized. ``make sta-bottom-up`` timed the Small build of 924e87f
-  (274.3 ps of setup slack between units, 2.6 ps of hold slack inside
-  rim_trk). :doc:`implementation` gives every row with its commit.
+* Neither build closes at 360 MHz across its units after synthesis. Timed
+  bottom-up (``make sta-bottom-up``), the landed Small build misses setup
+  at WC by 154.8 ps and the Large build of 03889ba by 1,597.1 ps, both on
+  the loop from a rim_trk tracker entry through ``trk_order_start_ready``,
+  the stream pick of rim_order and ``order_trk_grant`` back into the
+  RetryAck answer register ``u_trk/u_rsp/trk_req_retry``. In the Large
+  build the half of the loop that ends in rim_order misses by 559.0 ps
+  too. The best figures are 17.2 ps of slack in the Small build (c04b639)
+  and -1,395.5 ps in the Large build (c04b639). In the unit runs the Large
+  rim_order misses by 1,162.5 ps from the ready input to the grant output
+  and by 590.7 ps from register to register, and the landed Small
+  rim_order by 36.8 ps, where the same logic gave 70.4 ps of slack on
+  03889ba, so the Small build sits within the variation of its mapping.
+  Two attempts were made on the Large rim_order. The head flags took the
+  per-stream reads of every tracker's codes out of it, after which its
+  synthesis finished for the first time and missed by 1,854.2 ps, and
+  c04b639 counts closed entries a cycle later, registers the head holds of
+  marked streams and keeps the link reset off the pick, which took it to
+  -1,162.5 ps. The miss stays open with those best figures. Closing it needs the grant a cycle after the ready, or the
+  RetryAck answer of rim_trk decided without the grant of the same cycle.
+  Either changes when a tracker may start, and its cost to the throughput
+  figures is not measured. :doc:`implementation` gives every path.
 * One line of rim_order still grows with trackers times streams, each
   tracker's selection of its stream's fence clear bit (16,384 of the
   426,311 weighted bits of the Large rim_order in ``make synth-stat``). A
@@ -222,13 +200,11 @@ Missed or unmeasured targets
   rest of the clears went out. That change of behaviour was not taken for
   a 1.7% smaller unit. The unit test test_order_fence_batch, written for
   it, clears every fence at once and runs on the landed RTL.
-* The Small rim_top is synthesized hierarchically, so no logic is optimized
-  across the kept module boundaries. Its setup slack before placement is
-  105.2 ps, on a path of 58 cells from a rim_order tracker register into a
-  rim_trk response register, and the whole bridge has not been laid out, so
-  the wire delay of the paths between units is not known. The kept modules
-  inside a unit cost up to 1,564 ps of slack against the flat unit run
-  (rim_atom), as :doc:`implementation` gives.
+* The whole bridge was last synthesized in one run on 924e87f, as a
+  hierarchical Small ``rim_top`` (105.2 ps of setup slack), and has not been
+  laid out, so the wire delay of the paths between units is not known. The
+  kept modules inside a unit cost up to 1,564 ps of slack against the flat
+  unit run (rim_atom), as :doc:`implementation` gives.
 * Hold before placement is thin wherever a register drives a fakeregfile
   macro pin with no logic between them, because the macro models give every
   input a fixed 50 ps hold time at both corners. A flat Small rim_top missed
@@ -237,11 +213,11 @@ Missed or unmeasured targets
   on a full netlist. Layout repairs hold to a 20 ps margin, and the routed
   rim_atom, whose operand macro pin ended 3.7 ps short after a repair to
   zero slack in an earlier run, meets hold at BC with 18.0 ps.
-* ``make pnr`` closes rim_ras, rim_link, rim_atom, rim_axi_in and rim_snp
-  in the Small build and rim_lbuf_bank in the reduced build. rim_req
-  (Small) was stopped in its first pass of detailed routing when the time
-  for the runs was up, and the reduced rim_order, rim_trk and rim_rd have
-  not been laid out. No unit of the Large build has been laid out.
+* ``make pnr`` closes rim_ras, rim_link, rim_atom, rim_axi_in, rim_snp and
+  rim_req in the Small build and rim_lbuf_bank and rim_order in the
+  reduced build. The reduced rim_trk and rim_rd have not been laid out, and
+  no unit of the Large build has been. The routed reduced rim_order meets
+  setup at WC with 20.9 ps.
 * rim_lbuf is too large to lay out whole in any build. In the reduced build
   it has 69,379 cells after synthesis, because its fill, write-back, snoop
   and W piece queues hold whole lines and keep their depths in every build.
@@ -261,8 +237,12 @@ Missed or unmeasured targets
 * The testbenches name the build Large or Small from ``IsLarge`` alone, so
   the logs of the reduced build call it the Small build.
 * ``make test-netlist`` and ``make test-netlist-reset`` fail for every unit
-  without a routed netlist, which is every unit but rim_ras, rim_link, rim_atom, rim_axi_in, rim_snp and
-  rim_lbuf_bank.
+  without a routed netlist, which is every unit but rim_ras, rim_link,
+  rim_atom, rim_axi_in, rim_snp, rim_req, rim_lbuf_bank and the reduced
+  rim_order. The rim_order unit testbench reads internal registers of
+  rim_order for its statistics and its fence batch check, which a flat
+  netlist does not keep, so only ``make test-netlist-reset`` runs on the
+  routed rim_order.
 * The top-level netlist tests have run only on the synthesized Small
   rim_top. They leave out the bound checkers, the cover modules and the line
   buffer bit flips, so the ECC tests and test_random_stress cannot run on a
@@ -286,9 +266,18 @@ Design gaps
   times out. With ``RegTimeoutBase`` and ``drain_timeout`` both at zero such
   a drain does not end, as the errors chapter states.
 
-* No synthesis run has read the entry enables of ``rim_trk_group``, so the
-  cost of their hold multiplexers to the area and slack of rim_trk is not
-  measured.
+* Every tracker's entry register in ``rim_trk_group`` is loaded in every
+  cycle, without an enable. A version that loaded each entry only in cycles
+  with an event for its tracker, with an assertion that the next entry
+  equals the current one in every other cycle, was built and passed the
+  tracker tests, and was not taken. ASAP7 has no flop with an enable and the
+  flow may not use the clock gate cells, so every entry bit got a hold
+  multiplexer, and the Small rim_trk grew from 100,918 to 108,249 cells and
+  the Large one from 412,026 to 436,590 (``make synth`` on 03889ba against
+  c04b639). Its effect on the loop between rim_trk and rim_order could not
+  be told apart from the variation of the rim_order mapping. The clock
+  power that the enable would save is better saved by a clock gate where
+  the library allows one.
 * A few rim_trk registers still load in every cycle. In ``rim_trk_rsp`` the
   answer bits of the fill, read data and RetryAck registers, the late count
   and the protocol error take the OR of every tracker's answer, which ends

@@ -72,6 +72,11 @@ data files that they leave.
    * - Run
      - Time
      - Conditions
+   * - ``.ci/run`` from a clean clone of e3919f5
+     - 1,037 s
+     - eight cores shared with a layout run, bottom-up timing runs and
+       synthesis runs, three make jobs. The Large top-level list of 158
+       tests took 958 s with its build.
    * - ``.ci/run`` from a clean clone of c04b639
      - 1,168 s
      - eight cores shared with two layout runs and a synthesis run, three

@@ -953,8 +953,10 @@ Reduced build
 The reduced build is checked outside CI by ``make test-reduced``, apart from
 its lint and elaboration, which run in ``make lint`` and ``make elab`` with
 the other two builds and add about 30 s and 50 s to them. The target runs
-three parts, which took 41 minutes on the shared machine, most of it in the
-Verilator build of the top-level testbench.
+the parts below. Before the ordering unit test joined it, it took 41
+minutes on the shared machine, most of it in the Verilator build of the
+top-level testbench. The ordering unit test of the reduced build takes
+about 30 s.
 
 .. list-table::
    :header-rows: 1
@@ -972,6 +974,11 @@ Verilator build of the top-level testbench.
      - the line buffer testbench with the reduced package, without and with
        the macro models, so that its ECC injections flip bits in the 46-bit
        macro columns
+   * - ``test-order-reduced``
+     - the ordering unit tests at the reduced sizes, without
+       test_order_throughput, because the reduced build has no throughput
+       target, and test_order_catch_up, whose stream 11 and backlog of 57
+       lines need the Small build
 
 The top-level testbench takes its tracker, stream and record counts from the
 package, so most tests run unchanged. 21 tests of the Small list drive
@@ -1212,8 +1219,8 @@ unless ``dv/cover/known_misses.txt`` names it with its count and reason.
 Results
 ~~~~~~~
 
-The figures below come from ``make coverage`` in the ``.ci/run`` of c04b639,
-over 396 data files from 34 runs.
+The figures below come from ``make coverage`` in the ``.ci/run`` of e3919f5,
+over 442 data files from 34 runs.
 
 .. list-table::
    :header-rows: 1
@@ -1235,7 +1242,7 @@ over 396 data files from 34 runs.
      - 159 of 159
      - 100.0
    * - common
-     - 84 of 84
+     - 90 of 90
      - 100.0
      - 30 of 30
      - 100.0
@@ -1250,7 +1257,7 @@ over 396 data files from 34 runs.
      - 141 of 143
      - 98.6
    * - order
-     - 637 of 637
+     - 644 of 644
      - 100.0
      - 150 of 150
      - 100.0
@@ -1275,27 +1282,27 @@ over 396 data files from 34 runs.
      - 80 of 80
      - 100.0
    * - trk
-     - 701 of 703
+     - 717 of 719
      - 99.7
-     - 203 of 205
-     - 99.0
+     - 225 of 227
+     - 99.1
    * - total
-     - 3,654 of 3,658
+     - 3,683 of 3,687
      - 99.9
-     - 1,322 of 1,327
+     - 1,344 of 1,349
      - 99.6
 
-The four missed lines are two in rim_link, where no home sends enough
+The four missed lines are two in rim_link_rx, where no home sends enough
 RetryAcks to fill rim_link's refusal count of a home, and two in
 rim_trk_group, where no read was refused by a RetryAck during a link drain in
-this run. The five missed branches are the two ``if`` branches of those lines and single arms of ``?:`` in
-rim_link, rim_req and rim_trk_select. ``build/coverage/missed.txt`` names
-each of them.
+this run. The five missed branches are the two ``if`` branches of those
+lines and single arms of ``?:`` in rim_link_tx, rim_req and rim_trk_select.
+``build/coverage/missed.txt`` names each of them.
 
 The line figure is high partly because Verilator counts whole blocks, so a
 line is hit as soon as its block runs, whatever values it sees. The branch
 figure is the better guide. The lcov data counts every instance apart and
-gives 98.6% of 12,455 branch points, and the report prints that figure too.
+gives 98.5% of 12,473 branch points, and the report prints that figure too.
 
 All 168 cover points were hit in the last full run of ``make ci``. The four
 snoops that meet a tracker in ``TRK_FILL``, ``TRK_READ_DATA``,

@@ -74,16 +74,20 @@ simulation models of the ASAP7 register-file macros.
   rumur protocol models pass (`make model`, outside CI).
 - The synthesized Small `rim_top` of 924e87f passes the eight tests of
   `make test-netlist-top`, among them the four late-grant tests, and
-  `make test-netlist-top-reset`. rim_ras, rim_link,
-  rim_atom, rim_axi_in and rim_snp (Small) and the line buffer bank
-  rim_lbuf_bank with its 15 register-file macros (reduced build) pass
+  `make test-netlist-top-reset`. rim_ras, rim_link, rim_atom, rim_axi_in,
+  rim_snp and rim_req (Small), and the line buffer bank rim_lbuf_bank with
+  its 15 register-file macros and rim_order (reduced build), pass
   `make pnr`, with every net routed, no DRC violation and positive setup
-  and hold slack at both corners, and their routed netlists pass their
-  unit tests (`make test-netlist`).
+  and hold slack at both corners. Their routed netlists pass their unit
+  tests (`make test-netlist`), except rim_order's, whose testbench reads
+  internal registers, and their reset test (`make test-netlist-reset`).
+- Every unit of both builds is synthesized on one commit, and both builds
+  are timed across their units from the unit netlists
+  (`make sta-bottom-up`).
 
-The bridge is not yet at release. The Large rim_order misses 360 MHz after
-synthesis, the Large build has not been timed across its units, not every
-unit is laid out, and every failing test and missed target is in the
+The bridge is not yet at release. Neither build meets 360 MHz across its
+units, on a loop between rim_trk and rim_order, the reduced rim_trk and
+rim_rd are not laid out, and every failing test and missed target is in the
 known-issues list (`doc/known_issues.rst`).
 
 ## Measured results
@@ -105,24 +109,22 @@ known-issues list (`doc/known_issues.rst`).
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| lines of the design | 90% | 99.9% (3,654 of 3,658) | `make coverage` |
-| branches of the design | 90% | 99.6% (1,322 of 1,327) | `make coverage` |
+| lines of the design | 90% | 99.9% (3,683 of 3,687) | `make coverage` |
+| branches of the design | 90% | 99.6% (1,344 of 1,349) | `make coverage` |
 | cover points of the test plan | all | 168 of 168 | `make coverage` |
 
 Synthesis on ASAP7 at 360 MHz, before placement, setup at the slow corner
-and hold at the fast corner:
+and hold at the fast corner, with `rim_top` timed from the netlists of its
+ten unit runs (`make sta-bottom-up`):
 
-| build | `rim_top` RTL commit | `rim_top` cells | area (µm²) | worst setup slack (ps) | worst hold slack (ps) | worst unit, setup slack (ps) |
+| build | RTL commit | `rim_top` cells | area (µm²) | worst setup slack (ps) | worst hold slack (ps) | worst unit run, setup slack (ps) |
 |---|---|---|---|---|---|---|
-| Small | 924e87f | 472,908 | 64,780 | 105.2 | 2.6 | rim_order, 310.0 (924e87f) |
-| Large | | not synthesized | | | | rim_order, -1,162.5, missed (c04b639) |
+| Small | fc2543c | 456,549 | 62,933 | -154.8, missed | 4.5 | rim_order, -36.8, missed |
+| Large | 03889ba | 1,569,570 | 203,257 | -1,597.1, missed | 13.9 | rim_order, -1,162.5, missed |
 
-The Small `rim_top` comes from a hierarchical run
-(`make synth SYNTH_UNITS=top SYNTH_HIERARCHICAL=1`). Timed from the flat
-netlists of its ten unit runs instead (`make sta-bottom-up`), it has 274.3 ps
-of setup slack, on a path from rim_order into rim_trk, and 2.6 ps of hold
-slack. The worst unit is the
-unit run with the smallest setup slack, with the commit of its RTL.
+Both misses lie on the loop from a rim_trk tracker entry through the stream
+pick of rim_order and back into rim_trk within one cycle. The cells and area
+are the sums of the unit runs (`make synth`) and the glue, and
 `doc/implementation.rst` gives every synthesis and layout run.
 
 ## Documents
