@@ -187,8 +187,9 @@ Missed or unmeasured targets
   synthesis finished for the first time and missed by 1,854.2 ps, and
   c04b639 counts closed entries a cycle later, registers the head holds of
   marked streams and keeps the link reset off the pick, which took it to
-  -1,162.5 ps. The miss stays open with those best figures. Closing it needs the grant a cycle after the ready, or the
-  RetryAck answer of rim_trk decided without the grant of the same cycle.
+  -1,162.5 ps. The miss stays open with those best figures. Closing it
+  needs the grant a cycle after the ready, or the RetryAck answer of
+  rim_trk decided without the grant of the same cycle.
   Either changes when a tracker may start, and its cost to the throughput
   figures is not measured. :doc:`implementation` gives every path.
 * One line of rim_order still grows with trackers times streams, each
