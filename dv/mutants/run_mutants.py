@@ -106,9 +106,16 @@ def main():
                                     capture_output=True, text=True, timeout=args.timeout)
         except subprocess.TimeoutExpired:
             return row, "error", "wall-clock time-out, which is no kill"
+        finally:
+            # Keep only the log, because 30 unit builds would take gigabytes of disk
+            for item in COPY_ITEMS + ["build"]:
+                path = copy / item
+                if path.is_dir():
+                    shutil.rmtree(path)
+                elif path.exists():
+                    path.unlink()
         log = result.stdout + result.stderr
         (copy / "mutant.log").write_text(log)
-        shutil.rmtree(copy / "rtl")
         if result.returncode == 0:
             return row, "survived", ""
         if "FAIL" in log and "build failed" not in log:
