@@ -2806,8 +2806,10 @@ The mutant table in ``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs,
 one-line faults drawn with ``shuf`` by ``dv/mutants/draw_mutants.py`` from the
 unit RTL, with the operator picked from a fixed list. ``make mutants`` applies
 each fault to a copy of the tree in ``build/mutants`` and runs the unit test
-named in its row, which must fail. The test stops at its first failing case,
-and each mutant has 30 minutes of wall-clock time. A build error or a
+named in its row, which must fail. Once the test has run, the copy is
+removed and only its log stays, in ``build/mutants/<row>/mutant.log``. The
+test stops at its first failing case, and each mutant has 30 minutes of
+wall-clock time. A build error or a
 wall-clock time-out counts as no kill, while the cycle watchdog of a
 testbench does. Row M25 left the table when its line was removed as dead
 code, because no response can reach an Evict's cancel flag once a RetryAck
