@@ -93,6 +93,10 @@ elif ! verilator --binary --timing --assert -j "${jobs}" -Wno-fatal --timescale 
   exit 1
 else
   echo "top-${build}: built in $(($(date +%s) - start)) s"
+
+  # Drop the precompiled headers and objects, which take most of the disk
+  # The compiler cache holds the objects for the next build.
+  rm -f "${build_dir}"/obj/*.gch "${build_dir}"/obj/*.o
 fi
 echo "top-${build}: running ${#names[@]} tests"
 

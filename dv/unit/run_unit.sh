@@ -44,6 +44,10 @@ if ! verilator --binary --timing --assert -j "${jobs}" "${coverage[@]}" \
 fi
 echo "${target}: built in $(($(date +%s) - start)) s"
 
+# Drop the precompiled headers and objects, which take most of the disk
+# The compiler cache holds the objects for the next build.
+rm -f "${build_dir}"/*.gch "${build_dir}"/*.o
+
 # A failing test that the known-issues list names is reported, not counted
 is_known() {
   grep -q -E "^${build}[[:space:]]+$1[[:space:]]+$2[[:space:]]" dv/cases/known_failures.txt 2>/dev/null
