@@ -638,6 +638,13 @@ arbiters or for REQ credits. The snoop pipeline looks up the line in the CAM and
 answers according to the state of the tracker that holds it
 (``snoop_result_e``).
 
+rim_snp compares the line of the snoop that it pops from the queue with the
+CAM in the cycle of the pop, and names the matching tracker on
+``snp_trk_snoop_lock`` in that cycle. The snoop reaches the tracker on
+``snp_trk_snoop`` one cycle later, and the lock has lowered the tracker's
+ready bits for that cycle (see ready bits in :doc:`spec_trackers`). The lock
+adds no cycle to the answer.
+
 .. list-table::
    :header-rows: 1
    :widths: 34 22 44
@@ -670,7 +677,9 @@ answers according to the state of the tracker that holds it
      - SnpResp. The home takes the line from the valid WriteBack data.
 
 A commit and a snoop on one tracker in the same cycle are decided in favour of
-the commit, and the snoop then gets SnpRespData with the committed line.
+the commit, and the snoop then gets SnpRespData with the committed line. They
+meet only when the commit grant answers the tracker's ready bit of the cycle
+before the snoop, because the lock lowers the bit in the snoop's cycle.
 
 Snoops that the protocol rules out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

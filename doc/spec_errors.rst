@@ -258,7 +258,10 @@ While the link is in ``LINK_DRAIN`` the bridge behaves as follows.
   before the drain began. WriteBackFull and Evict are still sent.
 * Every write and atomic that has not committed fails, and so does every read
   that has not sent its ReadOnce. Reads whose ReadOnce was sent, and WritePtls
-  that were sent, complete normally.
+  that were sent, complete normally. An owned write or atomic whose ready bit
+  is high in the first drain cycle still takes a grant that rim_order picks
+  from that bit, and otherwise fails in the next cycle (see ready bits in
+  :doc:`spec_trackers`).
 * Failed pieces that own their line release it with Evict. Failed pieces with
   a request outstanding wait for its response.
 * Committed lines are written back.

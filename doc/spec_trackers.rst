@@ -373,7 +373,9 @@ owned line's bytes, but a snoop receives no data from an uncommitted row.
 
 A commit and a snoop of one tracker are decided in one stage of the tracker
 pipeline. When both come in the same cycle, the commit wins and the snoop is
-answered with the committed line.
+answered with the committed line. The snoop lock lowers the tracker's ready
+bits in the snoop's cycle, so the two meet only when the commit grant answers
+the ready bit of the cycle before (see `Ready bits`_).
 
 A snoop that takes the line of a piece that has failed, or that fails in the
 same cycle, is answered with SnpResp and no data, and the tracker goes to
@@ -383,6 +385,73 @@ and the only request it still sends is the Evict of a line it owns.
 
 The commit of an atomic is its ALU row write. A snoop decided before that write
 releases the line, and the ALU result is discarded.
+
+Ready bits
+----------
+
+A tracker tells rim_order on two ready bits that it can take a grant.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 46 26
+
+   * - Bit
+     - High in
+     - Grant it takes
+   * - ``trk_order_commit_ready``
+     - ``TRK_OWNED``, for a full-line or partial write
+     - ``GRANT_COMMIT``
+   * - ``trk_order_start_ready``
+     - ``TRK_OWNED``, for an atomic without commit permission, and
+       ``TRK_WAIT_ORDER``, for an escalated write or atomic
+     - ``GRANT_START``
+
+The bits come from registers, and each carries a promise. A tracker whose bit
+is high in one cycle is, in the next cycle, still in a state that takes the
+grant, unless a grant or a link reset of the first cycle has moved it. You may
+therefore answer a ready bit in its own cycle or in the next, and a grant that
+answers the bit of the cycle before is taken even when the bit has fallen
+since. Today's rim_order grants in the cycle of the bits, and a grant register
+in rim_order would grant one cycle later.
+
+Only three events move a tracker out of ``TRK_OWNED`` or ``TRK_WAIT_ORDER``
+without a grant, and each of them lowers the ready bits one cycle ahead, or
+waits for them to fall. A fail grant is a grant like the others.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - Event in a cycle
+     - Ready bits in the next cycle
+     - What follows
+   * - rim_snp pops a snoop whose line the tracker holds and names the
+       tracker on ``snp_trk_snoop_lock``
+     - Both low
+     - The snoop reaches the tracker on ``snp_trk_snoop`` in the next cycle
+       and is decided together with any grant of that cycle (see `Commit`_).
+   * - Link drain, tracker in ``TRK_OWNED``
+     - Both low, for as long as the drain lasts
+     - The tracker evicts its line and fails in the first drain cycle in
+       which its ready bits are low and no grant arrives, so a grant picked
+       in its last ready cycle is still taken.
+   * - Link drain, escalated write or atomic in ``TRK_WAIT_ORDER``
+     - Unchanged
+     - The tracker leaves only with its start grant, which the drain then
+       fails.
+   * - Link reset
+     - Low, because every tracker is flushed
+     - rim_order holds no grant across the reset.
+   * - Grant to the tracker
+     - Low, because the tracker leaves the state
+     - The grant is taken.
+
+The lock reaches rim_trk late in its cycle, behind the 42-bit line compare of
+the CAM, so it is the last gate in front of the two ready registers. The rim_trk
+checker asserts the promise, that each ready bit follows the state, the lock
+and the drain as the table gives, and that a commit or start grant only meets a
+tracker that can take it and whose bit was high in that cycle or the one
+before.
 
 CompAck rule
 ------------

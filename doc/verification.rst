@@ -92,6 +92,10 @@ Unit testbenches
        drain that times out while the link holds a supplied line's
        SnpRespData (test_drain_supply_lost), order failures held back until
        a snoop of the same tracker comes in their cycle (test_fail_snoop),
+       commit grants aimed at the snoop lock so that a snoop meets the
+       commit of its tracker in one cycle (test_snoop_commit), a drain that
+       begins in the cycle of a stream head's commit grant
+       (test_drain_ready),
        snoops from a home that breaks the protocol, sent to trackers in
        ``TRK_FILL``, ``TRK_READ_DATA``, ``TRK_WRITE_PTL`` and
        ``TRK_RETRY_WAIT`` (test_stray_snoops), escalated WritePtls whose
@@ -159,6 +163,21 @@ Late responses are discarded by rim_trk, not by rim_link, so
 ``test-<unit>-large`` or ``test-<unit>-small`` runs one.
 
 ``test-trk_snp`` runs seed 1 of every test and seed 5 of test_drain_timeout.
+Its order model grants in the cycle of the ready bits, as today's rim_order
+does. ``test-trk_snp`` also runs the same list as
+``test-trk_snp-large-late-grant`` and ``test-trk_snp-small-late-grant``, which
+pass ``+LATE_GRANT`` so that every grant arrives one cycle after the ready bits
+it answers, as a grant register in rim_order would deliver it.
+test_snoop_commit always runs with the late grants, because with a grant in
+the cycle of the bits the snoop lock keeps a commit and a snoop of one tracker
+apart. test_snoops checks that they never meet in that mode and that they do
+meet with the late grants.
+
+The late grants showed a fault in the parked count check of the tracker
+testbench. The check waited for the model's number of parked trackers to hold
+still, but a tracker that parks in the cycle in which another leaves keeps that
+number while the design sees the two a cycle apart, so test_park failed in the
+Small build. The check now waits for the set of parked trackers to hold still.
 test_drain_timeout was also run once at seeds 2 to 12 in the Small build and
 6 to 12 in the Large build, outside the list, and every run passed.
 
@@ -3016,8 +3035,10 @@ Results
      - 15 s
    * - ``snp_holder``
      - ``rim_snp``, 4 trackers
-     - at most one active unchained tracker holds any line, and a chained
-       allocation names an active tracker of its own line
+     - at most one active unchained tracker holds any line, a chained
+       allocation names an active tracker of its own line, and the snoop lock
+       names at most one tracker, the one that the snoop of the next cycle
+       names
      - ``smtbmc yices``, k-induction, proved at depth 4
      - 11 s
    * - ``snp_bound``
@@ -3119,7 +3140,8 @@ change with it.
      - ``trk_snp_lookup_valid``, ``trk_snp_lookup_line``,
        ``snp_trk_lookup_hit``, ``snp_trk_lookup_tail``, ``trk_alloc_valid``,
        ``trk_alloc`` (index, line and chained flag), ``trk_snp_chained``,
-       ``trk_free_pulse``, ``link_reset``
+       ``trk_free_pulse``, ``snp_trk_snoop_lock``, ``snp_trk_snoop``,
+       ``link_reset``
      - ``cam_valid_q``, ``cam_tail_q``, ``cam_line_q``
    * - ``snp_bound``
      - ``link_snp_snoop``, ``snp_link_snoop_credit``, ``snp_link_resp``,
@@ -3158,11 +3180,13 @@ a solver, so the checkers follow every item instead.
    * - ``rim_trk_checker``
      - allocation of free trackers only and the class limits (already
        present), free grants only on request and within ``NumTrackers``
-       cycles, and the refusal and settling rule of the ``trk_alloc`` proof
+       cycles, and the refusal and settling rule of the ``trk_alloc`` proof,
+       and the ready promise of the tracker chapter
    * - ``rim_snp_checker``
      - one holder per line, checked at every allocation and wake (already
-       present), a lookup hit names an active tail of its line, and both
-       answer kinds leave within ``UnitAnswerBound`` counted cycles
+       present), a lookup hit names an active tail of its line, both
+       answer kinds leave within ``UnitAnswerBound`` counted cycles, and the
+       snoop lock names the tracker of the next cycle's snoop
    * - ``rim_order_checker``
      - a grant goes only to a listed tracker, an ordered entry or read is
        granted only when no earlier entry of its stream is still waiting, no

@@ -31,6 +31,7 @@ module rim_formal_snp_bound
   logic                 snp_link_snoop_credit;
   logic                 snp_trk_lookup_hit;
   trk_idx_t             snp_trk_lookup_tail;
+  trk_vec_t             snp_trk_snoop_lock;
   snoop_hit_t           snp_trk_snoop;
   trk_ref_t             snp_trk_supply_done;
   trk_vec_t             snp_trk_escalate;
@@ -51,6 +52,7 @@ module rim_formal_snp_bound
       .trk_alloc            (trk_alloc),
       .trk_snp_chained      (trk_snp_chained),
       .trk_free_pulse       (trk_free_pulse),
+      .snp_trk_snoop_lock   (snp_trk_snoop_lock),
       .snp_trk_snoop        (snp_trk_snoop),
       .trk_snp_decision     (trk_snp_decision),
       .snp_trk_supply_done  (snp_trk_supply_done),

@@ -29,6 +29,7 @@ module rim_formal_snp_holder
   alloc_t               trk_alloc;
   trk_vec_t             trk_snp_chained;
   trk_vec_t             trk_free_pulse;
+  trk_vec_t             snp_trk_snoop_lock;
   snoop_hit_t           snp_trk_snoop;
   trk_ref_t             snp_trk_supply_done;
   trk_vec_t             snp_trk_escalate;
@@ -49,6 +50,7 @@ module rim_formal_snp_holder
       .trk_alloc            (trk_alloc),
       .trk_snp_chained      (trk_snp_chained),
       .trk_free_pulse       (trk_free_pulse),
+      .snp_trk_snoop_lock   (snp_trk_snoop_lock),
       .snp_trk_snoop        (snp_trk_snoop),
       .trk_snp_decision     (trk_snp_decision),
       .snp_trk_supply_done  (snp_trk_supply_done),
@@ -184,6 +186,31 @@ module rim_formal_snp_holder
       !(alloc_valid_in && snp_trk_lookup_hit) ||
       (active_q[snp_trk_lookup_tail] && !free_in[snp_trk_lookup_tail] &&
        (tag_match_q[snp_trk_lookup_tail] == (alloc_line_in == tag_line))));
+
+  // Snoop lock
+  // The lock names at most one tracker, and the snoop of the next cycle
+  // names the same one unless a link reset came between.
+  trk_vec_t lock_last_q;
+  logic     reset_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_last_q  <= '0;
+      reset_last_q <= 1'b0;
+    end else begin
+      lock_last_q  <= snp_trk_snoop_lock;
+      reset_last_q <= link_reset;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (snp_trk_snoop_lock & (snp_trk_snoop_lock - 1'b1)) == '0);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snp_trk_snoop.valid == ((lock_last_q != '0) && !reset_last_q));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !snp_trk_snoop.valid || lock_last_q[snp_trk_snoop.idx]);
 
   // Allocation order
   // older_q[trk][other] is set when tracker trk was allocated before tracker

@@ -31,6 +31,7 @@ module tb_rim_snp_reset;
   wire snp_link_snoop_credit;
   wire snp_trk_lookup_hit;
   trk_idx_t snp_trk_lookup_tail;
+  trk_vec_t snp_trk_snoop_lock;
   snoop_hit_t snp_trk_snoop;
   trk_ref_t snp_trk_supply_done;
   trk_vec_t snp_trk_escalate;
@@ -52,6 +53,7 @@ module tb_rim_snp_reset;
       .trk_alloc            (trk_alloc),
       .trk_snp_chained      (trk_snp_chained),
       .trk_free_pulse       (trk_free_pulse),
+      .snp_trk_snoop_lock   (snp_trk_snoop_lock),
       .snp_trk_snoop        (snp_trk_snoop),
       .trk_snp_decision     (trk_snp_decision),
       .snp_trk_supply_done  (snp_trk_supply_done),
@@ -70,10 +72,12 @@ module tb_rim_snp_reset;
   always #1.39 clk = ~clk;
 
   // Collect the valid, credit and idle outputs
-  // The escalation vector is a per-tracker pulse, so it counts as control.
-  wire [NumTrackers+5:0] control = {
+  // The escalation and lock vectors are per-tracker pulses, so they count as
+  // control.
+  wire [2*NumTrackers+5:0] control = {
     snp_link_snoop_credit,
     snp_trk_lookup_hit,
+    snp_trk_snoop_lock,
     snp_trk_snoop.valid,
     snp_trk_supply_done.valid,
     snp_trk_escalate,

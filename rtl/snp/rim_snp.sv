@@ -21,6 +21,7 @@ module rim_snp
     input  trk_vec_t   trk_free_pulse,
 
     // Decisions
+    output trk_vec_t        snp_trk_snoop_lock,
     output snoop_hit_t      snp_trk_snoop,
     input  snoop_decision_t trk_snp_decision,
     output trk_ref_t        snp_trk_supply_done,
@@ -230,6 +231,11 @@ module rim_snp
       snoop_txn_id_s1_q <= queue_head.txn_id;
     end
   end
+
+  // Lock the matched tracker a cycle ahead of its snoop
+  // rim_trk lowers the ready bits of a locked tracker for the next cycle, so
+  // no grant picked from those bits can meet a tracker the snoop moves.
+  assign snp_trk_snoop_lock = snoop_match & {NumTrackers{queue_pop}};
 
   // Present a hit to the tracker
   assign snp_trk_snoop = '{

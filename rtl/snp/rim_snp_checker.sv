@@ -19,6 +19,7 @@ module rim_snp_checker
     input trk_idx_t                              snp_trk_lookup_tail,
     input trk_vec_t                              trk_snp_chained,
     input trk_vec_t                              trk_free_pulse,
+    input trk_vec_t                              snp_trk_snoop_lock,
     input logic                                  snp_trk_snoop_valid,
     input trk_idx_t                              snp_trk_snoop_idx,
     input snoop_decision_t                       trk_snp_decision,
@@ -332,6 +333,33 @@ module rim_snp_checker
   ))
   else $error("rim_snp: decision without a snoop");
 
+  // Snoop lock one cycle ahead of the snoop
+  trk_vec_t lock_last_q;
+  logic     reset_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_last_q  <= '0;
+      reset_last_q <= 1'b0;
+    end else begin
+      lock_last_q  <= snp_trk_snoop_lock;
+      reset_last_q <= link_reset;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      snp_trk_snoop_lock
+  ) && ((snp_trk_snoop_lock & ~snoop_match) == '0))
+  else $error("rim_snp: snoop lock on more than one tracker or without a match");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snp_trk_snoop_valid == ((lock_last_q != '0) && !reset_last_q))
+  else $error("rim_snp: snoop without a lock in the cycle before, or a lock without its snoop");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snp_trk_snoop_valid |-> lock_last_q[snp_trk_snoop_idx])
+  else $error("rim_snp: snoop on tracker %0d that the lock did not name", snp_trk_snoop_idx);
+
   assert property (@(posedge clk) disable iff (!rst_n)
       snp_lbuf_read.valid |-> snoop_valid_s2_q && snoop_hit_s2_q &&
       snp_lbuf_read.idx == snoop_idx_s2_q && snp_lbuf_read.header.opcode == DAT_SNP_RESP_DATA)
@@ -466,6 +494,7 @@ bind rim_snp rim_snp_checker u_rim_snp_checker (
     .trk_alloc_chained(trk_alloc.chained),
     .trk_snp_chained(trk_snp_chained),
     .trk_free_pulse(trk_free_pulse),
+    .snp_trk_snoop_lock(snp_trk_snoop_lock),
     .snp_trk_snoop_valid(snp_trk_snoop.valid),
     .snp_trk_snoop_idx(snp_trk_snoop.idx),
     .trk_snp_decision(trk_snp_decision),

@@ -141,6 +141,7 @@ module rim_top
   logic                              snp_trk_lookup_hit;
   trk_idx_t                          snp_trk_lookup_tail;
   trk_vec_t                          trk_snp_chained;
+  trk_vec_t                          snp_trk_snoop_lock;
   snoop_hit_t                        snp_trk_snoop;
   snoop_decision_t                   trk_snp_decision;
   trk_ref_t                          snp_trk_supply_done;
@@ -317,6 +318,7 @@ module rim_top
       .snp_trk_lookup_hit      (snp_trk_lookup_hit),
       .snp_trk_lookup_tail     (snp_trk_lookup_tail),
       .trk_snp_chained         (trk_snp_chained),
+      .snp_trk_snoop_lock      (snp_trk_snoop_lock),
       .snp_trk_snoop           (snp_trk_snoop),
       .trk_snp_decision        (trk_snp_decision),
       .snp_trk_supply_done     (snp_trk_supply_done),
@@ -376,6 +378,7 @@ module rim_top
       .trk_alloc            (trk_alloc),
       .trk_snp_chained      (trk_snp_chained),
       .trk_free_pulse       (trk_free_pulse),
+      .snp_trk_snoop_lock   (snp_trk_snoop_lock),
       .snp_trk_snoop        (snp_trk_snoop),
       .trk_snp_decision     (trk_snp_decision),
       .snp_trk_supply_done  (snp_trk_supply_done),

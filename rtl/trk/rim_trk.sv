@@ -35,6 +35,7 @@ module rim_trk
 
     // Snoop decisions
     // The snoop's home and identifier travel on in rim_snp, not here.
+    input  trk_vec_t        snp_trk_snoop_lock,
     /* verilator lint_off UNUSEDSIGNAL */
     input  snoop_hit_t      snp_trk_snoop,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -327,6 +328,7 @@ module rim_trk
       .event_in         (entry_event),
       .shared_in        (entry_shared),
       .snoop_hit_in     (snoop_hit),
+      .snoop_lock_in    (snp_trk_snoop_lock),
       .entry_out        (entry),
       .answer_out       (entry_answer),
       .busy_out         (busy),

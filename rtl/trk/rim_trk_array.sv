@@ -8,9 +8,10 @@ module rim_trk_array
     input logic rst_n,
 
     // Events and shared inputs
-    input entry_event_t  event_in    [NumTrackers],
+    input entry_event_t  event_in     [NumTrackers],
     input entry_shared_t shared_in,
     input trk_vec_t      snoop_hit_in,
+    input trk_vec_t      snoop_lock_in,
 
     // Registers and answers
     output entry_t        entry_out [NumTrackers],
@@ -38,12 +39,13 @@ module rim_trk_array
   // next-state logic one group at a time instead of the whole array at once,
   // while simulation keeps one rolled loop per group.
   for (genvar group = 0; group < NumGroups; group++) begin : g_group
-    entry_event_t                      group_event     [GroupTrackers];
+    entry_event_t                      group_event      [GroupTrackers];
     logic          [GroupTrackers-1:0] group_snoop_hit;
-    entry_t                            group_entry     [GroupTrackers];
-    entry_answer_t                     group_answer    [GroupTrackers];
-    ack_request_t                      group_ack       [GroupTrackers];
-    wb_request_t                       group_wb        [GroupTrackers];
+    logic          [GroupTrackers-1:0] group_snoop_lock;
+    entry_t                            group_entry      [GroupTrackers];
+    entry_answer_t                     group_answer     [GroupTrackers];
+    ack_request_t                      group_ack        [GroupTrackers];
+    wb_request_t                       group_wb         [GroupTrackers];
 
     for (genvar member = 0; member < GroupTrackers; member++) begin : gen_member
       assign group_event[member] = event_in[group*GroupTrackers+member];
@@ -53,7 +55,8 @@ module rim_trk_array
       assign wb_out[group*GroupTrackers+member] = group_wb[member];
     end
 
-    assign group_snoop_hit = snoop_hit_in[group*GroupTrackers+:GroupTrackers];
+    assign group_snoop_hit  = snoop_hit_in[group*GroupTrackers+:GroupTrackers];
+    assign group_snoop_lock = snoop_lock_in[group*GroupTrackers+:GroupTrackers];
 
     rim_trk_group #(
         .GroupTrackers(GroupTrackers)
@@ -63,6 +66,7 @@ module rim_trk_array
         .event_in         (group_event),
         .shared_in        (shared_in),
         .snoop_hit_in     (group_snoop_hit),
+        .snoop_lock_in    (group_snoop_lock),
         .entry_out        (group_entry),
         .answer_out       (group_answer),
         .busy_out         (busy_out[group*GroupTrackers+:GroupTrackers]),

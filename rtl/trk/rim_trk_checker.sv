@@ -41,6 +41,7 @@ module rim_trk_checker
     input dat_line_t       link_rx_dat_line,
 
     // Snoops
+    input trk_vec_t        snp_trk_snoop_lock,
     input snoop_hit_t      snp_trk_snoop,
     input snoop_decision_t trk_snp_decision,
     input trk_ref_t        snp_trk_supply_done,
@@ -61,6 +62,7 @@ module rim_trk_checker
     input trk_ref_t                    trk_atom_cancel,
     input trk_ref_t                    atom_trk_written,
     input trk_ref_t                    rd_trk_done,
+    input logic                        link_drain,
     input logic                        link_reset,
 
     // Tracker registers and the free pool
@@ -94,6 +96,7 @@ module rim_trk_checker
   trk_vec_t   chained_vec;
   trk_vec_t   owned_write_vec;
   trk_vec_t   start_vec;
+  trk_vec_t   owned_vec;
   trk_vec_t   atomic_vec;
   trk_vec_t   started_vec;
   trk_vec_t   read_vec;
@@ -120,8 +123,9 @@ module rim_trk_checker
       owned_write_vec[index] = (entry[index].state == TRK_OWNED) &&
           ((entry[index].kind == KIND_WRITE_FULL) || (entry[index].kind == KIND_WRITE_PARTIAL));
       start_vec[index] = ((entry[index].state == TRK_OWNED) &&
-                          (entry[index].kind == KIND_ATOMIC)) ||
+                          (entry[index].kind == KIND_ATOMIC) && !entry[index].perm) ||
           ((entry[index].state == TRK_WAIT_ORDER) && (entry[index].kind != KIND_READ));
+      owned_vec[index] = (entry[index].state == TRK_OWNED);
       atomic_vec[index] = (entry[index].state == TRK_ATOMIC);
       started_vec[index] = atomic_vec[index] && entry[index].started;
       read_vec[index] = (entry[index].kind == KIND_READ);
@@ -291,21 +295,87 @@ module rim_trk_checker
       trk_snp_chained == chained_vec && ((trk_req_want & chained_vec) == '0))
   else $error("rim_trk: chained flag disagrees with the state");
 
+  // Ready promise
+  // A ready bit is high only in a state that takes its grant, and is low
+  // there only after a snoop lock, or for an owned line a drain, of the
+  // cycle before. A tracker ready in one cycle is still in such a state in
+  // the next unless a grant or a link reset of the first cycle moved it, so
+  // a grant may answer the ready bits of its own cycle or of the one before.
+  trk_vec_t lock_last_q;
+  trk_vec_t commit_ready_last_q;
+  trk_vec_t start_ready_last_q;
+  trk_vec_t granted_last_q;
+  logic     drain_last_q;
+  logic     reset_last_q;
+  trk_vec_t granted;
+  trk_vec_t commit_promise_broken;
+  trk_vec_t start_promise_broken;
+
+  always_comb begin
+    granted = '0;
+    for (int unsigned slot = 0; slot < 2; slot++) begin
+      if (order_trk_grant[slot].valid) begin
+        granted[order_trk_grant[slot].idx] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_last_q         <= '0;
+      commit_ready_last_q <= '0;
+      start_ready_last_q  <= '0;
+      granted_last_q      <= '0;
+      drain_last_q        <= 1'b0;
+      reset_last_q        <= 1'b0;
+    end else begin
+      lock_last_q         <= snp_trk_snoop_lock;
+      commit_ready_last_q <= trk_order_commit_ready;
+      start_ready_last_q  <= trk_order_start_ready;
+      granted_last_q      <= granted;
+      drain_last_q        <= link_drain;
+      reset_last_q        <= link_reset;
+    end
+  end
+
+  assign commit_promise_broken = commit_ready_last_q & ~granted_last_q &
+      {NumTrackers{!reset_last_q}} & ~owned_write_vec;
+  assign start_promise_broken = start_ready_last_q & ~granted_last_q &
+      {NumTrackers{!reset_last_q}} & ~start_vec;
+
   assert property (@(posedge clk) disable iff (!rst_n)
-      trk_order_commit_ready == owned_write_vec && trk_order_start_ready == start_vec)
-  else $error("rim_trk: ready vector disagrees with the state");
+      trk_order_commit_ready == (owned_write_vec & ~lock_last_q &
+                                 ~{NumTrackers{drain_last_q}}) &&
+      trk_order_start_ready == (start_vec & ~lock_last_q &
+                                ~(owned_vec & {NumTrackers{drain_last_q}})))
+  else $error("rim_trk: ready vector disagrees with the state, the lock and the drain");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (commit_promise_broken == '0) && (start_promise_broken == '0))
+  else
+    $error(
+        "rim_trk: ready promise broken, commit %h start %h",
+        commit_promise_broken,
+        start_promise_broken
+    );
 
   // Grants from rim_order
   for (genvar slot = 0; slot < 2; slot++) begin : gen_grant
     assert property (@(posedge clk) disable iff (!rst_n)
         order_trk_grant[slot].valid && (order_trk_grant[slot].kind == GRANT_COMMIT) |->
-        trk_order_commit_ready[order_trk_grant[slot].idx])
-    else $error("rim_trk: commit granted to a tracker that is not ready");
+        owned_write_vec[order_trk_grant[slot].idx] &&
+        (trk_order_commit_ready[order_trk_grant[slot].idx] ||
+         (commit_ready_last_q[order_trk_grant[slot].idx] &&
+          !granted_last_q[order_trk_grant[slot].idx])))
+    else $error("rim_trk: commit granted to a tracker that cannot take it");
 
     assert property (@(posedge clk) disable iff (!rst_n)
         order_trk_grant[slot].valid && (order_trk_grant[slot].kind == GRANT_START) |->
-        trk_order_start_ready[order_trk_grant[slot].idx])
-    else $error("rim_trk: start granted to a tracker that is not ready");
+        start_vec[order_trk_grant[slot].idx] &&
+        (trk_order_start_ready[order_trk_grant[slot].idx] ||
+         (start_ready_last_q[order_trk_grant[slot].idx] &&
+          !granted_last_q[order_trk_grant[slot].idx])))
+    else $error("rim_trk: start granted to a tracker that cannot take it");
 
     assert property (@(posedge clk) disable iff (!rst_n)
         order_trk_grant[slot].valid |-> !free_vec[order_trk_grant[slot].idx])
@@ -525,10 +595,24 @@ module rim_trk_checker
   else $error("rim_trk: line owned while its fill is still queued");
 
   // Cases worth seeing
+  for (genvar slot = 0; slot < 2; slot++) begin : gen_grant_cover
+    cover property (@(posedge clk) disable iff (!rst_n)
+        snp_trk_snoop.valid && order_trk_grant[slot].valid &&
+        (order_trk_grant[slot].kind == GRANT_COMMIT) &&
+        (order_trk_grant[slot].idx == snp_trk_snoop.idx));
+
+    cover property (@(posedge clk) disable iff (!rst_n)
+        snp_trk_snoop.valid && order_trk_grant[slot].valid &&
+        (order_trk_grant[slot].kind == GRANT_START) &&
+        (order_trk_grant[slot].idx == snp_trk_snoop.idx));
+  end
+
+  // Drain that finds an owned tracker ready, and one granted in its first cycle
   cover property (@(posedge clk) disable iff (!rst_n)
-      snp_trk_snoop.valid && order_trk_grant[0].valid &&
-      (order_trk_grant[0].kind == GRANT_COMMIT) &&
-      (order_trk_grant[0].idx == snp_trk_snoop.idx));
+      link_drain && (((trk_order_commit_ready | trk_order_start_ready) & owned_vec) != '0));
+
+  cover property (@(posedge clk) disable iff (!rst_n)
+      link_drain && ((granted & (commit_ready_last_q | start_ready_last_q) & owned_vec) != '0));
 
   cover property (@(posedge clk) disable iff (!rst_n)
       trk_snp_decision.valid && (trk_snp_decision.result == SNOOP_SUPPLY_WB_SENT) &&
@@ -687,6 +771,7 @@ bind rim_trk rim_trk_checker u_rim_trk_checker (
     .link_trk_rsp           (link_trk_rsp),
     .link_rx_dat_valid      (link_rx_dat_valid),
     .link_rx_dat_line       (link_rx_dat_line),
+    .snp_trk_snoop_lock     (snp_trk_snoop_lock),
     .snp_trk_snoop          (snp_trk_snoop),
     .trk_snp_decision       (trk_snp_decision),
     .snp_trk_supply_done    (snp_trk_supply_done),
@@ -703,6 +788,7 @@ bind rim_trk rim_trk_checker u_rim_trk_checker (
     .trk_atom_cancel        (trk_atom_cancel),
     .atom_trk_written       (atom_trk_written),
     .rd_trk_done            (rd_trk_done),
+    .link_drain             (link_drain),
     .link_reset             (link_reset),
     .entry                  (entry),
     .pool                   (u_alloc.pool_q),

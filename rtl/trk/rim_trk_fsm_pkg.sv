@@ -409,7 +409,9 @@ package rim_trk_fsm_pkg;
           act_release = 1'b1;
         end else if (v.fail_now) begin
           act_evict = 1'b1;
-        end else if (sh.drain) begin
+        end else if (sh.drain && !q.commit_ready && !q.start_ready) begin
+          // Evict only once the ready bit is down, because rim_order may have
+          // picked this tracker from the bit of the last cycle.
           act_evict = 1'b1;
           act_fail_report = 1'b1;
         end

@@ -11,9 +11,10 @@ module rim_trk_group
     input logic rst_n,
 
     // Events and shared inputs
-    input entry_event_t                      event_in    [GroupTrackers],
+    input entry_event_t                      event_in     [GroupTrackers],
     input entry_shared_t                     shared_in,
     input logic          [GroupTrackers-1:0] snoop_hit_in,
+    input logic          [GroupTrackers-1:0] snoop_lock_in,
 
     // Registers and answers
     output entry_t        entry_out [GroupTrackers],
@@ -278,9 +279,14 @@ module rim_trk_group
         (((d.state == TRK_REQUEST) && (d.hold == '0) && !d.fill_pending &&
           ((d.opcode == REQ_EVICT) || !sh.drain)) ||
          (d.state == TRK_COMMITTED));
-    d.commit_ready = (d.state == TRK_OWNED) &&
+    // Ready bits that a grant of the next cycle can still find
+    // A drain evicts an owned line without a grant, so it lowers the bits of
+    // owned trackers first. A write waiting for its start leaves only on a
+    // grant, so the drain leaves its bit alone. The snoop lock is applied
+    // at the register, outside this function.
+    d.commit_ready = (d.state == TRK_OWNED) && !sh.drain &&
         ((d.kind == KIND_WRITE_FULL) || (d.kind == KIND_WRITE_PARTIAL));
-    d.start_ready = ((d.state == TRK_OWNED) && (d.kind == KIND_ATOMIC) && !d.perm) ||
+    d.start_ready = ((d.state == TRK_OWNED) && (d.kind == KIND_ATOMIC) && !d.perm && !sh.drain) ||
         ((d.state == TRK_WAIT_ORDER) && (d.kind != KIND_READ));
     d.chained = (d.state == TRK_CHAINED);
     d.retry_wait = (d.state == TRK_RETRY_WAIT);
@@ -340,11 +346,25 @@ module rim_trk_group
 
   // Tracker registers
   entry_t      entry_q   [GroupTrackers];
+  entry_t      entry_d   [GroupTrackers];
   entry_step_t entry_step[GroupTrackers];
 
   always_comb begin
     for (int unsigned member = 0; member < GroupTrackers; member++) begin
       entry_step[member] = entry_next(entry_q[member], event_in[member], shared_in);
+    end
+  end
+
+  // Lower the ready bits of a locked tracker
+  // The lock arrives late, behind the line compare of rim_snp, so it is the
+  // last gate in front of the two ready flops. Its snoop comes in the next
+  // cycle and may move the tracker without a grant.
+  always_comb begin
+    for (int unsigned member = 0; member < GroupTrackers; member++) begin
+      entry_d[member] = entry_step[member].entry;
+      entry_d[member].commit_ready = entry_step[member].entry.commit_ready &&
+          !snoop_lock_in[member];
+      entry_d[member].start_ready = entry_step[member].entry.start_ready && !snoop_lock_in[member];
     end
   end
 
@@ -355,7 +375,7 @@ module rim_trk_group
       end
     end else begin
       for (int unsigned member = 0; member < GroupTrackers; member++) begin
-        entry_q[member] <= entry_step[member].entry;
+        entry_q[member] <= entry_d[member];
       end
     end
   end

@@ -36,6 +36,7 @@ module tb_rim_snp;
   alloc_t                trk_alloc;
   trk_vec_t              trk_snp_chained;
   trk_vec_t              trk_free_pulse;
+  trk_vec_t              snp_trk_snoop_lock;
   snoop_hit_t            snp_trk_snoop;
   snoop_decision_t       trk_snp_decision;
   trk_ref_t              snp_trk_supply_done;
@@ -63,6 +64,7 @@ module tb_rim_snp;
       .trk_alloc            (trk_alloc),
       .trk_snp_chained      (trk_snp_chained),
       .trk_free_pulse       (trk_free_pulse),
+      .snp_trk_snoop_lock   (snp_trk_snoop_lock),
       .snp_trk_snoop        (snp_trk_snoop),
       .trk_snp_decision     (trk_snp_decision),
       .snp_trk_supply_done  (snp_trk_supply_done),
@@ -141,10 +143,27 @@ module tb_rim_snp;
 
   // Decision responder
   // A decision follows each presented hit by one cycle, as rim_trk gives it.
+  // Every hit must have been locked in the cycle before.
+  trk_vec_t         lock_last;
+  int unsigned      locks_seen = 0;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trk_snp_decision <= '0;
+      lock_last <= '0;
     end else begin
+      lock_last <= link_reset ? '0 : snp_trk_snoop_lock;
+      if ((snp_trk_snoop_lock != '0) && !link_reset) begin
+        locks_seen++;
+      end
+      if (snp_trk_snoop.valid) begin
+        rim_check::check(
+            lock_last == (trk_vec_t'(1) << snp_trk_snoop.idx), $sformatf(
+            "snoop hit on tracker %0d, lock of the cycle before %h", snp_trk_snoop.idx, lock_last));
+      end else begin
+        rim_check::check(lock_last == '0, $sformatf(
+                         "lock %h without a snoop hit in the next cycle", lock_last));
+      end
       trk_snp_decision.valid <= snp_trk_snoop.valid;
       trk_snp_decision.idx <= snp_trk_snoop.idx;
       trk_snp_decision.result <= model_decision[snp_trk_snoop.idx];
@@ -595,8 +614,10 @@ module tb_rim_snp;
 
     idle(2);
     rim_check::check(snp_link_idle, "not idle with every snoop answered");
-    $display("[%0d] %0d decisions given, %0d cycles with snoops open", cycle, decisions_given,
-             busy_cycles);
+    $display("[%0d] %0d decisions given, %0d cycles with snoops open, %0d locks", cycle,
+             decisions_given, busy_cycles, locks_seen);
+    rim_check::check(locks_seen == decisions_given, $sformatf(
+                     "%0d locks for %0d decisions", locks_seen, decisions_given));
     rim_check::finish("tb_rim_snp");
   end
 

@@ -60,6 +60,8 @@ module tb_trk_snp;
   bit                                drain_test;
   bit                                drain_on_error;
   bit                                drain_on_supply;
+  bit                                drain_on_ready;
+  bit                                late_grant;
   int                                drain_reset_delay;
   bit                                expect_escalation;
   bit                                expect_parking;
@@ -81,6 +83,7 @@ module tb_trk_snp;
   logic                              snp_trk_lookup_hit;
   trk_idx_t                          snp_trk_lookup_tail;
   trk_vec_t                          trk_snp_chained;
+  trk_vec_t                          snp_trk_snoop_lock;
   snoop_hit_t                        snp_trk_snoop;
   snoop_decision_t                   trk_snp_decision;
   trk_ref_t                          snp_trk_supply_done;
@@ -153,6 +156,7 @@ module tb_trk_snp;
       .snp_trk_lookup_hit      (snp_trk_lookup_hit),
       .snp_trk_lookup_tail     (snp_trk_lookup_tail),
       .trk_snp_chained         (trk_snp_chained),
+      .snp_trk_snoop_lock      (snp_trk_snoop_lock),
       .snp_trk_snoop           (snp_trk_snoop),
       .trk_snp_decision        (trk_snp_decision),
       .snp_trk_supply_done     (snp_trk_supply_done),
@@ -211,6 +215,7 @@ module tb_trk_snp;
       .trk_alloc            (trk_alloc),
       .trk_snp_chained      (trk_snp_chained),
       .trk_free_pulse       (trk_free_pulse),
+      .snp_trk_snoop_lock   (snp_trk_snoop_lock),
       .snp_trk_snoop        (snp_trk_snoop),
       .trk_snp_decision     (trk_snp_decision),
       .snp_trk_supply_done  (snp_trk_supply_done),
@@ -275,6 +280,8 @@ module tb_trk_snp;
   int releases = 0;
   int cancels = 0;
   int commit_snoop_same_cycle = 0;
+  int drain_ready_seen = 0;
+  int drain_ready_granted = 0;
   int retries_seen = 0;
   int late_seen = 0;
   int slow_evicts = 0;
@@ -472,15 +479,23 @@ module tb_trk_snp;
   // Order model
   // ----------------------------------------------------------------------
 
-  int       order_list         [ NumStreams] [$];
-  bit       order_committed    [NumTrackers];
-  bit       order_failed       [NumTrackers];
-  bit       order_started      [NumTrackers];
-  bit       fenced             [ NumStreams];
-  longint   fence_clear_cycle  [ NumStreams];
-  trk_vec_t unlisted_next;
-  trk_vec_t commit_now;
-  trk_vec_t start_before_grant;
+  int                 order_list         [ NumStreams] [$];
+  bit                 order_committed    [NumTrackers];
+  bit                 order_failed       [NumTrackers];
+  bit                 order_started      [NumTrackers];
+  bit                 fenced             [ NumStreams];
+  longint             fence_clear_cycle  [ NumStreams];
+  trk_vec_t           unlisted_next;
+  trk_vec_t           commit_now;
+  trk_vec_t           start_before_grant;
+
+  // Grants picked in the last cycle, for the late grant mode
+  // With +LATE_GRANT=1 every grant reaches rim_trk one cycle after the ready
+  // bits it was picked from, as a grant register in rim_order delivers it.
+  // A picked entry counts as answered at once, so it is never picked twice.
+  order_grant_t [1:0] grant_held;
+  trk_vec_t           held_any;
+  trk_vec_t           held_done;
 
   function automatic bit is_listed_write(int idx);
     return !pieces[trk_seq[idx]].is_read;
@@ -495,7 +510,16 @@ module tb_trk_snp;
     int                 start_stream;
     grant = '0;
     count = 0;
-    commit_now = '0;
+    held_any = '0;
+    held_done = '0;
+    if (late_grant) begin
+      for (int slot = 0; slot < 2; slot++) begin
+        if (grant_held[slot].valid) begin
+          held_any[grant_held[slot].idx]  = 1'b1;
+          held_done[grant_held[slot].idx] = (grant_held[slot].kind != GRANT_START);
+        end
+      end
+    end
     if (rst_n && !link_reset) begin
       start_stream = $urandom_range(NumStreams - 1);
       for (int step = 0; step < NumStreams; step++) begin
@@ -510,30 +534,36 @@ module tb_trk_snp;
           piece_t      piece;
           bit          relaxed;
           bit          granted;
+          bit          answered;
+          bit          snooped;
           grant_kind_e kind;
           idx = order_list[stream][position];
           piece = pieces[trk_seq[idx]];
           relaxed = (piece.order_class == ORDER_RELAXED);
           granted = 1'b0;
-          if (head_open && !(order_committed[idx] || order_failed[idx])) begin
-            if (fenced[stream] && !relaxed && !order_started[idx]) begin
+          answered = order_committed[idx] || order_failed[idx] || held_done[idx];
+
+          // Aim at the snoop that reaches the tracker with the grant
+          snooped = late_grant ? snp_trk_snoop_lock[idx] :
+              (snp_trk_snoop.valid && (snp_trk_snoop.idx == trk_idx_t'(idx)));
+          if (head_open && !answered) begin
+            if (held_any[idx]) begin
+              // A start picked in the last cycle is still on its way
+            end else if (fenced[stream] && !relaxed && !order_started[idx]) begin
               kind = GRANT_FAIL;
-              granted = !chance(percent_fail_hold) ||
-                  (snp_trk_snoop.valid && (snp_trk_snoop.idx == trk_idx_t'(idx)) &&
-                   chance(percent_fail_on_snoop));
+              granted = !chance(percent_fail_hold) || (snooped && chance(percent_fail_on_snoop));
             end else if (piece.is_read) begin
               kind = GRANT_READ_RELEASE;
               granted = 1'b1;
             end else if (trk_order_commit_ready[idx]) begin
               kind = GRANT_COMMIT;
               granted = !chance(percent_commit_hold) ||
-                  (snp_trk_snoop.valid && (snp_trk_snoop.idx == trk_idx_t'(idx)) &&
-                   chance(percent_commit_on_snoop));
+                  (snooped && chance(percent_commit_on_snoop));
             end else if (trk_order_start_ready[idx]) begin
               kind = GRANT_START;
               granted = 1'b1;
             end
-          end else if (!head_open && relaxed && !order_committed[idx] && !order_failed[idx]) begin
+          end else if (!head_open && relaxed && !answered && !held_any[idx]) begin
             if (trk_order_commit_ready[idx]) begin
               kind = GRANT_COMMIT;
               granted = !chance(percent_commit_hold);
@@ -547,17 +577,29 @@ module tb_trk_snp;
             grant[count].idx   = trk_idx_t'(idx);
             grant[count].kind  = kind;
             count++;
-            if (kind == GRANT_COMMIT) begin
-              commit_now[idx] = 1'b1;
-            end
           end
           // A head that stays blocks the ordered entries behind it
-          if (head_open && !(order_committed[idx] || order_failed[idx]) &&
-              !(granted && (kind != GRANT_START))) begin
+          if (head_open && !answered && !(granted && (kind != GRANT_START))) begin
             head_open = 1'b0;
           end
           position++;
         end
+      end
+    end
+
+    // Deliver now or one cycle later
+    // A link reset clears the grant register, so nothing picked before it
+    // arrives after it.
+    if (late_grant) begin
+      order_grant_t [1:0] delivered;
+      delivered  = (rst_n && !link_reset) ? grant_held : '0;
+      grant_held = grant;
+      grant      = delivered;
+    end
+    commit_now = '0;
+    for (int slot = 0; slot < 2; slot++) begin
+      if (grant[slot].valid && (grant[slot].kind == GRANT_COMMIT)) begin
+        commit_now[grant[slot].idx] = 1'b1;
       end
     end
     order_trk_grant <= grant;
@@ -1530,9 +1572,53 @@ module tb_trk_snp;
     end
   endfunction
 
+  // Drain against commit-ready trackers
+  bit       drain_seen = 1'b0;
+  trk_vec_t drain_ready_vec;
+
+  // Stream head that the order model grants in this cycle
+  // The model grants a commit-ready head of an open stream at once, so the
+  // drain starts in the cycle of that grant.
+  function automatic bit head_commit_ready();
+    for (int stream = 0; stream < NumStreams; stream++) begin
+      if (fenced[stream]) begin
+        continue;
+      end
+      foreach (order_list[stream][position]) begin
+        int idx;
+        idx = order_list[stream][position];
+        if (!order_committed[idx] && !order_failed[idx]) begin
+          if (trk_order_commit_ready[idx]) begin
+            return 1'b1;
+          end
+          break;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void drain_observe();
+    if (link_drain && !drain_seen) begin
+      drain_seen = 1'b1;
+      drain_ready_vec = trk_order_commit_ready;
+      drain_ready_seen += $countones(trk_order_commit_ready);
+    end
+    if (link_drain) begin
+      for (int slot = 0; slot < 2; slot++) begin
+        if (order_trk_grant[slot].valid && (order_trk_grant[slot].kind == GRANT_COMMIT) &&
+            drain_ready_vec[order_trk_grant[slot].idx]) begin
+          drain_ready_granted++;
+          drain_ready_vec[order_trk_grant[slot].idx] = 1'b0;
+        end
+      end
+    end
+  endfunction
+
   function automatic void observe();
     trace_events();
     stray_observe();
+    drain_observe();
     // Snoop decision of the previous cycle
     if (trk_snp_decision.valid) begin
       int idx;
@@ -2295,7 +2381,9 @@ module tb_trk_snp;
     drain_test = 1'b0;
     drain_on_error = 1'b0;
     drain_on_supply = 1'b0;
+    drain_on_ready = 1'b0;
     drain_reset_delay = 0;
+    late_grant = $test$plusargs("LATE_GRANT");
     expect_escalation = 1'b0;
     expect_parking = 1'b0;
     decision_check = 1'b1;
@@ -2336,6 +2424,14 @@ module tb_trk_snp;
         dbid_delay_max = 6;
         percent_stall = 40;
         num_lines = 32;
+      end
+      "test_snoop_commit": begin
+        percent_partial = 40;
+        percent_snoop = 40;
+        percent_commit_hold = 90;
+        percent_commit_on_snoop = 100;
+        num_lines = 16;
+        late_grant = 1'b1;
       end
       "test_escalation": begin
         num_pieces = 1500;
@@ -2533,6 +2629,15 @@ module tb_trk_snp;
         drain_test = 1'b1;
         drain_on_supply = 1'b1;
         drain_reset_delay = 2;
+        decision_check = 1'b0;
+      end
+      "test_drain_ready": begin
+        percent_partial = 30;
+        percent_atomic = 10;
+        percent_snoop = 10;
+        num_lines = 32;
+        drain_test = 1'b1;
+        drain_on_ready = 1'b1;
         decision_check = 1'b0;
       end
       "test_drain_timeout": begin
@@ -2758,8 +2863,30 @@ module tb_trk_snp;
     // Each directed test must reach the case it is written for
     unique case (test_name)
       "test_snoops": begin
-        if ((commit_snoop_same_cycle == 0) || (releases == 0) || (supplies == 0)) begin
-          fail("commit and snoop in one cycle, release or supply never seen");
+        if ((releases == 0) || (supplies == 0)) begin
+          fail("release or supply never seen");
+        end
+        // A grant of the ready cycle never finds a locked tracker ready
+        if (late_grant && (commit_snoop_same_cycle == 0)) begin
+          fail("commit and snoop in one cycle never seen with the late grants");
+        end
+        if (!late_grant && (commit_snoop_same_cycle != 0)) begin
+          fail($sformatf(
+               "%0d commits met a snoop although the snoop lock lowers the ready bit first",
+               commit_snoop_same_cycle
+               ));
+        end
+      end
+      "test_snoop_commit": begin
+        if ((commit_snoop_same_cycle == 0) || (supplies == 0)) begin
+          fail("commit and snoop in one cycle or supply never seen");
+        end
+      end
+      "test_drain_ready": begin
+        $display("[%0d] trackers commit-ready when the drain began %0d, granted in the drain %0d",
+                 cycle, drain_ready_seen, drain_ready_granted);
+        if ((drain_ready_seen == 0) || (drain_ready_granted == 0)) begin
+          fail("no drain met a commit-ready tracker that then took its grant");
         end
       end
       "test_snoop_writeback": begin
@@ -2923,11 +3050,15 @@ module tb_trk_snp;
   // Parked trackers as the home sees them
   // A free tracker whose four generations all wait for a late response, or
   // for the CompAck of a late grant, is parked. The design's count follows
-  // a few cycles later, so it is compared once the model has held still.
+  // a few cycles later, so it is compared once the set of parked trackers,
+  // not only their number, has held still. One tracker parking as another
+  // leaves keeps the number, but the design may see the two a cycle apart.
   localparam int unsigned ParkedSettleCycles = 8;
 
-  int parked_model = 0;
-  int parked_model_age = 0;
+  int       parked_model = 0;
+  int       parked_model_age = 0;
+  trk_vec_t parked_model_vec = '0;
+  trk_vec_t parked_now_vec;
 
   function automatic int model_parked_count();
     bit [NumGens-1:0] pending[NumTrackers];
@@ -2955,7 +3086,8 @@ module tb_trk_snp;
     end
     count = 0;
     for (int idx = 0; idx < NumTrackers; idx++) begin
-      if ((trk_seq[idx] < 0) && (&pending[idx])) begin
+      parked_now_vec[idx] = (trk_seq[idx] < 0) && (&pending[idx]);
+      if (parked_now_vec[idx]) begin
         count++;
       end
     end
@@ -2965,12 +3097,13 @@ module tb_trk_snp;
   function automatic void check_parked_count();
     int model;
     model = model_parked_count();
-    if (model == parked_model) begin
+    if (parked_now_vec == parked_model_vec) begin
       parked_model_age++;
     end else begin
-      parked_model = model;
+      parked_model_vec = parked_now_vec;
       parked_model_age = 0;
     end
+    parked_model = model;
     if ((parked_model_age >= ParkedSettleCycles) && !link_reset && !link_drain) begin
       if (int'(trk_ras_parked_count) != parked_model) begin
         fail($sformatf(
@@ -3129,8 +3262,9 @@ module tb_trk_snp;
     end
     void'($urandom(seed));
     configure(test_name);
-    $display("[0] %s seed %0d, %0d trackers, %0d pieces on %0d lines", test_name, seed,
-             NumTrackers, num_pieces, num_lines);
+    $display("[0] %s seed %0d, %0d trackers, %0d pieces on %0d lines, grants %s", test_name, seed,
+             NumTrackers, num_pieces, num_lines,
+             late_grant ? "one cycle after the ready bits" : "in the cycle of the ready bits");
 
     memory = new[2 * num_lines];
     history = new[2 * num_lines];
@@ -3216,6 +3350,15 @@ module tb_trk_snp;
         end else begin
           $display("[%0d] tracker %0d supplied line %0d of stream %0d, data held", cycle,
                    lost_target, lost_target_line, lost_target_stream);
+        end
+      end else if (drain_on_ready) begin
+        // Start the drain while a stream head is commit-ready
+        deadline = cycle + 4000;
+        while (!head_commit_ready() && (cycle < deadline)) begin
+          @(negedge clk);
+        end
+        if (!head_commit_ready()) begin
+          fail("no stream head commit-ready to start the drain");
         end
       end else if (drain_reset_delay != 0) begin
         // Start a drain that will time out while a committed line waits for
