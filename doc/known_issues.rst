@@ -191,7 +191,11 @@ Missed or unmeasured targets
   needs the grant a cycle after the ready, or the RetryAck answer of
   rim_trk decided without the grant of the same cycle.
   Either changes when a tracker may start, and its cost to the throughput
-  figures is not measured. :doc:`implementation` gives every path.
+  figures is not measured. rim_trk and rim_snp now keep the ready promise
+  that a grant one cycle after the ready needs (see ready bits in
+  :doc:`spec_trackers`), and the tracker testbench runs its list with such
+  grants, but rim_order still grants in the cycle of the ready bits, so the
+  loop is still there. :doc:`implementation` gives every path.
 * One line of rim_order still grows with trackers times streams, each
   tracker's selection of its stream's fence clear bit (16,384 of the
   426,311 weighted bits of the Large rim_order in ``make synth-stat``). A
