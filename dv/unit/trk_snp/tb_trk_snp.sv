@@ -490,7 +490,7 @@ module tb_trk_snp;
   trk_vec_t           start_before_grant;
 
   // Grants picked in the last cycle, for the late grant mode
-  // With +LATE_GRANT=1 every grant reaches rim_trk one cycle after the ready
+  // With +LATE_GRANT every grant reaches rim_trk one cycle after the ready
   // bits it was picked from, as a grant register in rim_order delivers it.
   // A picked entry counts as answered at once, so it is never picked twice.
   order_grant_t [1:0] grant_held;
