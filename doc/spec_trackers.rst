@@ -414,9 +414,10 @@ answers the bit of the cycle before is taken even when the bit has fallen
 since. Today's rim_order grants in the cycle of the bits, and a grant register
 in rim_order would grant one cycle later.
 
-Only three events move a tracker out of ``TRK_OWNED`` or ``TRK_WAIT_ORDER``
-without a grant, and each of them lowers the ready bits one cycle ahead, or
-waits for them to fall. A fail grant is a grant like the others.
+Three events can move a tracker out of ``TRK_OWNED`` or ``TRK_WAIT_ORDER``
+without a grant, a snoop, a link drain and a link reset. The table gives what
+each of them, and a grant, does to the ready bits. A fail grant is a grant like
+the others.
 
 .. list-table::
    :header-rows: 1
@@ -441,7 +442,8 @@ waits for them to fall. A fail grant is a grant like the others.
        fails.
    * - Link reset
      - Low, because every tracker is flushed
-     - rim_order holds no grant across the reset.
+     - No grant is owed, because rim_order empties its lists at the same
+       reset.
    * - Grant to the tracker
      - Low, because the tracker leaves the state
      - The grant is taken.
