@@ -343,6 +343,40 @@ rim_trk 7% more cells than the 100,918 of c04b639 and was taken out again
 03889ba in names and types only. `Paths between units`_ gives the Small
 build of the landed RTL.
 
+The snoop lock of the ready bits (see ready bits in :doc:`spec_trackers`)
+adds a path from the CAM compare of rim_snp through ``snp_trk_snoop_lock`` to
+the ready registers of rim_trk. The two units were synthesized again on
+b86cc1a with ``make synth-unit RIM_BUILD=small RIM_UNIT=trk
+SYNTH_HIERARCHICAL=1`` and ``make synth-unit RIM_BUILD=small RIM_UNIT=snp``.
+The worst setup path of rim_trk is the one given below for 03889ba, and
+neither unit's worst path ends at or starts from the lock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 11 11 13 13 16 16
+
+   * - Unit
+     - Cells
+     - Area (µm²)
+     - Worst setup slack at WC (ps)
+     - Worst hold slack at BC (ps)
+     - Worst register to register setup slack (ps)
+     - Worst setup path
+   * - rim_trk, hierarchical
+     - 101,353
+     - 11,626
+     - 757.6
+     - 9.6
+     - 1,197.2
+     - ``link_reset`` to ``u_rsp/trk_req_retry``
+   * - rim_snp
+     - 32,307
+     - 4,175
+     - 1,041.0
+     - 40.4
+     - 1,983.2
+     - ``trk_snp_lookup_line`` to ``snp_trk_lookup_hit``
+
 The worst setup path of rim_order runs from the ready input
 ``trk_order_start_ready`` to the grant output ``order_trk_grant`` against
 the port delays, where its run of 924e87f met with 310.0 ps. The change of
