@@ -124,8 +124,13 @@ lose their line to a CPU store once and run again, in the row of a first
 grant that the second grant's fill must replace, and under a four-byte
 AtomicSwap and in the byte mask word under a 16-byte AtomicCompare that
 escalate after four losses. A corrected error is tested under a 16-byte
-AtomicCompare, a two-byte AtomicSwap and in the byte mask word under a
-four-byte AtomicLoad (``dv/tests/rim_tb_tests_ecc_atomics_more.svh``).
+AtomicCompare, a two-byte AtomicSwap, AtomicStore and AtomicLoad of 1, 2
+and 4 bytes, AtomicCompare of 2, 4, 8 and 32 bytes, in the byte mask word
+under a four-byte AtomicLoad and in the line poison bit of a poisoned word
+under a four-byte AtomicLoad. An uncorrectable error is also tested under a
+four-byte AtomicLoad that loses its line twice, and a corrected one under an
+eight-byte AtomicCompare that loses it three times
+(``dv/tests/rim_tb_tests_ecc_atomics_more.svh``).
 test_random_stress adds single-bit flips in any live row and two-bit flips in
 waiting full-line writes. Every flip goes through a simulation-only hook into
 the RAM wrapper's array. These cases are not covered at the top level:
@@ -145,15 +150,15 @@ the RAM wrapper's array. These cases are not covered at the top level:
   in one stream needed, and whether the final set-up would time out without
   it was not checked.
 * The atomic ECC tests flip the poison word under an eight-byte AtomicSwap
-  only. They flip the byte mask word under an eight-byte AtomicSwap, a
-  four-byte AtomicLoad and an escalated 16-byte AtomicCompare only, and no
-  test flips it in the row of a run that is then lost. A re-run is tested
-  after one loss and after four, never after two or three, and only with
-  the loss coming from a CPU store after the CompAck. Corrected errors under
-  AtomicStore and AtomicLoad of fewer than eight bytes and under
-  AtomicCompare of 2 to 8 and of 32 bytes, and corrected errors in the
-  poison word of an atomic's row, are not tested. The reference model
-  applies the same rules to these cases. Where a compared word
+  and a four-byte AtomicLoad only, and a corrected error there only in a
+  line poison bit. They flip the byte mask word under an eight-byte
+  AtomicSwap, a four-byte AtomicLoad and an escalated 16-byte AtomicCompare
+  only, and no test flips it in the row of a run that is then lost. A
+  re-run is tested after one to four losses, each number with one atomic
+  and one kind of error, and only with the loss coming from a CPU store
+  after the CompAck. Corrected errors under an eight-byte AtomicStore and
+  under AtomicSwap of 1, 4 and 8 bytes are not tested. The
+  reference model applies the same rules to these cases. Where a compared word
   is lost, the result data of the compared words is not compared, because
   the specification does not give the data that the decoder passes on for
   an uncorrectable word, so the outcome of the compare is not known.

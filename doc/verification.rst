@@ -1939,6 +1939,76 @@ mask word reads as a poisoned row with intact data, as the poison word does.
      - none
      - returns or keeps the stored bits before correction, or poisons a
        corrected word
+   * - ``test_ecc_atomic_store1_corrected``
+     - AtomicStore EOR of 1 byte, at 42
+     - 5, one bit
+     - none
+     - no R
+     - stores a result made from the stored bits
+       before correction
+   * - ``test_ecc_atomic_store2_corrected``
+     - AtomicStore ADD of 2 bytes, big-endian, at
+       10
+     - 1, one bit
+     - none
+     - no R
+     - as above, through the carry of a big-endian
+       add
+   * - ``test_ecc_atomic_store4_corrected``
+     - AtomicStore UMIN of 4 bytes, at 48
+     - 6, one bit
+     - none
+     - no R
+     - compares the stored bits before correction
+   * - ``test_ecc_atomic_load1_corrected``
+     - AtomicLoad SET of 1 byte, at 26
+     - 3, one bit
+     - none
+     - none
+     - returns the stored byte before correction on
+       R
+   * - ``test_ecc_atomic_load2_corrected``
+     - AtomicLoad SMAX of 2 bytes, at 2
+     - 0, one bit
+     - none
+     - none
+     - as above, or poisons a corrected word
+   * - ``test_ecc_atomic_load4_corrected``
+     - AtomicLoad EOR of 4 bytes, big-endian, at 56
+     - 7, one bit
+     - none
+     - none
+     - as above
+   * - ``test_ecc_atomic_compare2_corrected``
+     - AtomicCompare of 2 bytes at 18, compare value
+       equal to the line
+     - 2, one bit
+     - none
+     - none
+     - compares the stored byte before correction,
+       so the swap is not made
+   * - ``test_ecc_atomic_compare4_corrected``
+     - AtomicCompare of 4 bytes at 34 (WRAP),
+       compare value equal to the line
+     - 4, one bit
+     - none
+     - none
+     - as above, for a value in the upper half of
+       its window
+   * - ``test_ecc_atomic_compare8_corrected``
+     - AtomicCompare of 8 bytes at 8, compare value
+       equal to the line
+     - 1, one bit
+     - none
+     - none
+     - as above
+   * - ``test_ecc_atomic_compare32_corrected``
+     - AtomicCompare of 32 bytes at 32, compare
+       value equal to the line
+     - 5, one bit
+     - none
+     - none
+     - as above, for the second compared word
    * - ``test_ecc_atomic_mask_corrected``
      - AtomicLoad ADD of 4 bytes, at 20
      - byte mask, one bit
@@ -1953,6 +2023,15 @@ mask word reads as a poisoned row with intact data, as the poison word does.
      - 3
      - ignores the byte mask word on the ALU read, or leaves it in the row
        so that the WriteBack data read finds it again
+   * - ``test_ecc_atomic_poison_corrected``
+     - AtomicLoad ADD of 4 bytes, at 40, on word 5
+       poisoned in memory
+     - line poison bit of
+       word 5
+     - 5
+     - 5
+     - reads the stored poison bit before
+       correction, so word 5 loses its poison
    * - ``test_ecc_atomic_rerun_uncorrectable``
      - AtomicLoad ADD of 8 bytes, at 8, run again after a loss
      - 1
@@ -1967,6 +2046,24 @@ mask word reads as a poisoned row with intact data, as the poison word does.
      - 2
      - 2
      - as above
+   * - ``test_ecc_atomic_rerun2_uncorrectable``
+     - AtomicLoad UMIN of 4 bytes, at 28, run again
+       after two losses
+     - 3
+     - 3
+     - 3
+     - commits a cancelled run, or loses the poison
+       of the run that commits
+   * - ``test_ecc_atomic_rerun3_corrected``
+     - AtomicCompare of 8 bytes at 40, compare value
+       equal to the line, run again after three
+       losses
+     - 5, one bit
+     - none
+     - none
+     - commits a cancelled run, or compares the
+       stored bits of the run that commits before
+       correction
    * - ``test_ecc_atomic_rerun_stale_row_uncorrectable``
      - AtomicLoad ADD of 8 bytes, at 8, run again after a loss
      - 1, in the row of the first grant
@@ -1992,9 +2089,12 @@ mask word reads as a poisoned row with intact data, as the poison word does.
 In the re-run and escalated tests the atomic sits on a line that the CPU
 models use. The home snoops the line after a CompAck with a CPU store, which
 changes word 7, and the atomic loses the line and requests it again. This
-happens once in the re-run tests and four times in the escalated tests, so
-the atomic escalates and sends its last ReadUnique only after the slow head
-has let it commit. The test checks that the last grant differs from the one
+happens twice in test_ecc_atomic_rerun2_uncorrectable, three times in
+test_ecc_atomic_rerun3_corrected, once in the other re-run tests and four
+times in the escalated tests, so that an escalated atomic sends its last
+ReadUnique only after the slow head has let it commit. Without escalation
+the slow head's grant comes 400 cycles later for each loss, so the head
+still waits when the last grant of the atomic's line arrives. The test checks that the last grant differs from the one
 before and flips the row only once it holds the last grant. The escalated
 ALU read follows the fill at once, but the flip is applied before the edge
 after the fill's row write, which is the earliest edge at which the ALU can
@@ -2005,6 +2105,13 @@ word 7. test_ecc_atomic_rerun_stale_row_uncorrectable flips the row of the
 first grant instead. The fill of the second grant must replace the row, so
 no word may come out poisoned and no error may be counted or logged.
 
+test_ecc_atomic_poison_corrected gives word 5 poison at the home before the
+atomic, as an earlier poisoned write leaves it, and flips that word's line
+poison bit in the row once the fill has landed. The stored bit then reads
+clear until the decoder corrects it, so the word must still come out
+poisoned on R and at the home, its data is compared, and
+``RegEccCorrected`` must read one.
+
 Four mutants of ``dv/mutants/mutants.tsv``, each applied to a copy of the
 tree, were run against these tests in the Small build. M04, which treats
 every AtomicSwap and every eight-byte value as a whole-word swap, is killed
@@ -2014,8 +2121,10 @@ by both escalated tests. M01, which takes the row metadata as uncorrectable
 only when both the byte mask and the poison word are, is killed by
 ``test_ecc_atomic_mask_uncorrectable`` and
 ``test_ecc_atomic_escalated_mask_uncorrectable``. M13 and M29 survive every
-test of the file. On the unmutated tree every test of the file passes in
-both builds.
+test of the file. The thirteen tests from test_ecc_atomic_store1_corrected
+to test_ecc_atomic_rerun3_corrected came later and were not run against
+these mutants. On the unmutated tree every test of the file passes in both
+builds.
 
 Random stress
 ~~~~~~~~~~~~~

@@ -3,7 +3,8 @@
 // Field of the atomic's row that gets the flipped bits
 typedef enum int {
   ATOMIC_FLIP_DATA,
-  ATOMIC_FLIP_MASK
+  ATOMIC_FLIP_MASK,
+  ATOMIC_FLIP_POISON
 } rim_tb_atomic_flip_e;
 
 // One error in an atomic's row, found by the ALU read
@@ -23,7 +24,7 @@ class rim_tb_ecc_atomic_more_test extends rim_tb_atomic_check_test;
   localparam int unsigned LossLimit = 1000;
   localparam int unsigned GrantLatency = 200;
   localparam int unsigned SlowHeadLatency = 700;
-  localparam int unsigned SlowHeadLatencyRerun = 1100;
+  localparam int unsigned SlowHeadLatencyPerLoss = 400;
   localparam int unsigned SlowHeadLatencyEscalate = 1800;
   localparam int unsigned EscalationLimit = 2000;
   localparam int unsigned SnoopDelay = 3;
@@ -51,6 +52,7 @@ class rim_tb_ecc_atomic_more_test extends rim_tb_atomic_check_test;
   int unsigned bad_word;
   int unsigned losses;
   bit stale_row;
+  line_poison_t memory_poison;
   rim_tb_atomic_outcome want;
 
   line_addr_t line;
@@ -69,6 +71,7 @@ class rim_tb_ecc_atomic_more_test extends rim_tb_atomic_check_test;
     this.label = label;
     want = new();
     step = STEP_BIND;
+    memory_poison = '0;
   endfunction
 
   // The atomic, and whether its compare value equals the line's
@@ -104,9 +107,28 @@ class rim_tb_ecc_atomic_more_test extends rim_tb_atomic_check_test;
     want.r_lost = '0;
   endfunction
 
+  // Flip one line poison bit of a word that memory holds poisoned
+  // The stored bit reads as clear until the decoder corrects it, so the
+  // word must still come out poisoned and its data is compared.
+  function void poison_flip(line_poison_t memory_poison, line_poison_t home_poison,
+                            line_poison_t r_poison);
+    field = ATOMIC_FLIP_POISON;
+    this.memory_poison = memory_poison;
+    uncorrectable = 1'b0;
+    want.home_poison = home_poison;
+    want.home_lost = '0;
+    want.r_poison = r_poison;
+    want.r_lost = '0;
+  endfunction
+
   // Lose the line once before the atomic performs
   function void lose_once();
     losses = 1;
+  endfunction
+
+  // Lose the line a number of times, fewer than escalate it
+  function void lose_times(int unsigned count);
+    losses = count;
   endfunction
 
   // Flip the row of the first grant, which the second grant must replace
@@ -162,9 +184,15 @@ class rim_tb_ecc_atomic_more_test extends rim_tb_atomic_check_test;
     if (escalating()) begin
       set_latency(slow_line, SlowHeadLatencyEscalate);
     end else begin
-      set_latency(slow_line, (losses != 0) ? SlowHeadLatencyRerun : SlowHeadLatency);
+      set_latency(slow_line, SlowHeadLatency + SlowHeadLatencyPerLoss * losses);
     end
     set_latency(line, GrantLatency);
+
+    // Give memory the poison of an earlier poisoned write
+    if (memory_poison != '0) begin
+      env.home.get_line(line).poison = memory_poison;
+      set_reference_poison(line, memory_poison);
+    end
 
     // Have a CPU store take the line after each CompAck until the last loss
     if (losses != 0) begin
@@ -190,7 +218,10 @@ class rim_tb_ecc_atomic_more_test extends rim_tb_atomic_check_test;
 
   // Flip the row and give the models what must come out
   function void inject();
-    if (field == ATOMIC_FLIP_MASK) begin
+    if (field == ATOMIC_FLIP_POISON) begin
+      rim_tb_lbuf_inject::flip_row_bits(tracker, '{LbufLinePoisonBase + poisoned_word()},
+                                        $sformatf("line poison bit of word %0d", poisoned_word()));
+    end else if (field == ATOMIC_FLIP_MASK) begin
       if (uncorrectable) begin
         rim_tb_lbuf_inject::flip_row_bits(tracker, '{LbufMaskBase + 3, LbufMaskBase + 40},
                                           "byte mask bits of bytes 3 and 40");
@@ -217,6 +248,16 @@ class rim_tb_ecc_atomic_more_test extends rim_tb_atomic_check_test;
     end else begin
       ras.event_seen(ERR_ECC_CORRECTED, -1, tracker, '0, 1'b0);
     end
+  endfunction
+
+  // Lowest word that memory holds poisoned
+  function int unsigned poisoned_word();
+    for (int unsigned w = 0; w < WordsPerLine; w++) begin
+      if (memory_poison[w]) begin
+        return w;
+      end
+    end
+    return 0;
   endfunction
 
   // Fail the test when a wait from the mark runs past its limit
@@ -341,7 +382,8 @@ class rim_tb_ecc_atomic_more_test extends rim_tb_atomic_check_test;
                      "%s: %s %s in tracker %0d, home poison 0x%0h, R poison words 0x%0h",
                      label,
                      uncorrectable ? "uncorrectable" : "corrected",
-                     (field == ATOMIC_FLIP_MASK) ? "byte mask word" : $sformatf(
+                     (field == ATOMIC_FLIP_MASK) ? "byte mask word" :
+                         (field == ATOMIC_FLIP_POISON) ? "poison word" : $sformatf(
                          "row word %0d", bad_word
                      ),
                      tracker,
@@ -359,6 +401,11 @@ class rim_tb_ecc_atomics_more_factory;
   localparam axi_atop_t LoadAdd = {AtopLoad, 1'b0, 3'd0};
   localparam axi_atop_t LoadClr = {AtopLoad, 1'b0, 3'd1};
   localparam axi_atop_t LoadSminBig = {AtopLoad, 1'b1, 3'd5};
+  localparam axi_atop_t StoreUmin = {AtopStore, 1'b0, 3'd7};
+  localparam axi_atop_t LoadSet = {AtopLoad, 1'b0, 3'd3};
+  localparam axi_atop_t LoadSmax = {AtopLoad, 1'b0, 3'd4};
+  localparam axi_atop_t LoadEorBig = {AtopLoad, 1'b1, 3'd2};
+  localparam axi_atop_t LoadUmin = {AtopLoad, 1'b0, 3'd7};
 
   static function rim_tb_test create(rim_tb_env env);
     rim_tb_ecc_atomic_more_test t;
@@ -432,6 +479,64 @@ class rim_tb_ecc_atomics_more_factory;
         t.data_flip(6, 1'b0, '0, '0);
       end
 
+      "test_ecc_atomic_store1_corrected": begin
+        t = new(env, "AtomicStore EOR of 1 byte, corrected");
+        t.atomic(StoreEor, 0, 42, 1'b0);
+        t.data_flip(5, 1'b0, '0, '0);
+      end
+      "test_ecc_atomic_store2_corrected": begin
+        t = new(env, "AtomicStore ADD of 2 bytes, big-endian, corrected");
+        t.atomic(StoreAddBig, 1, 10, 1'b0);
+        t.data_flip(1, 1'b0, '0, '0);
+      end
+      "test_ecc_atomic_store4_corrected": begin
+        t = new(env, "AtomicStore UMIN of 4 bytes, corrected");
+        t.atomic(StoreUmin, 2, 48, 1'b0);
+        t.data_flip(6, 1'b0, '0, '0);
+      end
+      "test_ecc_atomic_load1_corrected": begin
+        t = new(env, "AtomicLoad SET of 1 byte, corrected");
+        t.atomic(LoadSet, 0, 26, 1'b0);
+        t.data_flip(3, 1'b0, '0, '0);
+      end
+      "test_ecc_atomic_load2_corrected": begin
+        t = new(env, "AtomicLoad SMAX of 2 bytes, corrected");
+        t.atomic(LoadSmax, 1, 2, 1'b0);
+        t.data_flip(0, 1'b0, '0, '0);
+      end
+      "test_ecc_atomic_load4_corrected": begin
+        t = new(env, "AtomicLoad EOR of 4 bytes, big-endian, corrected");
+        t.atomic(LoadEorBig, 2, 56, 1'b0);
+        t.data_flip(7, 1'b0, '0, '0);
+      end
+      "test_ecc_atomic_compare2_corrected": begin
+        t = new(env, "AtomicCompare of 2 bytes, corrected");
+        t.atomic(AtopCompare, 1, 18, 1'b1);
+        t.data_flip(2, 1'b0, '0, '0);
+      end
+      "test_ecc_atomic_compare4_corrected": begin
+        t = new(env, "AtomicCompare of 4 bytes, corrected");
+        t.atomic(AtopCompare, 2, 34, 1'b1);
+        t.data_flip(4, 1'b0, '0, '0);
+      end
+      "test_ecc_atomic_compare8_corrected": begin
+        t = new(env, "AtomicCompare of 8 bytes, corrected");
+        t.atomic(AtopCompare, 3, 8, 1'b1);
+        t.data_flip(1, 1'b0, '0, '0);
+      end
+      "test_ecc_atomic_compare32_corrected": begin
+        t = new(env, "AtomicCompare of 32 bytes, corrected");
+        t.atomic(AtopCompare, 5, 32, 1'b1);
+        t.data_flip(5, 1'b0, '0, '0);
+      end
+
+      // Poison word
+      "test_ecc_atomic_poison_corrected": begin
+        t = new(env, "AtomicLoad ADD of 4 bytes on a poisoned word, poison word corrected");
+        t.atomic(LoadAdd, 2, 40, 1'b0);
+        t.poison_flip(8'b0010_0000, 8'b0010_0000, 8'b0010_0000);
+      end
+
       // Byte mask word
       "test_ecc_atomic_mask_corrected": begin
         t = new(env, "AtomicLoad ADD of 4 bytes, byte mask word corrected");
@@ -456,6 +561,18 @@ class rim_tb_ecc_atomics_more_factory;
         t.atomic(AtopCompare, 4, 16, 1'b1);
         t.data_flip(2, 1'b1, 8'b0000_0100, 8'b0000_0100);
         t.lose_once();
+      end
+      "test_ecc_atomic_rerun2_uncorrectable": begin
+        t = new(env, "AtomicLoad UMIN of 4 bytes, run again after two losses");
+        t.atomic(LoadUmin, 2, 28, 1'b0);
+        t.data_flip(3, 1'b1, 8'b0000_1000, 8'b0000_1000);
+        t.lose_times(2);
+      end
+      "test_ecc_atomic_rerun3_corrected": begin
+        t = new(env, "AtomicCompare of 8 bytes, run again after three losses, corrected");
+        t.atomic(AtopCompare, 3, 40, 1'b1);
+        t.data_flip(5, 1'b0, '0, '0);
+        t.lose_times(3);
       end
       "test_ecc_atomic_rerun_stale_row_uncorrectable": begin
         t = new(env, "AtomicLoad ADD of 8 bytes, flipped row lost and filled again");
