@@ -1529,6 +1529,9 @@ class rim_tb_test_factory;
         if (t == null) begin
           t = rim_tb_ecc_atomics_more_factory::create(env);
         end
+        if (t == null) begin
+          t = rim_tb_meetings_factory::create(env);
+        end
         return t;
       end
     endcase
