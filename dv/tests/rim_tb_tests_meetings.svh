@@ -90,10 +90,12 @@ class test_current_and_late_comp_ack extends rim_tb_gap_test;
 
   // Queue one filler write whose grant waits for the test
   function void push_filler();
-    line_addr_t line_addr;
+    line_addr_t  line_addr;
+    rim_tb_hline ln;
     line_addr = page_line(FillerStream, filler_lines / PagePieces, filler_lines % PagePieces);
     filler_lines++;
-    env.home.get_line(line_addr).hold_grant = 1'b1;
+    ln = env.home.get_line(line_addr);
+    ln.hold_grant = 1'b1;
     fillers.push_back(line_write(FillerStream, 5, line_addr, 1, '1));
     released.push_back(1'b0);
     push(fillers[$]);
@@ -157,8 +159,8 @@ class test_current_and_late_comp_ack extends rim_tb_gap_test;
         ln.late_grants = 1;
         victims[trial] = failing(line_write(victim_stream(), 1, victim_line(), 0, '1));
         push(victims[trial]);
-        go(STEP_TIMEOUT, $sformatf("trial %0d: write of stream %0d with its grant held",
-                                   trial, victim_stream()));
+        go(STEP_TIMEOUT, $sformatf(
+           "trial %0d: write of stream %0d with its grant held", trial, victim_stream()));
       end
       STEP_TIMEOUT:
       if (victims[trial].answered) begin
@@ -167,18 +169,30 @@ class test_current_and_late_comp_ack extends rim_tb_gap_test;
         ras.event_seen(ERR_WRITE_TIMEOUT, victim_stream(), tracker, victim_line(), 1'b1);
         ras.fence(victim_stream());
         reuse = null;
-        go(STEP_REUSE, $sformatf("trial %0d: tag 0x%0h of tracker %0d timed out, filler writes",
-                                 trial, victim_tag, tracker));
+        go(STEP_REUSE, $sformatf(
+           "trial %0d: tag 0x%0h of tracker %0d timed out, filler writes",
+           trial,
+           victim_tag,
+           tracker
+           ));
       end
       STEP_REUSE: begin
         if (reuse != null) begin
           fillers_at_reuse[trial] = fillers.size();
-          go(STEP_DUE, $sformatf("trial %0d: tracker %0d taken again with tag 0x%0h by filler %0d",
-                                 trial, tracker, current_tag, fillers.size()));
+          go(STEP_DUE, $sformatf(
+             "trial %0d: tracker %0d taken again with tag 0x%0h by filler %0d",
+             trial,
+             tracker,
+             current_tag,
+             fillers.size()
+             ));
         end else if (fillers.size() >= FillerLimit) begin
           rim_tb_log::error("test", $sformatf(
                             "trial %0d: tracker %0d was not taken again in %0d writes",
-                            trial, tracker, FillerLimit));
+                            trial,
+                            tracker,
+                            FillerLimit
+                            ));
           env.finish();
         end else if (fillers_open() < FillersInFlight) begin
           push_filler();
@@ -187,8 +201,11 @@ class test_current_and_late_comp_ack extends rim_tb_gap_test;
       // Wait until no other filler is open at its home, so that no other
       // response shares the flit
       STEP_DUE:
-      if (grant_due(victim_line()) && grant_due(reuse.pieces[0].line_addr) &&
-          env.home.tags.size() == 2 && env.link.rsp_q.size() == 0) begin
+      if (grant_due(
+              victim_line()
+          ) && grant_due(
+              reuse.pieces[0].line_addr
+          ) && env.home.tags.size() == 2 && env.link.rsp_q.size() == 0) begin
         // Let both grants go in one cycle, in the slot order of the trial
         if (trial == 0) begin
           env.home.release_grant(victim_line());
@@ -205,7 +222,10 @@ class test_current_and_late_comp_ack extends rim_tb_gap_test;
         if (late_comp != null && current_comp != null) begin
           expect_true(late_comp.cycle == current_comp.cycle, $sformatf(
                       "trial %0d: the late Comp came at %0d and the current one at %0d, not in one flit",
-                      trial, late_comp.cycle, current_comp.cycle));
+                      trial,
+                      late_comp.cycle,
+                      current_comp.cycle
+                      ));
           late_first = 1'b0;
           foreach (watch.events[i]) begin
             if (watch.events[i] == late_comp) begin
@@ -219,11 +239,15 @@ class test_current_and_late_comp_ack extends rim_tb_gap_test;
           late_first_seen[trial] = late_first;
           flit_cycle = late_comp.cycle;
           ras.event_seen(ERR_LATE_RESPONSE, -1, -1, '0, 1'b0);
-          go(STEP_ACKS, $sformatf("trial %0d: both Comps reached the bridge at %0d, late in slot %0d",
-                                  trial, flit_cycle, late_first ? 0 : 1));
+          go(STEP_ACKS, $sformatf(
+             "trial %0d: both Comps reached the bridge at %0d, late in slot %0d",
+             trial,
+             flit_cycle,
+             late_first ? 0 : 1
+             ));
         end else if (env.now > phase_cycle + 50) begin
-          rim_tb_log::error("test", $sformatf("trial %0d: the two Comps did not reach the bridge",
-                                              trial));
+          rim_tb_log::error("test", $sformatf(
+                            "trial %0d: the two Comps did not reach the bridge", trial));
           env.finish();
         end
       end
@@ -252,16 +276,23 @@ class test_current_and_late_comp_ack extends rim_tb_gap_test;
   function void check_acks(int unsigned tag, string which);
     rim_tb_wire_event ack;
     int unsigned n;
-    n = rim_tb_tag_messages(watch, WIRE_RSP_OUT, RSP_COMP_ACK, tag, flit_cycle, flit_cycle + AckWindow);
+    n = rim_tb_tag_messages(watch, WIRE_RSP_OUT, RSP_COMP_ACK, tag, flit_cycle,
+                            flit_cycle + AckWindow);
     ack = watch.find_tag(WIRE_RSP_OUT, RSP_COMP_ACK, tag, flit_cycle);
-    expect_true(n == 1, $sformatf("trial %0d: %0d CompAcks for the %s grant of tag 0x%0h, expected 1",
-                                  trial, n, which, tag));
+    expect_true(
+        n == 1, $sformatf(
+        "trial %0d: %0d CompAcks for the %s grant of tag 0x%0h, expected 1", trial, n, which, tag));
     if (ack != null) begin
       expect_true(ack.cycle <= flit_cycle + AckBound, $sformatf(
                   "trial %0d: CompAck of the %s grant %0d cycles after its Comp, bound %0d",
-                  trial, which, ack.cycle - flit_cycle, AckBound));
-      rim_tb_log::info($sformatf("trial %0d: CompAck of the %s grant of tag 0x%0h at %0d",
-                                 trial, which, tag, ack.cycle));
+                  trial,
+                  which,
+                  ack.cycle - flit_cycle,
+                  AckBound
+                  ));
+      rim_tb_log::info(
+          $sformatf(
+          "trial %0d: CompAck of the %s grant of tag 0x%0h at %0d", trial, which, tag, ack.cycle));
     end
   endfunction
 
@@ -279,7 +310,9 @@ class test_current_and_late_comp_ack extends rim_tb_gap_test;
                 "set-up: the two trials did not put the late Comp in both slots");
     rim_tb_log::info($sformatf(
                      "current and late CompAck: tracker taken again after %0d and %0d filler writes",
-                     fillers_at_reuse[0], fillers_at_reuse[1] - fillers_at_reuse[0]));
+                     fillers_at_reuse[0],
+                     fillers_at_reuse[1] - fillers_at_reuse[0]
+                     ));
   endfunction
 endclass
 
@@ -359,10 +392,14 @@ class test_reset_snoops_outstanding extends rim_tb_error_test;
     probe_line = line_on_home(Stream, 0, 6, 0);
 
     // Hold the grants, the CompDBIDResp and the read data
-    env.home.get_line(lines[0]).hold_grant = 1'b1;
-    env.home.get_line(lines[1]).hold_grant = 1'b1;
-    env.home.get_line(lines[2]).hold_write_back = 1'b1;
-    env.home.get_line(lines[4]).hold_read = 1'b1;
+    ln = env.home.get_line(lines[0]);
+    ln.hold_grant = 1'b1;
+    ln = env.home.get_line(lines[1]);
+    ln.hold_grant = 1'b1;
+    ln = env.home.get_line(lines[2]);
+    ln.hold_write_back = 1'b1;
+    ln = env.home.get_line(lines[4]);
+    ln.hold_read = 1'b1;
     earlier.push_back(line_write(Stream, 1, lines[0], 0, '1));
     earlier.push_back(line_write(Stream, 2, lines[1], 1, half_mask()));
     earlier.push_back(line_write(RelaxedStream, 3, lines[2], 1, '1));
@@ -383,9 +420,10 @@ class test_reset_snoops_outstanding extends rim_tb_error_test;
     case (step)
       STEP_SNOOPS: begin
         ln = env.home.get_line(lines[3]);
-        if (earlier[0].pieces[0].bound && earlier[1].pieces[0].bound &&
-            env.home.get_line(lines[2]).write_back_held && ln.bridge_owned && ln.owner_acked &&
-            earlier[4].pieces[0].bound && done_write.answered && done_write.pieces[0].data_seen) begin
+        if (earlier[0].pieces[0].bound && earlier[1].pieces[0].bound && env.home.get_line(
+                lines[2]
+            ).write_back_held && ln.bridge_owned && ln.owner_acked && earlier[4].pieces[0].bound &&
+                done_write.answered && done_write.pieces[0].data_seen) begin
           snoops_sent_before = env.home.snoops_sent;
           env.home.cpu_request(0, lines[3], 1'b0, 1'b0, env.now);
           env.home.cpu_request(1, lines[2], 1'b0, 1'b0, env.now);
@@ -412,7 +450,10 @@ class test_reset_snoops_outstanding extends rim_tb_error_test;
         env.hardware_reset(6);
         go(STEP_WRITES, $sformatf(
            "reset with %0d snoops unanswered, %0d tags open at the homes, %0d AXI transactions",
-           unanswered_at_reset, requests_at_reset, outstanding_at_reset));
+           unanswered_at_reset,
+           requests_at_reset,
+           outstanding_at_reset
+           ));
       end
       STEP_WRITES:
       if (env.link_up() && env.apb.idle()) begin
@@ -427,9 +468,11 @@ class test_reset_snoops_outstanding extends rim_tb_error_test;
         // CPU load snoops it after its CompAck.
         env.home.send_probe_snoop(probe_line);
         set_latency(lines[0], HeadLatency);
-        env.home.get_line(lines[3]).snoop_on_ack = 1;
-        env.home.get_line(lines[3]).snoop_on_ack_delay = 2;
-        env.home.get_line(lines[2]).hold_write_back = 1'b1;
+        ln = env.home.get_line(lines[3]);
+        ln.snoop_on_ack = 1;
+        ln.snoop_on_ack_delay = 2;
+        ln = env.home.get_line(lines[2]);
+        ln.hold_write_back = 1'b1;
         foreach (lines[i]) begin
           if (i == 2) begin
             later.push_back(line_write(RelaxedStream, 9, lines[i], 1, '1));
@@ -455,8 +498,8 @@ class test_reset_snoops_outstanding extends rim_tb_error_test;
         operand = {env.rng.next64(), env.rng.next64(), env.rng.next64(), env.rng.next64()};
         later.push_back(line_write(Stream, 8, lines[1], 0, half_mask()));
         push(later[$]);
-        later.push_back(env.axi.make_atomic(Stream, 11, {lines[4], 6'd8}, {AtopLoad, 1'b0, 3'd0},
-                                            3, 0, '0, operand));
+        later.push_back(env.axi.make_atomic(
+                        Stream, 11, {lines[4], 6'd8}, {AtopLoad, 1'b0, 3'd0}, 3, 0, '0, operand));
         push(later[$]);
         foreach (lines[i]) begin
           later.push_back(line_read(Stream, 10, lines[i]));
@@ -509,12 +552,13 @@ class test_reset_snoops_outstanding extends rim_tb_error_test;
   virtual function void check_end();
     expect_true(unanswered_at_reset > 0, $sformatf(
                 "set-up: all %0d snoops were answered before the reset", snoops_at_reset));
-    expect_true(requests_at_reset >= 5, $sformatf(
-                "set-up: %0d tags open at the homes at the reset, expected at least 5",
-                requests_at_reset));
+    expect_true(
+        requests_at_reset >= 5, $sformatf(
+        "set-up: %0d tags open at the homes at the reset, expected at least 5", requests_at_reset));
     expect_true(outstanding_at_reset >= 4, $sformatf(
                 "set-up: %0d AXI transactions outstanding at the reset, expected at least 4",
-                outstanding_at_reset));
+                outstanding_at_reset
+                ));
     foreach (earlier[k]) begin
       expect_true(!earlier[k].answered || earlier[k].answer_cycle < reset_cycle, $sformatf(
                   "%s accepted before the reset was answered after it", earlier[k].name()));
@@ -524,22 +568,33 @@ class test_reset_snoops_outstanding extends rim_tb_error_test;
     end
     expect_true(env.home.data_snoops == data_snoops_before + 1, $sformatf(
                 "%0d SnpRespData after the reset, expected 1 from the committed line",
-                env.home.data_snoops - data_snoops_before));
+                env.home.data_snoops - data_snoops_before
+                ));
     expect_true(env.home.probes_answered == probes_before + 2, $sformatf(
                 "%0d snoops of unheld lines answered after the reset, expected 2",
-                env.home.probes_answered - probes_before));
+                env.home.probes_answered - probes_before
+                ));
     expect_true(env.home.snoops_sent == snoops_sent_before + SnoopsAfter, $sformatf(
-                "%0d snoops after the reset, expected %0d", env.home.snoops_sent - snoops_sent_before,
-                SnoopsAfter));
-    expect_true(env.home.lines[lines[3]].releases == releases_before + 1 &&
-                env.home.lines[lines[3]].supplies == supplies_before, $sformatf(
-                "the uncommitted line snooped after the reset: %0d releases and %0d supplies, expected 1 and 0",
-                env.home.lines[lines[3]].releases - releases_before,
-                env.home.lines[lines[3]].supplies - supplies_before));
+                "%0d snoops after the reset, expected %0d",
+                env.home.snoops_sent - snoops_sent_before,
+                SnoopsAfter
+                ));
+    expect_true(
+        env.home.lines[lines[3]].releases == releases_before + 1 &&
+                env.home.lines[lines[3]].supplies == supplies_before,
+        $sformatf(
+        "the uncommitted line snooped after the reset: %0d releases and %0d supplies, expected 1 and 0",
+        env.home.lines[lines[3]].releases - releases_before,
+        env.home.lines[lines[3]].supplies - supplies_before
+        ));
     rim_tb_log::info($sformatf(
                      "reset with snoops: %0d of %0d snoops unanswered and %0d tags open at the reset, %0d snoops after it, longest answer %0d cycles",
-                     unanswered_at_reset, snoops_at_reset, requests_at_reset,
-                     env.home.snoops_sent - snoops_sent_before, env.home.max_snoop_latency));
+                     unanswered_at_reset,
+                     snoops_at_reset,
+                     requests_at_reset,
+                     env.home.snoops_sent - snoops_sent_before,
+                     env.home.max_snoop_latency
+                     ));
   endfunction
 endclass
 
@@ -640,8 +695,8 @@ class test_held_read_split_write extends rim_tb_error_test;
           push(other_writes[trial]);
         end
         push(own_writes[trial]);
-        go(STEP_READ, $sformatf("trial %0d: write of stream %0d with its W beat held back",
-                                trial, own_stream()));
+        go(STEP_READ, $sformatf(
+           "trial %0d: write of stream %0d with its W beat held back", trial, own_stream()));
       end
       STEP_READ:
       if (own_writes[trial].accepted) begin
@@ -654,8 +709,8 @@ class test_held_read_split_write extends rim_tb_error_test;
         if (!early_trial()) begin
           push(other_writes[trial]);
         end
-        go(STEP_BEAT, $sformatf("trial %0d: write of stream %0d to the same line", trial,
-                                own_stream() + 1));
+        go(STEP_BEAT, $sformatf(
+           "trial %0d: write of stream %0d to the same line", trial, own_stream() + 1));
       end
       STEP_BEAT: begin
         // Place the other write's beat the trial's number of cycles after the own one
@@ -665,8 +720,8 @@ class test_held_read_split_write extends rim_tb_error_test;
         end
         if (own_writes[trial].beats_done == own_writes[trial].beats()) begin
           beat_cycles[trial] = env.axi.last_w_cycle;
-          go(STEP_DONE, $sformatf("trial %0d: the held W beat taken at %0d", trial,
-                                  beat_cycles[trial]));
+          go(STEP_DONE, $sformatf(
+             "trial %0d: the held W beat taken at %0d", trial, beat_cycles[trial]));
         end
       end
       STEP_DONE:
@@ -695,43 +750,60 @@ class test_held_read_split_write extends rim_tb_error_test;
     rim_tb_piece other;
     bit other_first;
     string order;
-    read  = reads[trial].pieces[0];
-    own   = own_writes[trial].pieces[0];
+    read = reads[trial].pieces[0];
+    own = own_writes[trial].pieces[0];
     other = other_writes[trial].pieces[0];
     other_first = other.request_cycle < read.request_cycle;
     passed += int'(other_first && !early_trial());
-    expect_true(reads[trial].accept_cycle < beat_cycles[trial] &&
-                other_writes[trial].accept_cycle < beat_cycles[trial], $sformatf(
-                "trial %0d: set-up: read accepted at %0d and the other write at %0d, not before the held beat at %0d",
-                trial, reads[trial].accept_cycle, other_writes[trial].accept_cycle,
-                beat_cycles[trial]));
+    expect_true(
+        reads[trial].accept_cycle < beat_cycles[trial] &&
+                other_writes[trial].accept_cycle < beat_cycles[trial],
+        $sformatf(
+        "trial %0d: set-up: read accepted at %0d and the other write at %0d, not before the held beat at %0d",
+        trial,
+        reads[trial].accept_cycle,
+        other_writes[trial].accept_cycle,
+        beat_cycles[trial]
+        ));
     expect_true(own.request_cycle > beat_cycles[trial] && read.request_cycle > own.request_cycle,
                 $sformatf(
                 "trial %0d: set-up: own write requested at %0d and the read at %0d, held beat at %0d",
-                trial, own.request_cycle, read.request_cycle, beat_cycles[trial]));
+                trial,
+                own.request_cycle,
+                read.request_cycle,
+                beat_cycles[trial]
+                ));
     expect_true(read.read_data_valid && rim_tb_lanes_equal(read.read_data, own.data, own.mask),
                 $sformatf("trial %0d: the held read did not return its own stream's write", trial));
     if (other_first || early_trial()) begin
-      expect_true(read.read_data_valid && rim_tb_lanes_equal(
-                  read.read_data, other.data, other.mask), $sformatf(
-                  "trial %0d: the read came after the other stream's write and missed its bytes",
-                  trial));
+      expect_true(
+          read.read_data_valid && rim_tb_lanes_equal(read.read_data, other.data, other.mask),
+          $sformatf(
+          "trial %0d: the read came after the other stream's write and missed its bytes", trial));
     end else begin
-      expect_true(read.read_data_valid && rim_tb_lanes_equal(
-                  read.read_data, rim_tb_initial_line(trial_line()), other.mask), $sformatf(
-                  "trial %0d: the read came before the other stream's write and saw its bytes",
-                  trial));
+      expect_true(
+          read.read_data_valid && rim_tb_lanes_equal(
+          read.read_data, rim_tb_initial_line(trial_line()), other.mask), $sformatf(
+          "trial %0d: the read came before the other stream's write and saw its bytes", trial));
     end
     if (early_trial()) begin
       expect_true(other.request_cycle < own.request_cycle, $sformatf(
                   "trial %0d: the earlier write of the other stream requested the line at %0d, after the own write at %0d",
-                  trial, other.request_cycle, own.request_cycle));
+                  trial,
+                  other.request_cycle,
+                  own.request_cycle
+                  ));
     end
     order = other_first ? "other write first" : "read first";
     rim_tb_log::info($sformatf(
                      "trial %0d: held beat at %0d, own write requested at %0d, read at %0d, other write at %0d, %s",
-                     trial, beat_cycles[trial], own.request_cycle, read.request_cycle,
-                     other.request_cycle, order));
+                     trial,
+                     beat_cycles[trial],
+                     own.request_cycle,
+                     read.request_cycle,
+                     other.request_cycle,
+                     order
+                     ));
   endfunction
 
   virtual function void check_end();
@@ -742,10 +814,14 @@ class test_held_read_split_write extends rim_tb_error_test;
     end
     expect_true(passed > 0 && passed < Trials - 1, $sformatf(
                 "set-up: the other write reached the line first in %0d of %0d trials, so one order was never seen",
-                passed, Trials - 1));
+                passed,
+                Trials - 1
+                ));
     rim_tb_log::info($sformatf(
                      "held read beside a split write: the other write reached the line first in %0d of %0d trials",
-                     passed, Trials - 1));
+                     passed,
+                     Trials - 1
+                     ));
   endfunction
 endclass
 
@@ -869,8 +945,10 @@ class test_drain_snoops extends rim_tb_gap_test;
         committed_line = line_on_home(stream(), page, 6, 0);
         free_line = line_on_home(stream(), page, 2, 0);
         end_line = line_on_home(stream(), page, 7, 0);
-        env.home.get_line(head_line).hold_grant = 1'b1;
-        env.home.get_line(committed_line).hold_write_back = 1'b1;
+        ln = env.home.get_line(head_line);
+        ln.hold_grant = 1'b1;
+        ln = env.home.get_line(committed_line);
+        ln.hold_write_back = 1'b1;
         heads[trial] = failing(line_write(stream(), 1, head_line, 0, '1));
         owned[trial] = failing(line_write(stream(), 1, owned_line, 0, '1));
         committed[trial] = line_write(stream(), 2, committed_line, 1, '1);
@@ -879,12 +957,14 @@ class test_drain_snoops extends rim_tb_gap_test;
         push(committed[trial]);
         ras.fence(stream());
         trial_start = env.now;
-        go(STEP_SET_UP, "held head, owned write behind it, committed write with its write-back held");
+        go(STEP_SET_UP,
+           "held head, owned write behind it, committed write with its write-back held");
       end
       STEP_SET_UP: begin
         ln = env.home.get_line(owned_line);
-        if (heads[trial].pieces[0].bound && ln.bridge_owned && ln.owner_acked &&
-            env.home.get_line(committed_line).write_back_held && committed[trial].answered) begin
+        if (heads[trial].pieces[0].bound && ln.bridge_owned && ln.owner_acked && env.home.get_line(
+                committed_line
+            ).write_back_held && committed[trial].answered) begin
           env.link.snp_hold = 1'b1;
           env.home.cpu_request(0, owned_line, 1'b0, 1'b0, env.now);
           go(STEP_BEFORE, "CPU load of the owned line, its snoop held in the mesh");
@@ -945,8 +1025,11 @@ class test_drain_snoops extends rim_tb_gap_test;
         end
       end
       STEP_WRITE_BACK:
-      if (watch.find_tag(WIRE_RSP_IN, RSP_COMP, heads[trial].pieces[0].tag, drain_seen) != null &&
-          env.home.get_line(owned_line).ops.size() == 0 && open_snoops() == 0) begin
+      if (watch.find_tag(
+              WIRE_RSP_IN, RSP_COMP, heads[trial].pieces[0].tag, drain_seen
+          ) != null && env.home.get_line(
+              owned_line
+          ).ops.size() == 0 && open_snoops() == 0) begin
         near_end_mark = env.now;
         near_end_released = 1'b0;
         near_end_sent = 1'b0;
@@ -1000,8 +1083,8 @@ class test_drain_snoops extends rim_tb_gap_test;
   // Send the last snoop unless the link request has already fallen
   function void send_last_snoop();
     if (!env.link.req_seen) begin
-      rim_tb_log::info($sformatf("trial %0d: the link request fell before the last snoop was due",
-                                 trial));
+      rim_tb_log::info($sformatf(
+                       "trial %0d: the link request fell before the last snoop was due", trial));
     end else if (supply_during()) begin
       env.home.send_probe_snoop(end_line);
     end else begin
@@ -1025,7 +1108,7 @@ class test_drain_snoops extends rim_tb_gap_test;
     rim_tb_wire_event snoop;
     rim_tb_wire_event answer;
     rim_tb_hline ln;
-    snoop  = snoop_of(owned_line, trial_start);
+    snoop = snoop_of(owned_line, trial_start);
     answer = null;
     before_answer = 0;
     if (snoop != null) begin
@@ -1037,24 +1120,41 @@ class test_drain_snoops extends rim_tb_gap_test;
     if (snoop != null && answer != null) begin
       expect_true(snoop.cycle <= drain_written && answer.cycle > drain_written, $sformatf(
                   "trial %0d: set-up: the snoop of the owned line arrived at %0d and was answered at %0d, the drain was written at %0d",
-                  trial, snoop.cycle, answer.cycle, drain_written));
+                  trial,
+                  snoop.cycle,
+                  answer.cycle,
+                  drain_written
+                  ));
       before_count += int'(snoop.cycle <= drain_written && answer.cycle > drain_written);
       before_answer = answer.cycle;
       rim_tb_log::info($sformatf(
                        "trial %0d: snoop of the owned line arrived at %0d, drain written at %0d and seen at %0d, SnpResp at %0d",
-                       trial, snoop.cycle, drain_written, drain_seen, answer.cycle));
+                       trial,
+                       snoop.cycle,
+                       drain_written,
+                       drain_seen,
+                       answer.cycle
+                       ));
     end
     expect_true(ln.releases == 1 && ln.supplies == 0, $sformatf(
                 "trial %0d: owned line snooped with %0d releases and %0d supplies, expected 1 and 0",
-                trial, ln.releases, ln.supplies));
+                trial,
+                ln.releases,
+                ln.supplies
+                ));
     expect_true(env.home.probes_answered == probes_before + 2, $sformatf(
                 "trial %0d: %0d snoops of lines not held answered during the drain, expected 2",
-                trial, env.home.probes_answered - probes_before));
+                trial,
+                env.home.probes_answered - probes_before
+                ));
     if (supply_during()) begin
       ln = env.home.get_line(committed_line);
       expect_true(ln.supplies == 1 && ln.releases == 0, $sformatf(
                   "trial %0d: committed line snooped during the drain with %0d supplies and %0d releases, expected 1 and 0",
-                  trial, ln.supplies, ln.releases));
+                  trial,
+                  ln.supplies,
+                  ln.releases
+                  ));
     end
     snoops_during += 2 + int'(supply_during());
   endfunction
@@ -1067,8 +1167,9 @@ class test_drain_snoops extends rim_tb_gap_test;
     rim_tb_wire_event snoop;
     int gap;
     string what;
-    if (before_answer != 0 &&
-        watch.find_line(WIRE_REQ, REQ_MAKE_UNIQUE, owned_line, before_answer - SnoopAnswerBound) == null) begin
+    if (before_answer != 0 && watch.find_line(
+            WIRE_REQ, REQ_MAKE_UNIQUE, owned_line, before_answer - SnoopAnswerBound
+        ) == null) begin
       expect_true(watch.find_line(WIRE_REQ, REQ_EVICT, owned_line, before_answer) == null,
                   $sformatf("trial %0d: Evict of the owned line after the snoop took it", trial));
     end
@@ -1091,13 +1192,19 @@ class test_drain_snoops extends rim_tb_gap_test;
     end
     rim_tb_log::info($sformatf(
                      "trial %0d: last snoop, of %s, arrived at %0d, %0d cycles before the link request fell at %0d",
-                     trial, what, snoop.cycle, gap, env.link.req_fall_cycle));
+                     trial,
+                     what,
+                     snoop.cycle,
+                     gap,
+                     env.link.req_fall_cycle
+                     ));
 
     // Take the line only while the snoop comes early enough, as the sweep goes later
     if (!supply_during()) begin
       expect_true(ln.supplies == 0 || crossed_released == 0, $sformatf(
                   "trial %0d: the committed line was supplied to a later snoop after an earlier one found it written back",
-                  trial));
+                  trial
+                  ));
       crossed_supplied += int'(ln.supplies == 1);
       crossed_released += int'(ln.supplies == 0);
     end
@@ -1115,17 +1222,28 @@ class test_drain_snoops extends rim_tb_gap_test;
                 "%0d link resets, expected %0d", env.home.link_resets, Trials));
     expect_true(env.home.unanswered_at_link_reset == 0, $sformatf(
                 "%0d snoops reached the bridge and were not answered before the link went down",
-                env.home.unanswered_at_link_reset));
+                env.home.unanswered_at_link_reset
+                ));
     expect_true(before_count == Trials, $sformatf(
                 "set-up: %0d of %0d snoops arrived before the drain request and were answered after it",
-                before_count, Trials));
+                before_count,
+                Trials
+                ));
     expect_true(near_end_count >= Trials / 2, $sformatf(
                 "set-up: %0d last snoops arrived within %0d cycles of the link request falling, expected at least %0d",
-                near_end_count, NearEnd, Trials / 2));
+                near_end_count,
+                NearEnd,
+                Trials / 2
+                ));
     rim_tb_log::info($sformatf(
                      "drain snoops: %0d before the drain, %0d during it, %0d within %0d cycles of its end, committed line crossed %0d times supplied and %0d times released",
-                     before_count, snoops_during, near_end_count, NearEnd, crossed_supplied,
-                     crossed_released));
+                     before_count,
+                     snoops_during,
+                     near_end_count,
+                     NearEnd,
+                     crossed_supplied,
+                     crossed_released
+                     ));
   endfunction
 endclass
 
@@ -1212,8 +1330,8 @@ class test_drain_snoops_timeout extends rim_tb_gap_test;
           answered_before = env.home.probes_answered;
           cut_before = env.home.snoops_cut_by_drain_timeout;
           trial_start = env.now;
-          go(STEP_SNOOPS, $sformatf("snooping, then a drain with a timeout of %0d cycles",
-                                    cfg.drain_timeout_cycles));
+          go(STEP_SNOOPS, $sformatf(
+             "snooping, then a drain with a timeout of %0d cycles", cfg.drain_timeout_cycles));
         end
       end
       STEP_SNOOPS: begin
@@ -1228,8 +1346,8 @@ class test_drain_snoops_timeout extends rim_tb_gap_test;
         if (!env.link.req_seen) begin
           go(STEP_RESET, $sformatf("link request fell after %0d snoops", sent));
         end else if (env.now >= last_sent + SnoopGap) begin
-          env.home.send_probe_snoop(line_on_home(Stream, trial, sent % NumHomes,
-                                                 1 + sent / NumHomes % 4));
+          env.home.send_probe_snoop(line_on_home(
+                                    Stream, trial, sent % NumHomes, 1 + sent / NumHomes % 4));
           last_sent = env.now;
           sent++;
         end
@@ -1263,31 +1381,59 @@ class test_drain_snoops_timeout extends rim_tb_gap_test;
     int unsigned answered;
     int unsigned cut;
     int unsigned arrived;
+    cycle_t last_arrival;
     fall = env.link.req_fall_cycle;
     answered = env.home.probes_answered - answered_before;
     cut = env.home.snoops_cut_by_drain_timeout - cut_before;
     arrived = 0;
+    last_arrival = 0;
     foreach (watch.events[i]) begin
       if (watch.events[i].kind == WIRE_SNP_IN && watch.events[i].cycle > trial_start &&
           watch.events[i].cycle <= fall) begin
         arrived++;
+        last_arrival = watch.events[i].cycle;
       end
     end
-    expect_true(fall >= drain_written + cfg.drain_timeout_cycles &&
-                fall <= drain_written + cfg.drain_timeout_cycles + FallSlack, $sformatf(
-                "trial %0d: drain written at %0d with a timeout of %0d cycles, link request fell at %0d",
-                trial, drain_written, cfg.drain_timeout_cycles, fall));
+    expect_true(last_arrival + SnoopAnswerBound > fall, $sformatf(
+                "set-up: trial %0d: the last snoop arrived at %0d, not within %0d cycles of the fall at %0d",
+                trial,
+                last_arrival,
+                SnoopAnswerBound,
+                fall
+                ));
+    expect_true(
+        fall >= drain_written + cfg.drain_timeout_cycles &&
+                fall <= drain_written + cfg.drain_timeout_cycles + FallSlack,
+        $sformatf(
+        "trial %0d: drain written at %0d with a timeout of %0d cycles, link request fell at %0d",
+        trial,
+        drain_written,
+        cfg.drain_timeout_cycles,
+        fall
+        ));
     expect_true(answered + cut == arrived, $sformatf(
                 "trial %0d: %0d snoops arrived, %0d answered and %0d cut by the timeout",
-                trial, arrived, answered, cut));
+                trial,
+                arrived,
+                answered,
+                cut
+                ));
     expect_true(arrived * SnoopGap + 4 * SnoopGap >= cfg.drain_timeout_cycles, $sformatf(
-                "set-up: only %0d snoops arrived during a drain of %0d cycles", arrived,
-                cfg.drain_timeout_cycles));
+                "set-up: only %0d snoops arrived during a drain of %0d cycles",
+                arrived,
+                cfg.drain_timeout_cycles
+                ));
     snoops_sent_total += arrived;
     cut_total += cut;
     rim_tb_log::info($sformatf(
                      "trial %0d: drain written at %0d, link request fell at %0d, %0d snoops arrived, %0d answered, %0d cut by the timeout",
-                     trial, drain_written, fall, arrived, answered, cut));
+                     trial,
+                     drain_written,
+                     fall,
+                     arrived,
+                     answered,
+                     cut
+                     ));
   endfunction
 
   virtual function void check_end();
@@ -1298,10 +1444,14 @@ class test_drain_snoops_timeout extends rim_tb_gap_test;
                 "%0d link resets, expected %0d", env.home.link_resets, Trials));
     expect_true(env.home.unanswered_at_link_reset == 0, $sformatf(
                 "%0d snoops that arrived 16 or more cycles before the fall were not answered",
-                env.home.unanswered_at_link_reset));
+                env.home.unanswered_at_link_reset
+                ));
     rim_tb_log::info($sformatf(
                      "drain snoops at the timeout: %0d snoops arrived in %0d drains, %0d cut by the timeout",
-                     snoops_sent_total, Trials, cut_total));
+                     snoops_sent_total,
+                     Trials,
+                     cut_total
+                     ));
   endfunction
 endclass
 
