@@ -87,8 +87,10 @@ fields of the rim_trk tracker view that the RTL read before writing them.
   of them undefined on a clean design.
 * Before the fix, the RTL also passed a load of the current CompAck or
   write-back data on to the marks, so a tracker that owed a current and a
-  late CompAck in the same cycle would have lost the late one. Whether any
-  test reaches that case was not checked.
+  late CompAck in the same cycle would have lost the late one.
+  test_current_and_late_comp_ack now delivers both Comps to one tracker in
+  one RSP flit, in both slot orders, and both builds of the RTL pass it. It
+  has not been run on a netlist.
 * In the one-bank Small and reduced builds, the front end turned the rim_lbuf
   register that takes the banks' uncorrectable errors in turn into a
   constant undefined value, because it was never loaded there. The RTL now
@@ -157,9 +159,9 @@ the RAM wrapper's array. These cases are not covered at the top level:
   re-run is tested after one to four losses, each number with one atomic
   and one kind of error, and only with the loss coming from a CPU store
   after the CompAck. Corrected errors under an eight-byte AtomicStore and
-  under AtomicSwap of 1, 4 and 8 bytes are not tested. The
-  reference model applies the same rules to these cases. Where a compared word
-  is lost, the result data of the compared words is not compared, because
+  under AtomicSwap of 1, 4 and 8 bytes are not tested. The reference model
+  applies the same rules to these cases. Where a compared word is lost, the
+  result data of the compared words is not compared, because
   the specification does not give the data that the decoder passes on for
   an uncorrectable word, so the outcome of the compare is not known.
 * In the one-bank Small build test_ecc_stuck_uncorrectable cannot tell the
@@ -338,6 +340,16 @@ Specification gaps
   gives the AXI answer of a write whose grant has arrived when the drain
   begins, so test_random_stress accepts OKAY or SLVERR for every piece open
   during a drain.
+* The table of meetings in :doc:`interface` has a read of a line return the
+  bytes of every earlier write of that line, of any stream, and the
+  collision chains of the trackers chapter follow arrival order except for
+  a read held aside. A write piece takes its tracker only once its W beats
+  have arrived, though, and no rule holds a read until the W beats of an
+  earlier write of another stream have arrived. Such a read can take its
+  tracker first and return the line without that write's bytes, so the two
+  rules cannot both hold. No test sends this case, and the reference
+  model would report it as a ReadOnce out of order, as given under
+  testbench weaknesses.
 * The line buffer chapter poisons every result word of the atomic ALU that
   depends on a word read with an uncorrectable error, and the atomics
   chapter has the ALU write the result line into the row, but neither says
@@ -412,14 +424,18 @@ Testbench weaknesses
   moves with the traffic. Whether the fill was still in its bank's queue or
   had left it without its row write yet is not seen at the ports.
 * Every test checks that each snoop is answered before the link goes down,
-  but of the directed tests that reset the link only test_drain_snoop_at_end
-  and test_write_back_retry_ack_snooped send snoops. The check leaves out a
+  but of the directed tests that reset the link only test_drain_snoop_at_end,
+  test_drain_snoops, test_drain_snoops_timeout and
+  test_write_back_retry_ack_snooped send snoops. The check leaves out a
   hardware reset, which abandons every transaction as the reset chapter
   gives, a snoop whose flit the mesh sent with bad parity, which the bridge
-  drops, and, in test_random_stress, a snoop that arrived less than 16
-  cycles before a drain that its timeout ended. The last is judged from the
-  cycle in which the test saw the link error, so a drain that ends by itself
-  just at the timeout is also excused.
+  drops, and, in test_random_stress and test_drain_snoops_timeout, a snoop
+  that arrived less than 16 cycles before a drain that its timeout ended.
+  test_random_stress judges the timeout from the cycle in which it saw the
+  link error, so a drain that ends by itself just at the timeout is also
+  excused there. test_reset_snoops_outstanding asserts ``rst_n`` with
+  snoops unanswered and checks only that no answer to them comes after the
+  reset.
 * test_grant_errors in the tracker testbench runs without the snoop decision
   check, because its late grants leave lines recalled at the home.
 * The tracker testbench compares the line at its home with the committed
@@ -489,6 +505,11 @@ Testbench weaknesses
   and would be reported as a ReadOnce out of order. No test sends these two
   cases, and test_random_stress reads only lines that no other stream
   writes, so it sends none of the cases of this bullet.
+  test_held_read_split_write sends a read held aside behind its own
+  stream's write, whose W beat is late, beside a write of another stream to
+  the same line that is accepted after the read, and both orders of that
+  read and write occur in it. The case in which the other stream's write is
+  accepted between the two, with its own W beat late, is not sent.
 * test_random_stress flips two bits in full-line writes that wait for their
   grant, and with ``+FLIP2_FILLS=1`` also in partial writes that wait for
   their grant, whose fill or WritePtl data is then the first read of the

@@ -947,6 +947,140 @@ must be supplied with SnpRespData, every other line of the burst must be
 visible at its home before the start line, and B must be OKAY. The test runs
 in both builds.
 
+Meeting tests
+~~~~~~~~~~~~~
+
+The directed tests in ``dv/tests/rim_tb_tests_meetings.svh`` make a
+response, a snoop, a reset or a split burst meet another event at one
+tracker or line, with the timing held by the home and mesh knobs of the
+error and protocol tests and checked in the log of the coherent port. Each
+test fails when the port log does not show that the meeting happened, so a
+change of timing in the bridge cannot turn it into a test of something
+else.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 12 56
+
+   * - Test
+     - Builds
+     - What it shows
+   * - ``test_current_and_late_comp_ack``
+     - Large, Small
+     - ``RegTimeoutBase`` is 100, and the home holds the grant of an ordered
+       write until the write has failed with ``ERR_WRITE_TIMEOUT``, so its
+       tag generation stays outstanding. Relaxed writes of another stream
+       follow, 32 at a time, until one takes the same tracker with a later
+       generation. The home holds that write's grant too and lets both go in
+       one cycle, so both Comps reach the bridge in one RSP flit. The
+       tracker must send the CompAck of its current grant and that of the
+       late grant exactly once each, within 16 cycles. The first trial puts
+       the late Comp in slot 0 and the second in slot 1. The late grants are
+       counted in ``RegLateResponses`` and leave no byte at their homes.
+   * - ``test_drain_snoops``
+     - Large, Small
+     - Twelve software drains, each with an ordered write whose grant is
+       held, an ordered write behind it that owns its line uncommitted, and
+       a relaxed write that has committed and waits for a held
+       CompDBIDResp. A CPU load snoops the owned line so that the snoop
+       arrives before the drain request's access phase and is answered after
+       it, with SnpResp and no later Evict. Once ``RegLinkStatus`` shows
+       ``LINK_DRAIN``, the line that waits for its grant and a line that
+       nothing holds are snooped, and in the even trials a CPU load snoops
+       the committed line, which must be supplied with SnpRespData. The
+       even trials end with a snoop of a line that nothing holds, timed from
+       2 cycles before to 3 cycles after the Comp of the last Evict. The odd
+       trials let the CompDBIDResp go last, and a CPU load snoops the
+       committed line from 2 cycles before that response to 3 after it. That
+       snoop may take the line, with cancelled WriteBack data after it, or
+       get SnpResp beside valid WriteBack data, and once a trial has seen the
+       second outcome no later trial may see the first. Every snoop must be
+       answered before ``rim_mesh_link_req`` falls, half of the last snoops
+       must arrive within 16 cycles of that fall, and the two held writes
+       fail and fence their stream.
+   * - ``test_drain_snoops_timeout``
+     - Large, Small
+     - Two software drains with no tracker busy, with ``drain_timeout`` at 1
+       and then 2 (256 and 512 cycles). The home snoops lines that nothing
+       holds, one every 4 cycles, from four snoops before the drain request
+       until ``rim_mesh_link_req`` falls. The drain waits for every snoop
+       that has arrived, so only its timeout can end it, and the request
+       must fall between the timeout and 32 cycles after it, counted from
+       the drain request. Every snoop must get SnpResp before the fall,
+       except those that arrived less than 16 cycles before it, which the
+       timeout may cut.
+   * - ``test_reset_snoops_outstanding``
+     - Large, Small
+     - The homes hold an ordered write's grant, a partial write's CompData,
+       a committed write's CompDBIDResp and a read's data, and an ordered
+       write owns its line uncommitted. Two CPU loads and two snoops of
+       lines the bridge does not hold are sent, and ``rst_n`` is asserted in
+       the cycle after the last of them reaches the bridge. The test fails
+       unless at least one snoop and five tags at the homes are still open
+       then. Nothing accepted before the reset may be answered after it.
+       After the reset the same lines are written again, a snoop after a
+       CompAck takes an uncommitted line, a committed line whose
+       CompDBIDResp is held is supplied with SnpRespData, and two lines
+       that the bridge does not hold get SnpResp. A partial write, an
+       AtomicLoad and reads of every line follow, then CPU loads of every
+       line. Every transaction must answer OKAY with the data of the
+       reference model.
+   * - ``test_held_read_split_write``
+     - Large, Small
+     - In six trials a partial write of one stream sends its W beat 300
+       cycles after its AW, an AR of that stream to the same line is held
+       aside behind it, and a partial write of another stream to other
+       bytes of the line is accepted after the AR. Its W beat is shown from
+       1 to 6 cycles after the held beat is due, so the read and that write
+       reach the line in either order, and both orders must be seen. The
+       read must return its own stream's bytes, and the other stream's
+       bytes exactly when that write requested the line first. In a seventh
+       trial the other stream's write is accepted first and its grant held,
+       so the read must return both writes' bytes.
+
+Meeting results
+^^^^^^^^^^^^^^^
+
+These runs used the RTL of cb01c0e through ``dv/run_top.sh``, at the seeds
+of ``dv/cases/top_tests.txt``. Every test passed in both builds, and the
+figures were the same in both unless the table gives two, Small first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - What the port log showed
+   * - ``test_current_and_late_comp_ack``
+     - The timed-out tracker came back after 14 and 32 filler writes in the
+       Small build and after 10 and 32 in the Large build. In both trials
+       both Comps arrived in one flit, the CompAck of the current grant
+       left 5 cycles after it and that of the late grant 6 cycles after it,
+       and neither was sent again.
+   * - ``test_drain_snoops``
+     - All 12 snoops of the owned line arrived a cycle before the drain
+       request's access phase and were answered 7 cycles after their
+       arrival, with no Evict after them. 30 snoops were answered during
+       the drains. The last snoops arrived 8 to 12 cycles before the link
+       request fell. The committed line was supplied to the snoop that
+       arrived 2 cycles before its CompDBIDResp, and every later snoop got
+       SnpResp beside valid WriteBack data.
+   * - ``test_drain_snoops_timeout``
+     - The link request fell 259 and 515 cycles after the drain request,
+       for timeouts of 256 and 512 cycles. 69 and 133 snoops arrived, and
+       the two that arrived 5 cycles and 1 cycle before each fall were cut,
+       while every earlier one was answered.
+   * - ``test_reset_snoops_outstanding``
+     - All four snoops had arrived and none was answered when ``rst_n``
+       was asserted, with five tags open at the homes and four AXI
+       transactions outstanding. After the reset four snoops were answered,
+       the longest after 9 and 8 cycles.
+   * - ``test_held_read_split_write``
+     - With the other stream's W beat 1 or 2 cycles after the held beat,
+       the other write requested the line before the held read, and with 3
+       to 6 cycles the read came first. In the seventh trial the read
+       returned the bytes of both writes.
+
 Reduced build
 -------------
 
@@ -1833,8 +1967,9 @@ The tests in ``dv/tests/rim_tb_tests_ecc_atomics_more.svh`` run in both
 builds and are set up as the tests of ``dv/tests/rim_tb_tests_ecc_atomics.svh``
 above, with the atomic behind a slow head and one flip once its granted line
 is in the row. They reach the value sizes that those tests leave out, a
-corrected word under the value, the byte mask word, and atomics that run
-again after a loss or after escalation. An uncorrectable flip sets two data
+corrected word under the value, the byte mask word, a corrected poison word,
+and atomics that run again after one to three losses or after escalation.
+An uncorrectable flip sets two data
 bits of one word, or two bits of the byte mask word, and a corrected flip
 sets one. A corrected data flip is placed in byte 2 of the word, which the
 value covers, so a bit left uncorrected shows in the original value on R.
