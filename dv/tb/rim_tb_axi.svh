@@ -44,6 +44,8 @@ class rim_tb_axi;
   int unsigned free_answers;
   int unsigned free_errors;
   int unsigned w_beats;
+  int unsigned compared_beats;
+  int unsigned compared_bytes;
   cycle_t last_answer;
   cycle_t first_aw_cycle;
   cycle_t last_w_cycle;
@@ -482,7 +484,6 @@ class rim_tb_axi;
     rim_pkg::addr_t byte_addr;
     rim_pkg::line_addr_t line_addr;
     rim_tb_piece p;
-    rim_tb_piece held;
     int unsigned ob;
     int unsigned bad_bytes;
     bit [rim_pkg::BeatWords-1:0] poison_expected;
@@ -534,6 +535,7 @@ class rim_tb_axi;
       atomic_r_check(t, resp);
     end else if (resp == rim_pkg::AXI_RESP_OKAY && !t.expect_error) begin
       t.beat_lanes(i, low, high);
+      take_served_line(t, i);
       bad_bytes = 0;
       poison_expected = '0;
       poison_lanes = '0;
@@ -544,15 +546,6 @@ class rim_tb_axi;
         foreach (t.pieces[k]) begin
           if (t.pieces[k].line_addr == line_addr) begin
             p = t.pieces[k];
-          end
-        end
-
-        // Take the line served for a held read that this read passed
-        if (p != null && !p.read_data_valid) begin
-          held = refm.served_instead(p);
-          if (held != null) begin
-            refm.swap_reads(p, held);
-            home.swap_pieces(p, held);
           end
         end
         if (p == null || !p.read_data_valid) begin
@@ -571,6 +564,7 @@ class rim_tb_axi;
         if (vif.rdata[8*j+:8] !== p.read_data[8*ob+:8] && !p.ecc_unknown[ob/8]) begin
           bad_bytes++;
         end
+        compared_bytes++;
         poison_lanes[j/8] = 1'b1;
         poison_expected[j/8] = p.read_poison[ob/8] | p.ecc_poison[ob/8];
       end
@@ -578,6 +572,7 @@ class rim_tb_axi;
           bad_bytes == 0, "axi", $sformatf(
           "R beat %0d of %s: %0d bytes differ from the line its home sent", i, t.name(), bad_bytes
           ));
+      compared_beats++;
       rim_tb_log::check((vif.ruser & poison_lanes) == poison_expected, "axi", $sformatf(
                         "R beat %0d of %s: RUSER 0x%0h, expected 0x%0h on lanes 0x%0h",
                         i,
@@ -619,6 +614,72 @@ class rim_tb_axi;
       reads_out--;
       reads_answered++;
       answered_q.push_back(t);
+    end
+  endfunction
+
+  // Read piece that an R beat of a burst carries
+  local function rim_tb_piece beat_piece(rim_tb_axi_txn t, int unsigned i);
+    int unsigned low;
+    int unsigned high;
+    rim_pkg::addr_t byte_addr;
+    rim_pkg::line_addr_t line_addr;
+    t.beat_lanes(i, low, high);
+    byte_addr = t.beat_base(i) + low;
+    line_addr = byte_addr[rim_pkg::AddrWidth-1:rim_pkg::LineOffsetWidth];
+    foreach (t.pieces[k]) begin
+      if (t.pieces[k].line_addr == line_addr) begin
+        return t.pieces[k];
+      end
+    end
+    return null;
+  endfunction
+
+  // Whether an R beat carries a line on its lanes
+  local function bit beat_matches(rim_tb_axi_txn t, int unsigned i, rim_tb_piece p,
+                                  rim_pkg::line_data_t data);
+    int unsigned low;
+    int unsigned high;
+    int unsigned ob;
+    rim_pkg::addr_t byte_addr;
+    t.beat_lanes(i, low, high);
+    for (int unsigned j = low; j <= high; j++) begin
+      byte_addr = t.beat_base(i) + j;
+      ob = int'(byte_addr[rim_pkg::LineOffsetWidth-1:0]);
+      if (vif.rdata[8*j+:8] !== data[8*ob+:8] && !p.ecc_unknown[ob/8]) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Take the line that the home served for another read of the beat's line
+  // The first beat of a piece shows which served line the piece got. When it
+  // has no line yet, or the beat does not carry its own, a line served for a
+  // read that the piece could have stood in for is taken instead, one whose
+  // data the beat carries first.
+  local function void take_served_line(rim_tb_axi_txn t, int unsigned i);
+    rim_tb_piece p;
+    rim_tb_piece found[$];
+    rim_tb_piece other;
+    p = beat_piece(t, i);
+    if (p == null || p.read_claimed ||
+        (p.read_data_valid && beat_matches(t, i, p, p.read_data))) begin
+      return;
+    end
+    refm.swap_candidates(p, found);
+    other = null;
+    foreach (found[k]) begin
+      if (beat_matches(t, i, p, found[k].read_data)) begin
+        other = found[k];
+        break;
+      end
+    end
+    if (other == null && !p.read_data_valid && found.size() != 0) begin
+      other = found[0];
+    end
+    if (other != null) begin
+      refm.swap_reads(p, other);
+      home.swap_pieces(p, other);
     end
   endfunction
 

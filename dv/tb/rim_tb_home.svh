@@ -1015,27 +1015,27 @@ class rim_tb_home;
           forget_refused(tag);
         end
 
-        // Finish the failed pieces ahead of the request on its line
-        // A failed piece's tracker is freed once the piece is answered, so the
-        // next piece on the line may request it before the last beat of a
+        // Finish the failed pieces of the request's line
+        // A failed piece's tracker is freed once the piece is answered, so
+        // another piece of the line may request it before the last beat of a
         // read burst fails the piece at the AXI side. A refused piece whose
         // wait a test let time out is finished the same way.
-        while (refm.lines.exists(
-            m.line_addr
-        ) && refm.lines[m.line_addr].pieces.size() != 0) begin
-          rim_tb_piece ahead;
-          ahead = refm.lines[m.line_addr].pieces[0];
-          if (ahead.bound && ahead.tag != tag && ahead.retry_may_end && tags.exists(
-                  ahead.tag
-              ) && tags[ahead.tag].active && tags[ahead.tag].refused &&
-                  tags[ahead.tag].piece == ahead) begin
-            forget_refused(ahead.tag);
-          end else if (!ahead.bound && ahead.kind == rim_pkg::KIND_READ && ahead.error_beat) begin
-            rim_tb_log::info($sformatf(
-                             "home: %s failed with SLVERR before its ReadOnce", ahead.name()));
-            refm.fail_unrequested_read(ahead);
-          end else begin
-            break;
+        if (refm.lines.exists(m.line_addr)) begin
+          rim_tb_piece open[$];
+          open = refm.lines[m.line_addr].pieces;
+          foreach (open[k]) begin
+            rim_tb_piece ahead;
+            ahead = open[k];
+            if (ahead.bound && ahead.tag != tag && ahead.retry_may_end && tags.exists(
+                    ahead.tag
+                ) && tags[ahead.tag].active && tags[ahead.tag].refused &&
+                    tags[ahead.tag].piece == ahead) begin
+              forget_refused(ahead.tag);
+            end else if (!ahead.bound && ahead.kind == rim_pkg::KIND_READ && ahead.error_beat) begin
+              rim_tb_log::info($sformatf(
+                               "home: %s failed with SLVERR before its ReadOnce", ahead.name()));
+              refm.fail_unrequested_read(ahead);
+            end
           end
         end
 

@@ -6,6 +6,7 @@ class rim_tb_line;
   rim_pkg::line_mask_t lanes;
   rim_tb_piece pieces[$];
   rim_tb_piece served[$];
+  rim_tb_piece read_log[$];
   rim_pkg::line_data_t ver_data[$];
   rim_pkg::line_poison_t ver_poison[$];
   rim_tb_piece ver_piece[$];
@@ -47,6 +48,14 @@ class rim_tb_ref;
   int unsigned ordering_errors;
   int unsigned passed_reads;
   int unsigned swapped_reads;
+  int unsigned reads_passing_writes;
+  int unsigned writes_passing_reads;
+  int unsigned reads_passing_reads;
+  int unsigned reads_checked;
+  int unsigned reads_ranged;
+  int unsigned reads_older;
+  int unsigned reads_newer;
+  int unsigned reads_other_stream;
 
   function new(rim_tb_cfg cfg);
     this.cfg = cfg;
@@ -259,8 +268,24 @@ class rim_tb_ref;
       ln = get_line(p.line_addr);
       ln.pieces.push_back(p);
       p.version = ln.last_version();
+      p.floor_version = arrival_floor(ln, p);
     end
     predict(txn);
+  endfunction
+
+  // Newest version a read must return at least, fixed at its AR
+  // The read comes after every earlier write of its own stream. A write that
+  // has requested or left the line took its tracker before the read did, so
+  // the read is chained behind it.
+  local function int arrival_floor(rim_tb_line ln, rim_tb_piece p);
+    rim_tb_piece w;
+    for (int v = ln.last_version(); v > 0; v--) begin
+      w = ln.ver_piece[v];
+      if (w.stream == p.stream || w.bound || w.done || w.data_seen) begin
+        return v;
+      end
+    end
+    return 0;
   endfunction
 
   // Whether q must be visible before p
@@ -417,51 +442,36 @@ class rim_tb_ref;
     endcase
   endfunction
 
-  // Move a write ahead of the unrequested reads that it passed
-  // A read held aside in rim_axi_in, or still being split, can take its
-  // tracker after a later write of another stream to its line, so the write
-  // requests the line first. A write never passes an earlier read of its own
-  // stream, because its AW waits until those reads are split. The passed
-  // reads are chained behind the write and see the line with its bytes.
-  local function void pass_unrequested_reads(rim_tb_line ln, rim_pkg::req_opcode_e opcode);
-    rim_tb_piece q;
-    int place;
-    place = -1;
+  // Whether piece a, which arrived first, takes its tracker before piece q
+  // Collision chains follow allocation order. Writes are split in AW order,
+  // because W beats come in that order. A read waits until every earlier AW
+  // of its stream is split, and an AW until every earlier AR of its stream
+  // is, so pieces of one stream keep their order. Reads of one ARID are split
+  // in arrival order. Every other pair may take its trackers either way: a
+  // read of another ARID can pass a read held aside, a write's piece waits for
+  // its last W beat and for a write tracker while reads of other streams are
+  // split, and a read piece waits for a read tracker while writes are.
+  function bit allocated_first(rim_tb_piece a, rim_tb_piece q);
+    if (a.txn == q.txn || (a.is_write() && q.is_write())) begin
+      return 1'b1;
+    end
+    if (!a.is_write() && !q.is_write()) begin
+      return a.txn.id == q.txn.id;
+    end
+    return a.stream == q.stream;
+  endfunction
+
+  // Whether a piece may send the next request of its line
+  // It may not while a piece that took its tracker first is unfinished,
+  // because it is then chained behind that piece.
+  local function bit may_request(rim_tb_line ln, rim_tb_piece q);
     foreach (ln.pieces[k]) begin
-      q = ln.pieces[k];
-      if (q.bound) begin
-        break;
-      end
-      if (q.is_write()) begin
-        if (k > 0 && request_fits(q, opcode)) begin
-          place = k;
-        end
-        break;
+      if (ln.pieces[k].seq < q.seq && !ln.pieces[k].failed &&
+          allocated_first(ln.pieces[k], q)) begin
+        return 1'b0;
       end
     end
-    if (place < 0) begin
-      return;
-    end
-
-    // Leave a write of a passed read's stream where it is
-    for (int k = 0; k < place; k++) begin
-      if (ln.pieces[k].stream == ln.pieces[place].stream) begin
-        return;
-      end
-    end
-
-    // Raise the versions of the passed reads to the write's
-    q = ln.pieces[place];
-    for (int k = 0; k < place; k++) begin
-      rim_tb_log::note($sformatf(
-                       "reference: %s passes the unrequested %s", q.name(), ln.pieces[k].name()));
-      if (ln.pieces[k].version < q.version) begin
-        ln.pieces[k].version = q.version;
-      end
-    end
-    passed_reads += place;
-    ln.pieces.delete(place);
-    ln.pieces.push_front(q);
+    return 1'b1;
   endfunction
 
   // Whether every earlier write that a piece waits for is visible or granted
@@ -485,34 +495,60 @@ class rim_tb_ref;
     return 1'b1;
   endfunction
 
-  // Take a ReadOnce for a later read when the line's first read must still wait
-  // A read held aside behind an earlier write of its stream cannot request
-  // its line yet, so the ReadOnce belongs to a later read of another ARID that
-  // passed it. The predecessor check of the held read is then made at its own
-  // ReadOnce. Reads of the held read's ARID are requested in their order and
-  // are skipped.
-  local function void pass_waiting_read(rim_tb_line ln);
-    rim_tb_piece head;
+  // Piece of a line that a new request belongs to
+  // The oldest piece that may request the line and suits the opcode is taken.
+  // Among reads, one whose stream still owes it an earlier write cannot issue
+  // its ReadOnce, so a later read that can is taken first. Reads that may
+  // both request meet the same line at the home, and an R beat that shows the
+  // other one was served moves the line to it (see swap_reads).
+  local function rim_tb_piece pick_request(rim_tb_line ln, rim_pkg::req_opcode_e opcode);
     rim_tb_piece q;
-    head = ln.pieces[0];
-    if (head.bound || head.is_write() || preds_ready(head)) begin
+    rim_tb_piece ready;
+    rim_tb_piece waiting;
+    ready   = null;
+    waiting = null;
+    foreach (ln.pieces[k]) begin
+      q = ln.pieces[k];
+      if (q.bound || q.failed || !request_fits(q, opcode) || !may_request(ln, q)) begin
+        continue;
+      end
+      if (q.is_write() || preds_ready(q)) begin
+        if (ready == null || q.seq < ready.seq) begin
+          ready = q;
+        end
+      end else if (waiting == null || q.seq < waiting.seq) begin
+        waiting = q;
+      end
+    end
+    return ready != null ? ready : waiting;
+  endfunction
+
+  // Count the unfinished earlier pieces that a request passes
+  local function void count_passes(rim_tb_line ln, rim_tb_piece q);
+    rim_tb_piece a;
+    bit passes_write;
+    bit passes_read;
+    passes_write = 1'b0;
+    passes_read  = 1'b0;
+    foreach (ln.pieces[k]) begin
+      a = ln.pieces[k];
+      if (a.seq >= q.seq || a.failed) begin
+        continue;
+      end
+      rim_tb_log::note($sformatf("reference: %s passes the unrequested %s", q.name(), a.name()));
+      passes_write |= a.is_write();
+      passes_read  |= !a.is_write();
+    end
+    if (!passes_write && !passes_read) begin
       return;
     end
-    for (int k = 1; k < ln.pieces.size(); k++) begin
-      q = ln.pieces[k];
-      if (q.bound || q.is_write()) begin
-        return;
-      end
-      if (q.txn.id != head.txn.id && q.version == head.version && preds_ready(q)) begin
-        rim_tb_log::note(
-            $sformatf(
-            "reference: ReadOnce taken for %s, which passes the waiting %s", q.name(), head.name()
-            ));
-        passed_reads++;
-        ln.pieces.delete(k);
-        ln.pieces.push_front(q);
-        return;
-      end
+    passed_reads++;
+    if (q.is_write()) begin
+      writes_passing_reads++;
+    end else if (passes_write) begin
+      reads_passing_writes++;
+    end else begin
+      reads_passing_reads++;
     end
   endfunction
 
@@ -540,24 +576,51 @@ class rim_tb_ref;
                         ));
       return null;
     end
-    if (opcode == rim_pkg::REQ_READ_ONCE) begin
-      pass_waiting_read(ln);
-    end else begin
-      pass_unrequested_reads(ln, opcode);
+
+    // Take the piece that already holds the line, which only its own tag may request
+    head = null;
+    foreach (ln.pieces[k]) begin
+      if (!ln.pieces[k].bound) begin
+        continue;
+      end
+      if (ln.pieces[k].tag != tag) begin
+        rim_tb_log::error("chain", $sformatf(
+                          "%s tag 0x%0h for %s while the earlier %s (tag 0x%0h) is unfinished",
+                          opcode.name(),
+                          tag,
+                          rim_tb_line_name(
+                              line_addr
+                          ),
+                          ln.pieces[k].name(),
+                          ln.pieces[k].tag
+                          ));
+        return null;
+      end
+      head = ln.pieces[k];
     end
-    head = ln.pieces[0];
-    if (head.bound && head.tag != tag) begin
-      rim_tb_log::error("chain", $sformatf(
-                        "%s tag 0x%0h for %s while the earlier %s (tag 0x%0h) is unfinished",
-                        opcode.name(),
-                        tag,
-                        rim_tb_line_name(
-                            line_addr
-                        ),
-                        head.name(),
-                        head.tag
-                        ));
-      return null;
+
+    // Otherwise pick the piece that may send the line's next request
+    if (head == null) begin
+      head = pick_request(ln, opcode);
+      if (head == null) begin
+        head = ln.pieces[0];
+        foreach (ln.pieces[k]) begin
+          if (ln.pieces[k].seq < head.seq) begin
+            head = ln.pieces[k];
+          end
+        end
+        rim_tb_log::error("chain", $sformatf(
+                          "%s tag 0x%0h for %s, which no piece of the line may send now (oldest %s)",
+                          opcode.name(),
+                          tag,
+                          rim_tb_line_name(
+                              line_addr
+                          ),
+                          head.name()
+                          ));
+      end else begin
+        count_passes(ln, head);
+      end
     end
 
     // Check the request against the piece's kind
@@ -650,42 +713,135 @@ class rim_tb_ref;
     end
   endfunction
 
+  // Oldest version of its line that a read may return
+  // The floor fixed at the read's AR holds every earlier write of its stream
+  // and every write that had already requested or left the line. Reads of
+  // one ARID meet their line in arrival order, so a read also returns no
+  // older version than an earlier read of its ARID did.
+  function int read_floor(rim_tb_line ln, rim_tb_piece p);
+    int floor;
+    floor = p.floor_version;
+    foreach (ln.read_log[k]) begin
+      if (ln.read_log[k] != p && ln.read_log[k].read_data_valid &&
+          ln.read_log[k].txn.id == p.txn.id && ln.read_log[k].seq < p.seq &&
+          ln.read_log[k].read_version > floor) begin
+        floor = ln.read_log[k].read_version;
+      end
+    end
+    return floor;
+  endfunction
+
+  // Newest version of its line that a read may return
+  // A later write of the read's own stream is chained behind the read, and so
+  // is every write after it, because writes of one line keep their order.
+  // Later writes of other streams may pass a read that has no tracker yet.
+  function int read_ceiling(rim_tb_line ln, rim_tb_piece p);
+    for (int v = 1; v <= ln.last_version(); v++) begin
+      if (ln.ver_piece[v].stream == p.stream && ln.ver_piece[v].seq > p.seq) begin
+        return v - 1;
+      end
+    end
+    return ln.last_version();
+  endfunction
+
+  // Newest version from low to high whose compared bytes and poison match
+  function int version_within(rim_tb_line ln, rim_pkg::line_data_t data,
+                              rim_pkg::line_poison_t poison, int low, int high, bit with_poison);
+    for (int v = high; v >= low && v >= 0; v--) begin
+      if (rim_tb_lanes_equal(data, ln.ver_data[v], ln.known_lanes(v)) &&
+          (!with_poison || ((poison ^ ln.ver_poison[v]) & ~ln.ver_poison_unknown[v]) == '0)) begin
+        return v;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Keep the served reads of a line for the ARID floor
+  local function void log_read(rim_tb_line ln, rim_tb_piece p);
+    foreach (ln.read_log[k]) begin
+      if (ln.read_log[k] == p) begin
+        return;
+      end
+    end
+    ln.read_log.push_back(p);
+    if (ln.read_log.size() > 64) begin
+      void'(ln.read_log.pop_front());
+    end
+  endfunction
+
   // ReadOnce data sent by the home
   function void read_served(rim_tb_piece p, rim_pkg::line_data_t data,
                             rim_pkg::line_poison_t poison);
     rim_tb_line ln;
+    int low;
+    int high;
+    int v;
     ln = lines[p.line_addr];
     p.read_data = data;
     p.read_poison = poison;
     p.read_data_valid = 1'b1;
     p.data_cycle = rim_tb_log::now;
     ln.served.push_back(p);
-    rim_tb_log::check(rim_tb_lanes_equal(data, ln.ver_data[p.version], ln.known_lanes(p.version)),
-                      "read", $sformatf(
-                      "ReadOnce of %s does not return the line as left by the writes accepted before it (version %0d of %0d)",
-                      p.name(),
-                      p.version,
-                      ln.last_version()
-                      ));
-    rim_tb_log::check(
-        ((poison ^ ln.ver_poison[p.version]) & ~ln.ver_poison_unknown[p.version]) == '0, "read",
-        $sformatf(
-        "ReadOnce of %s: poison 0x%0h, expected 0x%0h on words 0x%0h",
-        p.name(),
-        poison,
-        ln.ver_poison[p.version],
-        ~ln.ver_poison_unknown[p.version]
-        ));
+    low  = read_floor(ln, p);
+    high = read_ceiling(ln, p);
+    v = version_within(ln, data, poison, low, high, 1'b1);
+    reads_checked++;
+    reads_ranged += low < high;
+    if (v < 0) begin
+      v = version_within(ln, data, poison, low, high, 1'b0);
+      if (v >= 0) begin
+        rim_tb_log::error("read", $sformatf(
+                          "ReadOnce of %s: poison 0x%0h, expected 0x%0h on words 0x%0h",
+                          p.name(),
+                          poison,
+                          ln.ver_poison[v],
+                          ~ln.ver_poison_unknown[v]
+                          ));
+      end else begin
+        rim_tb_log::error("read", $sformatf(
+                          "ReadOnce of %s returns none of versions %0d to %0d of its line (newest match %0d of %0d)",
+                          p.name(),
+                          low,
+                          high,
+                          version_of(
+                              ln, data
+                          ),
+                          ln.last_version()
+                          ));
+        v = high;
+      end
+    end
+    p.read_version = v;
+    log_read(ln, p);
+    if (v > 0 && ln.ver_piece[v].stream != p.stream) begin
+      reads_other_stream++;
+    end
+
+    // Count the reads that met the line before or after the writes that arrived around them
+    reads_older += v < p.version;
+    reads_newer += v > p.version;
+    rim_tb_log::note($sformatf(
+                     "reference: ReadOnce of %s returns version %0d (versions %0d to %0d allowed)",
+                     p.name(),
+                     v,
+                     low,
+                     high
+                     ));
   endfunction
 
-  // Served read whose data a later read of the line returned
-  // A read held aside lets a later read of another ARID reach the line first,
-  // and the home takes that later read's ReadOnce as the held one's, because
-  // it serves a line's pieces in arrival order. The two reads see the same
-  // version of the line, so the held read's line goes to the later read.
-  function rim_tb_piece served_instead(rim_tb_piece p);
+  // Served reads whose line a read may have taken instead
+  // The model gives a ReadOnce to the oldest read that may send it, but any
+  // read of another ARID that may also send it could have, and the home
+  // serves either with the same line. An R beat then shows which read the
+  // line went to. A read may take the line served for q if it was accepted
+  // before q's request and the served version lies within its own bounds,
+  // and q may take the read's line in turn under the same rules.
+  function void swap_candidates(rim_tb_piece p, ref rim_tb_piece found[$]);
     rim_tb_line  ln;
     rim_tb_piece q;
+    int          low;
+    int          high;
+    found.delete();
     ln = lines[p.line_addr];
 
     // Drop lines that are claimed or whose reads are answered
@@ -695,36 +851,41 @@ class rim_tb_ref;
         ln.served.delete(k);
       end
     end
-    if (p.read_data_valid || p.failed || p.done) begin
-      return null;
+    if (p.read_claimed || p.failed) begin
+      return;
     end
-
-    // Take the oldest line served for an earlier read of another ARID
+    low  = read_floor(ln, p);
+    high = read_ceiling(ln, p);
     foreach (ln.served[k]) begin
       q = ln.served[k];
-      if (q.done && q.kind == rim_pkg::KIND_READ && q.seq < p.seq && q.version == p.version &&
-          q.txn.id != p.txn.id) begin
-        return q;
+      if (q == p || !q.done || q.kind != rim_pkg::KIND_READ || q.txn == p.txn ||
+          q.txn.id == p.txn.id || p.txn.accept_cycle > q.request_cycle ||
+          q.read_version < low || q.read_version > high) begin
+        continue;
       end
+      if (p.read_data_valid && (q.txn.accept_cycle > p.request_cycle ||
+                                p.read_version < read_floor(ln, q) ||
+                                p.read_version > read_ceiling(ln, q))) begin
+        continue;
+      end
+      found.push_back(q);
     end
-    return null;
   endfunction
 
   // Give the line served for q to p, and q the state p had
   function void swap_reads(rim_tb_piece p, rim_tb_piece q);
     rim_tb_piece held;
     rim_tb_line  ln;
-    int          place;
     ln = lines[p.line_addr];
     rim_tb_log::info($sformatf(
-                     "reference: %s returns the line served for the held %s", p.name(), q.name()));
+                     "reference: %s returns the line served for %s", p.name(), q.name()));
     swapped_reads++;
     held = new();
     copy_request(held, p);
     copy_request(p, q);
     copy_request(q, held);
 
-    // Put q in the place that p held among the line's pieces
+    // Keep the unfinished one of the two among the line's pieces
     foreach (ln.pieces[k]) begin
       if (ln.pieces[k] == p) begin
         ln.pieces[k] = q;
@@ -735,24 +896,8 @@ class rim_tb_ref;
         ln.served[k] = p;
       end
     end
-
-    // Move q ahead of a later read of its own ARID that waits for its request
-    // The bridge requests the line for the reads of one ARID in their order,
-    // so the held read comes before such a read listed ahead of p's place.
-    place = -1;
-    foreach (ln.pieces[k]) begin
-      if (ln.pieces[k] == q) begin
-        place = k;
-      end
-    end
-    for (int k = 0; k < place; k++) begin
-      if (!ln.pieces[k].bound && ln.pieces[k].txn.id == q.txn.id && ln.pieces[k].seq > q.seq) begin
-        ln.pieces.delete(place);
-        ln.pieces.insert(k, q);
-        break;
-      end
-    end
-    check_preds(p, "ReadOnce taken for a held read");
+    log_read(ln, p);
+    check_preds(p, "ReadOnce taken for another read");
   endfunction
 
   // Copy what the homes recorded about a piece's request and data
@@ -769,6 +914,7 @@ class rim_tb_ref;
     to.read_data_valid = from.read_data_valid;
     to.read_data = from.read_data;
     to.read_poison = from.read_poison;
+    to.read_version = from.read_version;
     to.data_cycle = from.data_cycle;
     to.data_flit_cycle = from.data_flit_cycle;
   endfunction
@@ -832,6 +978,7 @@ class rim_tb_ref;
   // Forget every unfinished piece after a reset
   function void abandon_all();
     foreach (lines[a]) begin
+      lines[a].read_log.delete();
       if (lines[a].pieces.size() != 0) begin
         foreach (lines[a].pieces[k]) begin
           if (!lines[a].pieces[k].data_seen) begin
@@ -938,9 +1085,14 @@ class rim_tb_ref;
         break;
       end
     end
-    if (v > 0) begin
-      p = ln.ver_piece[v];
-      if (p.order_class == rim_pkg::ORDER_ORDERED && p.seq > cpu_seen[cpu][p.stream]) begin
+
+    // Note every ordered write that the load showed, of any stream
+    // A line's writes are performed in arrival order, so a load that returns
+    // a version has seen every older version's write as well.
+    for (int k = v; k > 0; k--) begin
+      p = ln.ver_piece[k];
+      if ((k == v || (p.data_seen && !p.failed)) && p.order_class == rim_pkg::ORDER_ORDERED &&
+          p.seq > cpu_seen[cpu][p.stream]) begin
         cpu_seen[cpu][p.stream] = p.seq;
       end
     end

@@ -19,6 +19,10 @@ class rim_tb_piece;
   rim_pkg::line_poison_t wpoison;
   int version;
 
+  // Versions of its line that a read may return, and the one it returned
+  int floor_version;
+  int read_version;
+
   // State seen at the homes
   bit bound;
   int unsigned tag;

@@ -26,6 +26,7 @@ package rim_tb_test_pkg;
   typedef class rim_tb_held_read_factory;
   typedef class rim_tb_stranded_factory;
   typedef class rim_tb_wrap_factory;
+  typedef class rim_tb_shared_factory;
 
   `include "rim_tb_tests.svh"
   `include "rim_tb_tests_errors.svh"
@@ -46,6 +47,7 @@ package rim_tb_test_pkg;
   `include "rim_tb_tests_held_read.svh"
   `include "rim_tb_tests_stranded.svh"
   `include "rim_tb_tests_wrap.svh"
+  `include "rim_tb_tests_shared.svh"
 
   /* verilator lint_on WIDTHTRUNC */
   /* verilator lint_on WIDTHEXPAND */

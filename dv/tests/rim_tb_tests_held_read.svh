@@ -307,7 +307,7 @@ class rim_tb_held_read_factory;
         test_write_passes_held_read t = new(env);
         return t;
       end
-      default: return null;
+      default: return rim_tb_shared_factory::create(env);
     endcase
   endfunction
 endclass
