@@ -13,8 +13,32 @@ and described here, and ``make test`` then reports it as a known failure
 without failing. A listed test that passes is reported with a note and does
 not fail either.
 
-No test of the Small or Large lists is known to fail. Two Large seeds can run
-out of time on a loaded machine.
+Two tests of the Small and Large lists fail in both builds, because the
+bridge does not give the outcome that the meeting table of :doc:`interface`
+fixes for a read and a write of different streams on one line (see the
+specification gaps below). Two Large seeds can run out of time on a loaded
+machine.
+
+* test_late_write_other_stream_read, Small and Large seed 164. An ordered
+  full-line write of stream 2 is accepted and sends its one W beat 300
+  cycles later. A read of stream 5 to the same line is accepted one cycle
+  after the AW. The table expects the read to return the write's bytes. The
+  read requests the line 4 cycles after its AR, long before the W beat, and
+  returns the line from before the write, and the write requests the line
+  after its W beat. In the Small build the AW is accepted at cycle 13, the
+  read at 14, its ReadOnce reaches the home at 18, the W beat is taken at
+  316 and the write's MakeUnique reaches the home at 320.
+  LARGE_LATE_WRITE
+* test_waiting_read_other_stream_write, Small and Large seed 165. Reads of
+  stream 1 to slow lines ask for 16 more pieces than the build has read
+  trackers. A read of stream 2 to line L is then accepted, and a full-line
+  write of stream 3 to L one cycle later. The read is not held aside, so the
+  table expects it to return the line from before the write. The write takes
+  a write tracker at once and is performed first, and the read, which waits
+  for a read tracker, returns the write's bytes. In the Small build the read
+  is accepted at cycle 22, the write at 23, the write's MakeUnique reaches
+  the home at 33 and its B comes at 101, and the read's ReadOnce reaches the
+  home at 667. LARGE_WAITING_READ
 
 * Large test_random_stress seeds 91 and 92 can reach the 600 s wall-clock
   limit of ``dv/run_top.sh`` on a machine loaded to about 25. Run without the
@@ -344,6 +368,20 @@ Specification gaps
   reading, and both builds pass them. Whether the ALU read and decodes the other half line in the
   Small build is not stated either.
 
+* The meeting table of :doc:`interface` orders a write and a read of one
+  line from different streams by their arrival. A read accepted after the
+  write returns the write's bytes, and a read accepted before it returns the
+  line from before it unless the read is held aside behind an earlier write
+  of its own stream. The trackers chapter performs two pieces of one line in
+  the order in which they take their trackers. A write's piece takes one only
+  after the last W beat in its line, a read of another stream is not held
+  for that write, reads win allocation over writes, and a read piece waits
+  while every read tracker is in use, so the bridge performs such a pair in
+  either order. test_late_write_other_stream_read and
+  test_waiting_read_other_stream_write fail on it (see failing tests).
+  test_random_shared_lines follows the trackers chapter and accepts either
+  order. Either the table or the allocation must change.
+
 Formal proofs
 -------------
 
@@ -454,36 +492,40 @@ Testbench weaknesses
   later versions still hold the failed bytes. Later writes to that line are
   then checked only against the line that their home granted, and ReadOnce
   data and CPU loads of that line are not compared with a version.
-* The home model serves the pieces of a line in arrival order and cannot
-  tell which read's ReadOnce arrives when a read passes a held read of the
-  same line. If the held read still waits for an earlier write of its
-  stream, the reference model gives the ReadOnce at once to the first later
-  read of another ARID on the line whose writes are visible. Otherwise it
-  takes the request as the held read's and moves the served line to the
-  passing read at that read's first R beat, provided the two have different
-  ARIDs and see the same version of the line, and the predecessor check of
-  the passing read is then made at that R beat. Either way the held read
-  stays ahead of any later read of its own ARID that has not made its
-  request. Because the two reads return the same line, the model cannot
-  check which of them requested first. test_held_read_same_id_passed and
-  test_held_read_behind_write_passed check it instead through the end of the
-  hold and the request of a second line, and Large seed 6 of
-  test_random_stress with ``+FLIP2_FILLS=1 +FLIP2_RATE=40`` reaches the case
-  and passes on 1d3ad17 and on 2c047cf.
-* A write of another stream whose request reaches a line ahead of reads that
-  have not requested it is moved ahead of them by the reference model, and
-  those reads must then return the line with the write's bytes.
-  test_write_passes_held_read sends this case. The model cannot see the
-  order in which the pieces took their trackers, so it accepts either order
-  of such a write and read, and a bridge that lets the write pass a read
-  chained ahead of it is not caught. A write that passes a read between the
-  CompData and the first R beat of a read that passed that read raises the
-  version of the wrong piece, and the move of the served line then fails
-  as an R beat without its line. A read that passes an earlier write of
-  another stream whose W beats have not all arrived is not handled either
-  and would be reported as a ReadOnce out of order. No test sends these two
-  cases, and test_random_stress reads only lines that no other stream
-  writes, so it sends none of the cases of this bullet.
+* The reference model does not see the order in which pieces take their
+  trackers. It gives each request to the oldest piece of the line that suits
+  the opcode and that no unfinished earlier piece must precede, by the rules
+  under top-level testbench in :doc:`verification`, and accepts either order
+  for every other pair. That is wider than the bridge allows in three ways,
+  and a bridge that breaks one of them is not caught. A read of another ARID
+  may pass a read of its stream that was not held aside. A read or a write
+  of another stream may pass a piece that had taken its tracker but whose
+  request had not reached its home. An order that follows only through
+  pieces of another line, such as a write that comes after a read of its
+  stream on line M, which came after a read of the same ARID on line L, is
+  not derived for line L.
+* A read's floor counts the writes whose request had reached their home when
+  the read's AR was accepted. A write that had taken its tracker but not yet
+  sent its request is not counted, so a read that returns the line from
+  before such a write of another stream is accepted.
+* Reads of different ARIDs that may both send a line's next ReadOnce get the
+  same line from the home, so the model cannot tell from the request which
+  of them sent it. It gives the request to the oldest such read, preferring
+  one whose earlier writes are all visible, and moves the served line at the
+  first R beat that shows the other read took it, provided that read was
+  accepted before the request and the served version lies within its floor
+  and ceiling. The predecessor check of a read that takes a line this way is
+  made at that R beat, so an earlier write of its stream that became
+  visible between the request and the beat is not caught. A commit inferred
+  from a ReadOnce whose read is later moved is kept.
+  test_held_read_same_id_passed and test_held_read_behind_write_passed check
+  the request order of a held read instead, through the end of the hold and
+  the request of a second line.
+* test_random_shared_lines sends every order of this kind on shared lines,
+  but injects no errors, flips or resets, and test_random_stress, which
+  does, reads only lines that no other stream writes. Fences, failed pieces,
+  link drains and hardware resets are therefore not tested on lines that
+  several streams read and write.
 * test_random_stress flips two bits in full-line writes that wait for their
   grant, and with ``+FLIP2_FILLS=1`` also in partial writes that wait for
   their grant, whose fill or WritePtl data is then the first read of the

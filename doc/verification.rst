@@ -257,6 +257,38 @@ result depends on them. The producer-consumer check skips a load whose line
 holds an unknown byte in the version it returned or a later one, since the
 load cannot then show which writes it saw.
 
+Writes and atomics of one line are performed in the order of their AWs,
+whatever their streams, so each line has one sequence of versions. The model
+does not see the order in which pieces take their trackers, so it gives each
+request that reaches a home to a piece of its line by the collision chain
+rules of the trackers chapter.
+
+* A piece that holds the line takes every request of its own tag. A request
+  of another tag while it is unfinished is a chain error.
+* Otherwise the request goes to the oldest unfinished piece of the line that
+  suits the opcode and that no earlier unfinished piece of the line must
+  precede. A write precedes every later write, a piece precedes every later
+  piece of its stream unless both are reads of different ARIDs, and a read
+  precedes every later read of its ARID.
+* A read whose stream still owes it an earlier write cannot send its
+  ReadOnce yet, so a later read that can is taken first.
+
+Any other pair, such as a read and a write of different streams or two reads
+of different ARIDs, may reach the line in either order. A request that no
+piece of the line may send is an error.
+
+A read is compared with a range of versions. Its floor is the newest version
+made by an earlier write of its stream or by a write whose request had
+reached its home when the read's AR was accepted, and no older than the
+version that an earlier read of its ARID returned on that line. Its ceiling
+is the version before the first later write of its stream. The ReadOnce data
+must match one version from the floor to the ceiling on every compared byte
+and poison bit, and each R beat must carry that line exactly. Two reads of
+different ARIDs that may both send the ReadOnce get the same line from the
+home, and the first R beat shows which of them took it. The model then moves
+the served line to that read, provided the read was accepted before the
+request and the served version lies within its range.
+
 Each version also holds the poison of every 64-bit word. A write's version
 follows the fill rule of the line buffer chapter: a word takes the W poison
 where the byte mask covers all of it, the line's poison where the mask covers
@@ -946,6 +978,109 @@ cycles and snoops the next line 5 cycles after its CompAck. The snooped line
 must be supplied with SnpRespData, every other line of the burst must be
 visible at its home before the start line, and B must be OKAY. The test runs
 in both builds.
+
+Shared-line tests
+~~~~~~~~~~~~~~~~~
+
+The tests in ``dv/tests/rim_tb_tests_shared.svh`` make pieces of different
+streams meet on one line. In the other random tests every stream reads and
+writes its own pages, so only the writes that race an atomic share a line.
+
+test_random_shared_lines sends the bursts of six streams to 16 consecutive
+lines of one page. A write covers one to four lines with full or narrow
+beats, starts inside its first line one time in five and carries partial
+strobes on a quarter of its beats. Half of the writes are ordered, a fifth
+relaxed, a fifth ID-ordered and a tenth carry both bits. Reads cover one to
+four lines, and atomics of every kind, size and ordering class go to any of
+the lines. Every fourth line is a CPU line, whose top eight bytes only the
+CPU agents store to, so the DMA writes and atomics leave them alone. The CPU
+agents load the lines of recent ordered writes for the producer-consumer
+check and snoop 10% of held lines, and 8% of requests are refused with a
+CreditGrant later. Some writes send their W beats late, which holds every
+later W beat as well. After half of those the test also sends a read of the
+write's stream to the same lines, which is held aside behind it, a read of
+another stream, which may pass it, and a write of another stream, which may
+pass the held read. The test injects no errors, flips and resets. Its knobs
+are plusargs, which you pass in ``RIM_TOP_PLUSARGS``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 60
+
+   * - Plusarg
+     - Default
+     - Feature
+   * - ``SHARED_TXNS``
+     - 400
+     - bursts generated, atomics and the meetings after late writes included
+   * - ``PCT_READ``, ``PCT_ATOMIC``
+     - 40, 10
+     - share of reads and of atomics
+   * - ``PCT_NARROW``, ``PCT_PARTIAL``
+     - 20, 25
+     - bursts with narrow beats, and beats with partial strobes
+   * - ``PCT_LATE_W``, ``PCT_MEETING``
+     - 15, 50
+     - writes whose W beats come 30 to 200 cycles after their AW, and the
+       share of those followed by the three meeting bursts
+   * - ``PCT_RETRY``
+     - 8
+     - requests refused with RetryAck
+   * - ``CPU_SNOOP_PCT``, ``CPU_LOAD_PCT``, ``CPU_STORE_PCT``
+     - 10, 2, 1
+     - snooped share of held lines, and CPU loads and stores per CPU and
+       cycle
+
+The reference model checks every answer as given under `Top-level
+testbench`_: the request order of each line against the collision chain
+rules, each ReadOnce against the versions between the read's floor and
+ceiling, each R beat and atomic R beat exactly, each grant, WriteBack,
+SnpRespData and WritePtl against the line that its home granted, the
+per-stream visibility order at every commit, ReadOnce, WritePtl and B, the
+producer-consumer rule at every CPU load, one owner per line, one answer per
+transaction, the snoop bound and the homes' lines at the end. A CPU load that
+returns a version counts as having seen every ordered write of every older
+version of that line, of any stream. The test fails when fewer than 40
+ReadOnces or 40 R beats were compared, when fewer ReadOnces were compared
+than read pieces were sent, when fewer than 8 reads returned a line last
+written by another stream, or when fewer than 10 CPU loads were checked for
+the producer-consumer rule. Its summary counts the reads that passed an
+earlier write of another stream, the writes that passed an earlier read, the
+reads that passed an earlier read and the lines moved between reads.
+
+The model accepts either order for a read and a write of different streams
+on one line, following the collision chains of the trackers chapter. The
+meeting table of the interface chapter fixes the outcome of both orders, and
+two directed tests hold the bridge to it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - What it sends and expects
+   * - ``test_late_write_other_stream_read``
+     - An ordered full-line write of stream 2 whose W beat comes 300 cycles
+       after its AW, then a read of stream 5 to the same line. The table
+       expects the read to return the write's bytes.
+   * - ``test_waiting_read_other_stream_write``
+     - Reads of stream 1 to slow lines that ask for 16 more pieces than the
+       build has read trackers, a read of stream 2 to line L and then a
+       full-line write of stream 3 to L. The read is not held aside, so the
+       table expects it to return the line from before the write.
+
+Neither test is checked by the reference model alone, because the model
+accepts both orders. Each compares the line that the home served to the read
+with the expected one and logs the cycles of both requests.
+
+test_random_shared_lines does not check these cases.
+
+* Fences, failed pieces, link drains and hardware resets on shared lines.
+  test_random_stress injects them, but reads only lines that no other stream
+  writes.
+* Poisoned W data, line buffer flips, WRAP and FIXED bursts.
+* Orders that the model leaves free but the bridge does not, as given under
+  testbench weaknesses in :doc:`known_issues`.
 
 Reduced build
 -------------

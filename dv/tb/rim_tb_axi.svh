@@ -374,6 +374,7 @@ class rim_tb_axi;
     end
     writes_accepted++;
     writes_out++;
+    rim_tb_log::note($sformatf("axi: AW of %s accepted", t.name()));
     refm.accept_write(t);
     w_q.push_back(t);
     b_wait[t.id].push_back(t);
@@ -392,6 +393,7 @@ class rim_tb_axi;
     t.accept_cycle = rim_tb_log::now;
     reads_accepted++;
     reads_out++;
+    rim_tb_log::note($sformatf("axi: AR of %s accepted", t.name()));
     refm.accept_read(t);
     r_wait[t.id].push_back(t);
     ar_gap = rng.below(cfg.ar_gap_max + 1);
@@ -407,6 +409,7 @@ class rim_tb_axi;
     t.w_next_beat = rim_tb_log::now + t.w_beat_gap;
     w_beat++;
     if (w_beat == t.beats()) begin
+      rim_tb_log::note($sformatf("axi: last W beat of %s", t.name()));
       void'(w_q.pop_front());
       w_beat = 0;
     end

@@ -244,6 +244,7 @@ class rim_tb_ref;
       ln.ver_poison_unknown.push_back(next_poison_unknown(p, ln.ver_poison_unknown[$]));
       ln.ver_piece.push_back(p);
       p.version = ln.last_version();
+      rim_tb_log::note($sformatf("reference: %s of %s is version %0d", p.name(), txn.name(), p.version));
       pending[p.stream].push_back(p);
       if (p.order_class == rim_pkg::ORDER_ORDERED) begin
         recent[p.stream].push_back(p);
@@ -269,6 +270,8 @@ class rim_tb_ref;
       ln.pieces.push_back(p);
       p.version = ln.last_version();
       p.floor_version = arrival_floor(ln, p);
+      rim_tb_log::note($sformatf(
+                       "reference: %s of %s reads from version %0d", p.name(), txn.name(), p.floor_version));
     end
     predict(txn);
   endfunction
@@ -474,8 +477,8 @@ class rim_tb_ref;
     return 1'b1;
   endfunction
 
-  // Whether every earlier write that a piece waits for is visible or granted
-  function bit preds_ready(rim_tb_piece p);
+  // Whether every earlier write that a piece waits for is visible, or granted
+  function bit preds_ready(rim_tb_piece p, bit granted_too = 1'b1);
     rim_tb_piece q;
     if (!pending.exists(p.stream)) begin
       return 1'b1;
@@ -488,7 +491,7 @@ class rim_tb_ref;
       if (!orders_before(q, p) || q.failed) begin
         continue;
       end
-      if ((q.escalated && !q.final_comp) || !(q.visible || q.granted)) begin
+      if ((q.escalated && !q.final_comp) || !(q.visible || (granted_too && q.granted))) begin
         return 1'b0;
       end
     end
@@ -498,29 +501,35 @@ class rim_tb_ref;
   // Piece of a line that a new request belongs to
   // The oldest piece that may request the line and suits the opcode is taken.
   // Among reads, one whose stream still owes it an earlier write cannot issue
-  // its ReadOnce, so a later read that can is taken first. Reads that may
-  // both request meet the same line at the home, and an R beat that shows the
-  // other one was served moves the line to it (see swap_reads).
+  // its ReadOnce, so a later read that can is taken first, and a read whose
+  // earlier writes are all visible goes before one that needs a commit
+  // inferred for a granted write. Reads that may both request meet the same
+  // line at the home, and an R beat that shows the other one was served
+  // moves the line to it (see swap_reads), so no commit is inferred from a
+  // ReadOnce that another read may have sent.
   local function rim_tb_piece pick_request(rim_tb_line ln, rim_pkg::req_opcode_e opcode);
     rim_tb_piece q;
-    rim_tb_piece ready;
-    rim_tb_piece waiting;
-    ready   = null;
-    waiting = null;
+    rim_tb_piece best[3];
+    int rank;
+    foreach (best[r]) begin
+      best[r] = null;
+    end
     foreach (ln.pieces[k]) begin
       q = ln.pieces[k];
       if (q.bound || q.failed || !request_fits(q, opcode) || !may_request(ln, q)) begin
         continue;
       end
-      if (q.is_write() || preds_ready(q)) begin
-        if (ready == null || q.seq < ready.seq) begin
-          ready = q;
-        end
-      end else if (waiting == null || q.seq < waiting.seq) begin
-        waiting = q;
+      rank = (q.is_write() || preds_ready(q, 1'b0)) ? 0 : preds_ready(q) ? 1 : 2;
+      if (best[rank] == null || q.seq < best[rank].seq) begin
+        best[rank] = q;
       end
     end
-    return ready != null ? ready : waiting;
+    foreach (best[r]) begin
+      if (best[r] != null) begin
+        return best[r];
+      end
+    end
+    return null;
   endfunction
 
   // Count the unfinished earlier pieces that a request passes
@@ -744,10 +753,12 @@ class rim_tb_ref;
     return ln.last_version();
   endfunction
 
-  // Newest version from low to high whose compared bytes and poison match
+  // Oldest version from low to high whose compared bytes and poison match
+  // A write that changes no compared byte leaves two versions alike, so the
+  // oldest match is kept, which raises the ARID floor of later reads least.
   function int version_within(rim_tb_line ln, rim_pkg::line_data_t data,
                               rim_pkg::line_poison_t poison, int low, int high, bit with_poison);
-    for (int v = high; v >= low && v >= 0; v--) begin
+    for (int v = low < 0 ? 0 : low; v <= high; v++) begin
       if (rim_tb_lanes_equal(data, ln.ver_data[v], ln.known_lanes(v)) &&
           (!with_poison || ((poison ^ ln.ver_poison[v]) & ~ln.ver_poison_unknown[v]) == '0)) begin
         return v;
@@ -860,12 +871,12 @@ class rim_tb_ref;
       q = ln.served[k];
       if (q == p || !q.done || q.kind != rim_pkg::KIND_READ || q.txn == p.txn ||
           q.txn.id == p.txn.id || p.txn.accept_cycle > q.request_cycle ||
-          q.read_version < low || q.read_version > high) begin
+          version_within(ln, q.read_data, q.read_poison, low, high, 1'b1) < 0) begin
         continue;
       end
-      if (p.read_data_valid && (q.txn.accept_cycle > p.request_cycle ||
-                                p.read_version < read_floor(ln, q) ||
-                                p.read_version > read_ceiling(ln, q))) begin
+      if (p.read_data_valid && (q.txn.accept_cycle > p.request_cycle || version_within(
+              ln, p.read_data, p.read_poison, read_floor(ln, q), read_ceiling(ln, q), 1'b1
+          ) < 0)) begin
         continue;
       end
       found.push_back(q);
@@ -876,6 +887,7 @@ class rim_tb_ref;
   function void swap_reads(rim_tb_piece p, rim_tb_piece q);
     rim_tb_piece held;
     rim_tb_line  ln;
+    int          v;
     ln = lines[p.line_addr];
     rim_tb_log::info($sformatf(
                      "reference: %s returns the line served for %s", p.name(), q.name()));
@@ -895,6 +907,15 @@ class rim_tb_ref;
       if (ln.served[k] == q) begin
         ln.served[k] = p;
       end
+    end
+
+    // Place each line within the bounds of the read that now holds it
+    v = version_within(ln, p.read_data, p.read_poison, read_floor(ln, p), read_ceiling(ln, p), 1'b1);
+    p.read_version = v < 0 ? p.read_version : v;
+    if (q.read_data_valid) begin
+      v = version_within(ln, q.read_data, q.read_poison, read_floor(ln, q), read_ceiling(ln, q),
+                         1'b1);
+      q.read_version = v < 0 ? q.read_version : v;
     end
     log_read(ln, p);
     check_preds(p, "ReadOnce taken for another read");

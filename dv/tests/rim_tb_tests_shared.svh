@@ -382,11 +382,225 @@ class test_random_shared_lines extends rim_tb_test;
   endfunction
 endclass
 
+// A read of another stream after a write whose W beat comes late
+// The meeting table of the interface chapter has the read return the
+// write's bytes, because the write arrived first. The write's piece cannot
+// take a tracker before its W beat, and the read of another stream is not
+// held aside, so the read may reach the line first.
+class test_late_write_other_stream_read extends rim_tb_test;
+  localparam int unsigned WriteStream = 2;
+  localparam int unsigned ReadStream = 5;
+  localparam int unsigned WriteLag = 300;
+
+  line_addr_t line_addr;
+  rim_tb_axi_txn write;
+  rim_tb_axi_txn read;
+  cycle_t last_beat_cycle;
+
+  function new(rim_tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    cfg.pct_rready = 100;
+    cfg.pct_bready = 100;
+    cfg.max_cycles = 20000;
+  endfunction
+
+  virtual function void start();
+    line_addr = line_on_home(WriteStream, 0, 3, 0);
+    write = line_write(WriteStream, 1, line_addr, 0, '1);
+    write.w_delay = WriteLag;
+    env.axi.push_write(write);
+    next_phase($sformatf(
+               "write of stream %0d to %s, W beat %0d cycles late",
+               WriteStream,
+               rim_tb_line_name(
+                   line_addr
+               ),
+               WriteLag
+               ));
+  endfunction
+
+  virtual function void advance();
+    if (phase == 1 && write.accepted) begin
+      read = line_read(ReadStream, 3, line_addr);
+      env.axi.push_read(read);
+      next_phase($sformatf("read of stream %0d to the same line queued", ReadStream));
+      return;
+    end
+    if (phase == 2) begin
+      if (last_beat_cycle == 0 && write.beats_done == write.beats()) begin
+        last_beat_cycle = env.now;
+        rim_tb_log::info($sformatf("last W beat of the write at %0d", last_beat_cycle));
+      end
+      super.advance();
+    end
+  endfunction
+
+  virtual function void check_end();
+    rim_tb_piece read_piece;
+    rim_tb_piece write_piece;
+    rim_pkg::line_data_t expected;
+    expect_true(write.answered && write.resp_seen == AXI_RESP_OKAY && read.answered &&
+                    read.resp_seen == AXI_RESP_OKAY, "the write or the read was not answered OKAY");
+    read_piece = read.pieces[0];
+    write_piece = write.pieces[0];
+    expect_true(read.accept_cycle > write.accept_cycle, $sformatf(
+                "the read was accepted at %0d, not after the write at %0d",
+                read.accept_cycle,
+                write.accept_cycle
+                ));
+    expected = rim_tb_merge(rim_tb_initial_line(line_addr), write_piece.data, write_piece.mask);
+    rim_tb_log::info($sformatf(
+                     {
+                       "write accepted at %0d, read accepted at %0d, read requested the line at ",
+                       "%0d, last W beat at %0d, write requested the line at %0d"
+                     },
+                     write.accept_cycle,
+                     read.accept_cycle,
+                     read_piece.request_cycle,
+                     last_beat_cycle,
+                     write_piece.request_cycle
+                     ));
+
+    // Check the outcome that the meeting table gives
+    expect_true(read_piece.read_data_valid && rim_tb_lanes_equal(
+                read_piece.read_data, expected, '1), $sformatf(
+                "the read of stream %0d returned %s, not the bytes of the earlier write of stream %0d",
+                ReadStream,
+                rim_tb_lanes_equal(
+                    read_piece.read_data, rim_tb_initial_line(line_addr), '1
+                ) ? "the line from before the write" : "other data",
+                WriteStream
+                ));
+  endfunction
+endclass
+
+// A write of another stream after a read that waits for a read tracker
+// The meeting table has the read return the line from before the write,
+// since the read arrived first and is not held aside. Reads of stream 1 to
+// slow lines take every read tracker, so the read waits in the splitter,
+// while the write takes a write tracker at once.
+class test_waiting_read_other_stream_write extends rim_tb_test;
+  localparam int unsigned FillStream = 1;
+  localparam int unsigned ReadStream = 2;
+  localparam int unsigned WriteStream = 3;
+  localparam int unsigned FillLines = 16;
+  localparam int unsigned SlowLatency = 600;
+
+  line_addr_t line_addr;
+  rim_tb_axi_txn fills[$];
+  rim_tb_axi_txn read;
+  rim_tb_axi_txn write;
+  int unsigned fill_count;
+
+  function new(rim_tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    cfg.pct_rready = 100;
+    cfg.pct_bready = 100;
+    cfg.max_outstanding_reads = 64;
+    cfg.max_cycles = 30000;
+  endfunction
+
+  virtual function void start();
+    addr_t base;
+    line_addr_t first;
+    rim_tb_hline slow;
+
+    // Ask for more read pieces than the read trackers can hold
+    fill_count = (NumTrackers - ReservedWriteTrackers) / FillLines + 1;
+    for (int unsigned i = 0; i < fill_count; i++) begin
+      base  = env.axi.page_addr(FillStream, i / 4);
+      first = base[AddrWidth-1:LineOffsetWidth] + line_addr_t'((i % 4) * FillLines);
+      for (int unsigned k = 0; k < FillLines; k++) begin
+        slow = env.home.get_line(first + line_addr_t'(k));
+        slow.read_latency_override = SlowLatency;
+      end
+      fills.push_back(env.axi.make_read(FillStream, i % 4, {first, 6'b0},
+                                        FillLines * BeatsPerLine - 1, $clog2(DataWidth / 8),
+                                        AXI_BURST_INCR));
+      env.axi.push_read(fills[$]);
+    end
+    line_addr = line_on_home(ReadStream, 0, 5, 0);
+    read = line_read(ReadStream, 5, line_addr);
+    env.axi.push_read(read);
+    next_phase($sformatf(
+               "%0d reads of %0d slow lines, then a read of stream %0d to %s",
+               fill_count,
+               FillLines,
+               ReadStream,
+               rim_tb_line_name(
+                   line_addr
+               )
+               ));
+  endfunction
+
+  virtual function void advance();
+    if (phase == 1 && read.accepted) begin
+      write = line_write(WriteStream, 6, line_addr, 0, '1);
+      env.axi.push_write(write);
+      next_phase($sformatf("write of stream %0d to the same line queued", WriteStream));
+      return;
+    end
+    if (phase == 2) begin
+      super.advance();
+    end
+  endfunction
+
+  virtual function void check_end();
+    rim_tb_piece read_piece;
+    rim_tb_piece write_piece;
+    expect_true(write.answered && write.resp_seen == AXI_RESP_OKAY && read.answered &&
+                    read.resp_seen == AXI_RESP_OKAY, "the write or the read was not answered OKAY");
+    read_piece = read.pieces[0];
+    write_piece = write.pieces[0];
+    expect_true(write.accept_cycle > read.accept_cycle, $sformatf(
+                "the write was accepted at %0d, not after the read at %0d",
+                write.accept_cycle,
+                read.accept_cycle
+                ));
+    rim_tb_log::info($sformatf(
+                     {
+                       "read accepted at %0d, write accepted at %0d, write requested the line at ",
+                       "%0d and was answered at %0d, read requested the line at %0d"
+                     },
+                     read.accept_cycle,
+                     write.accept_cycle,
+                     write_piece.request_cycle,
+                     write.answer_cycle,
+                     read_piece.request_cycle
+                     ));
+
+    // Check the outcome that the meeting table gives
+    expect_true(read_piece.read_data_valid && rim_tb_lanes_equal(
+                read_piece.read_data, rim_tb_initial_line(line_addr), '1), $sformatf(
+                "the read of stream %0d returned %s, not the line from before the later write of stream %0d",
+                ReadStream,
+                rim_tb_lanes_equal(
+                    read_piece.read_data, write_piece.data, '1
+                ) ? "the bytes of the write" : "other data",
+                WriteStream
+                ));
+  endfunction
+endclass
+
 class rim_tb_shared_factory;
   static function rim_tb_test create(rim_tb_env env);
     case (env.cfg.test_name)
       "test_random_shared_lines": begin
         test_random_shared_lines t = new(env);
+        return t;
+      end
+      "test_late_write_other_stream_read": begin
+        test_late_write_other_stream_read t = new(env);
+        return t;
+      end
+      "test_waiting_read_other_stream_write": begin
+        test_waiting_read_other_stream_write t = new(env);
         return t;
       end
       default: return null;
