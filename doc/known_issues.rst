@@ -27,18 +27,19 @@ machine.
   returns the line from before the write, and the write requests the line
   after its W beat. In the Small build the AW is accepted at cycle 13, the
   read at 14, its ReadOnce reaches the home at 18, the W beat is taken at
-  316 and the write's MakeUnique reaches the home at 320.
-  LARGE_LATE_WRITE
+  319 and the write's MakeUnique reaches the home at 323. In the Large build
+  the same events come at cycles 13, 14, 18, 314 and 318.
 * test_waiting_read_other_stream_write, Small and Large seed 165. Reads of
   stream 1 to slow lines ask for 16 more pieces than the build has read
   trackers. A read of stream 2 to line L is then accepted, and a full-line
   write of stream 3 to L one cycle later. The read is not held aside, so the
-  table expects it to return the line from before the write. The write takes
-  a write tracker at once and is performed first, and the read, which waits
-  for a read tracker, returns the write's bytes. In the Small build the read
-  is accepted at cycle 22, the write at 23, the write's MakeUnique reaches
-  the home at 33 and its B comes at 101, and the read's ReadOnce reaches the
-  home at 667. LARGE_WAITING_READ
+  table expects it to return the line from before the write. The write's
+  MakeUnique reaches its home first, and the read, which by the allocation
+  rules waits for a read tracker, returns the write's bytes. In the Small build the read
+  is accepted at cycle 24, the write at 25, the write's MakeUnique reaches
+  the home at 37 and its B comes at 107, and the read's ReadOnce reaches the
+  home at 667. In the Large build they come at cycles 158, 159, 168, 285 and
+  650.
 
 * Large test_random_stress seeds 91 and 92 can reach the 600 s wall-clock
   limit of ``dv/run_top.sh`` on a machine loaded to about 25. Run without the
@@ -97,8 +98,8 @@ Failures on the synthesized netlist
 The synthesized Small rim_top of 924e87f passes the eight tests of
 ``make test-netlist-top``, among them the four late-grant tests that failed
 on the netlist of 723f856, and ``make test-netlist-top-reset``. The other 52
-tests of the Small list that flip no line buffer bits have not been run on
-this netlist. :doc:`verification` gives the old failure and its cause, two
+tests of the Small list that flip no line buffer bits, and the shared-line
+tests added to the list later, have not been run on this netlist. :doc:`verification` gives the old failure and its cause, two
 fields of the rim_trk tracker view that the RTL read before writing them.
 
 * Verilator sets an automatic variable of a function or task to zero on

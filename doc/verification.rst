@@ -1082,6 +1082,127 @@ test_random_shared_lines does not check these cases.
 * Orders that the model leaves free but the bridge does not, as given under
   testbench weaknesses in :doc:`known_issues`.
 
+Shared-line results
+^^^^^^^^^^^^^^^^^^^
+
+These runs used the RTL of cb01c0e and the testbench of this change, through
+``dv/run_top.sh`` with ``RIM_COVERAGE=0``. Large runs were made one at a
+time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 18 30
+
+   * - Run
+     - Build
+     - Seeds
+     - Result
+   * - test_random_shared_lines
+     - Small
+     - 1 to 20, 161 to 163
+     - all pass, 2 to 4 s each
+   * - test_random_shared_lines
+     - Large
+     - 1 to 5, 161, 162
+     - all pass, 18 to 22 s each
+   * - test_random_shared_lines with ``+SHARED_TXNS=800 +PCT_LATE_W=30``
+     - Small
+     - 201 to 280
+     - all pass
+   * - test_late_write_other_stream_read
+     - Small, Large
+     - 164
+     - fails as given under failing tests in :doc:`known_issues`
+   * - test_waiting_read_other_stream_write
+     - Small, Large
+     - 165
+     - fails as given under failing tests in :doc:`known_issues`
+   * - the four read order tests, test_same_line_strobes and
+       test_random_stress_short, at their list seeds
+     - Small, Large
+     - as listed
+     - all pass
+   * - test_random_stress 91 and 92, test_random_mixed 15, test_atomics 20
+       and test_read_after_write_burst 14
+     - Small
+     - as listed
+     - all pass
+
+The summaries of the default runs give these figures per seed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Figure
+     - Small, seeds 1 to 20
+     - Large, seeds 1 to 5
+   * - cycles
+     - 19,550 to 27,176
+     - 21,681 to 28,049
+   * - read pieces, each compared at its ReadOnce
+     - 354 to 457
+     - 397 to 436
+   * - ReadOnces whose bounds allowed more than one version
+     - 307 to 400
+     - 340 to 380
+   * - reads that returned a line last written by another stream
+     - 262 to 341
+     - 315 to 357
+   * - reads that returned a version older than the line at their AR
+     - 64 to 133
+     - 17 to 26
+   * - reads that returned a version newer than the line at their AR
+     - 0 to 4
+     - 0 to 3
+   * - R beats compared
+     - 1,052 to 1,838
+     - 762 to 1,092
+   * - ReadOnces that passed an earlier write of another stream
+     - 59 to 131
+     - 14 to 19
+   * - write requests that passed an earlier read
+     - 0 to 3
+     - 0 to 3
+   * - ReadOnces that passed an earlier read
+     - 4 to 18
+     - 1 to 10
+   * - lines moved between reads at an R beat
+     - 3 to 17
+     - 4 to 13
+   * - CPU loads checked for the producer-consumer rule
+     - 2,987 to 4,563
+     - 2,751 to 3,762
+   * - snoops
+     - 542 to 772
+     - 519 to 740
+   * - WritePtl after four losses
+     - 32 to 70
+     - 29 to 66
+   * - RetryAck
+     - 82 to 128
+     - 83 to 111
+
+The first 60 seeds of the longer run, 201 to 260, found two testbench faults,
+both in the reference model and both now fixed. Twelve seeds failed. A write
+that changed no compared byte left two versions alike, the model took the
+newer one for a read and raised the floor of a later read of its ARID above
+its ceiling. On seed 222 the model gave a ReadOnce to a read of stream 5
+whose earlier atomic was granted but not committed, and inferred the
+atomic's commit from it. The R beats showed that a read of stream 4 had sent
+the ReadOnce, and the atomic then lost its line to a snoop, which the model
+reported as a commit undone. The model now keeps the oldest matching version
+and gives a ReadOnce first to a read whose earlier writes are all visible.
+All 80 seeds pass with both fixes.
+
+To show that the bridge takes the orders that the model leaves free, the
+test ran on Small seeds 1 to 10 on a copy whose model kept arrival order for
+every pair of pieces on a line. All ten failed within their first 160
+cycles. Nine failed on a ReadOnce that reached a line whose oldest piece was
+an unrequested write of another stream. The tenth failed because the strict
+model gave such a ReadOnce to a read that was still held behind a write of
+its own stream.
+
 Reduced build
 -------------
 
@@ -3491,7 +3612,8 @@ were taken on the eight-core machine while other builds shared it.
      - built in 264 s and run in 123 s
 
 The other 52 tests of the Small list that flip no line buffer bits have not
-been run on the netlist of 924e87f.
+been run on the netlist of 924e87f, nor have the shared-line tests, which
+joined the list later.
 
 On the netlist of 723f856 those 52 tests passed, among them
 test_throughput_ordered at 0.424 lines per cycle and test_fence_target, and
