@@ -1086,8 +1086,9 @@ Shared-line results
 ^^^^^^^^^^^^^^^^^^^
 
 These runs used the RTL of cb01c0e and the testbench of this change, through
-``dv/run_top.sh`` with ``RIM_COVERAGE=0``. Large runs were made one at a
-time.
+``dv/run_top.sh`` with ``RIM_COVERAGE=0``, except the whole Small list, which
+ran through ``make test-top-small`` with coverage. Large runs were made one
+at a time.
 
 .. list-table::
    :header-rows: 1
@@ -1118,15 +1119,14 @@ time.
      - 165
      - fails as given under failing tests in :doc:`known_issues`
    * - the four read order tests, test_same_line_strobes and
-       test_random_stress_short, at their list seeds
-     - Small, Large
-     - as listed
+       test_random_stress_short
+     - Large
+     - 40 to 43, 3, and 32 and 106
      - all pass
-   * - test_random_stress 91 and 92, test_random_mixed 15, test_atomics 20
-       and test_read_after_write_burst 14
+   * - the whole Small list
      - Small
      - as listed
-     - all pass
+     - 125 of 127 pass, and the two tests above fail as known
 
 The summaries of the default runs give these figures per seed.
 

@@ -662,11 +662,12 @@ class rim_tb_axi;
   // data the beat carries first.
   local function void take_served_line(rim_tb_axi_txn t, int unsigned i);
     rim_tb_piece p;
-    rim_tb_piece found[$];
+    rim_tb_piece found [$];
     rim_tb_piece other;
     p = beat_piece(t, i);
-    if (p == null || p.read_claimed ||
-        (p.read_data_valid && beat_matches(t, i, p, p.read_data))) begin
+    if (p == null || p.read_claimed || (p.read_data_valid && beat_matches(
+            t, i, p, p.read_data
+        ))) begin
       return;
     end
     refm.swap_candidates(p, found);

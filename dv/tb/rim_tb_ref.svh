@@ -244,7 +244,8 @@ class rim_tb_ref;
       ln.ver_poison_unknown.push_back(next_poison_unknown(p, ln.ver_poison_unknown[$]));
       ln.ver_piece.push_back(p);
       p.version = ln.last_version();
-      rim_tb_log::note($sformatf("reference: %s of %s is version %0d", p.name(), txn.name(), p.version));
+      rim_tb_log::note($sformatf(
+                       "reference: %s of %s is version %0d", p.name(), txn.name(), p.version));
       pending[p.stream].push_back(p);
       if (p.order_class == rim_pkg::ORDER_ORDERED) begin
         recent[p.stream].push_back(p);
@@ -270,8 +271,9 @@ class rim_tb_ref;
       ln.pieces.push_back(p);
       p.version = ln.last_version();
       p.floor_version = arrival_floor(ln, p);
-      rim_tb_log::note($sformatf(
-                       "reference: %s of %s reads from version %0d", p.name(), txn.name(), p.floor_version));
+      rim_tb_log::note(
+          $sformatf(
+          "reference: %s of %s reads from version %0d", p.name(), txn.name(), p.floor_version));
     end
     predict(txn);
   endfunction
@@ -469,8 +471,9 @@ class rim_tb_ref;
   // because it is then chained behind that piece.
   local function bit may_request(rim_tb_line ln, rim_tb_piece q);
     foreach (ln.pieces[k]) begin
-      if (ln.pieces[k].seq < q.seq && !ln.pieces[k].failed &&
-          allocated_first(ln.pieces[k], q)) begin
+      if (ln.pieces[k].seq < q.seq && !ln.pieces[k].failed && allocated_first(
+              ln.pieces[k], q
+          )) begin
         return 1'b0;
       end
     end
@@ -546,7 +549,7 @@ class rim_tb_ref;
       end
       rim_tb_log::note($sformatf("reference: %s passes the unrequested %s", q.name(), a.name()));
       passes_write |= a.is_write();
-      passes_read  |= !a.is_write();
+      passes_read |= !a.is_write();
     end
     if (!passes_write && !passes_read) begin
       return;
@@ -759,8 +762,10 @@ class rim_tb_ref;
   function int version_within(rim_tb_line ln, rim_pkg::line_data_t data,
                               rim_pkg::line_poison_t poison, int low, int high, bit with_poison);
     for (int v = low < 0 ? 0 : low; v <= high; v++) begin
-      if (rim_tb_lanes_equal(data, ln.ver_data[v], ln.known_lanes(v)) &&
-          (!with_poison || ((poison ^ ln.ver_poison[v]) & ~ln.ver_poison_unknown[v]) == '0)) begin
+      if (rim_tb_lanes_equal(
+              data, ln.ver_data[v], ln.known_lanes(v)
+          ) && (!with_poison ||
+                ((poison ^ ln.ver_poison[v]) & ~ln.ver_poison_unknown[v]) == '0)) begin
         return v;
       end
     end
@@ -793,7 +798,7 @@ class rim_tb_ref;
     p.read_data_valid = 1'b1;
     p.data_cycle = rim_tb_log::now;
     ln.served.push_back(p);
-    low  = read_floor(ln, p);
+    low = read_floor(ln, p);
     high = read_ceiling(ln, p);
     v = version_within(ln, data, poison, low, high, 1'b1);
     reads_checked++;
@@ -871,7 +876,9 @@ class rim_tb_ref;
       q = ln.served[k];
       if (q == p || !q.done || q.kind != rim_pkg::KIND_READ || q.txn == p.txn ||
           q.txn.id == p.txn.id || p.txn.accept_cycle > q.request_cycle ||
-          version_within(ln, q.read_data, q.read_poison, low, high, 1'b1) < 0) begin
+          version_within(
+              ln, q.read_data, q.read_poison, low, high, 1'b1
+          ) < 0) begin
         continue;
       end
       if (p.read_data_valid && (q.txn.accept_cycle > p.request_cycle || version_within(
@@ -889,8 +896,7 @@ class rim_tb_ref;
     rim_tb_line  ln;
     int          v;
     ln = lines[p.line_addr];
-    rim_tb_log::info($sformatf(
-                     "reference: %s returns the line served for %s", p.name(), q.name()));
+    rim_tb_log::info($sformatf("reference: %s returns the line served for %s", p.name(), q.name()));
     swapped_reads++;
     held = new();
     copy_request(held, p);
@@ -910,7 +916,8 @@ class rim_tb_ref;
     end
 
     // Place each line within the bounds of the read that now holds it
-    v = version_within(ln, p.read_data, p.read_poison, read_floor(ln, p), read_ceiling(ln, p), 1'b1);
+    v = version_within(ln, p.read_data, p.read_poison, read_floor(ln, p), read_ceiling(ln, p),
+                       1'b1);
     p.read_version = v < 0 ? p.read_version : v;
     if (q.read_data_valid) begin
       v = version_within(ln, q.read_data, q.read_poison, read_floor(ln, q), read_ceiling(ln, q),

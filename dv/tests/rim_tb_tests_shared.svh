@@ -144,8 +144,19 @@ class test_random_shared_lines extends rim_tb_test;
     end
     pick = env.rng.below(100);
     class_code = pick < 50 ? 0 : pick < 70 ? 1 : pick < 90 ? 2 : 3;
-    t = env.axi.make_write(stream, env.rng.below(Ids), addr, beats_to(addr, last_byte, size) - 1,
-                           size, AXI_BURST_INCR, class_code);
+    t = env.axi.make_write(
+        stream,
+        env.rng.below(
+            Ids
+        ),
+        addr,
+        beats_to(
+            addr, last_byte, size
+        ) - 1,
+        size,
+        AXI_BURST_INCR,
+        class_code
+    );
     t.fill_payload(env.rng, pct_partial, 0, cfg.cpu_lines);
     t.build_pieces();
 
@@ -178,8 +189,11 @@ class test_random_shared_lines extends rim_tb_test;
     int unsigned id;
     for (int unsigned i = 0; i < 128; i++) begin
       id = 128 + (next_atomic_id + i) % 128;
-      if ((!env.axi.b_wait.exists(id) || env.axi.b_wait[id].size() == 0) &&
-          (!env.axi.r_wait.exists(id) || env.axi.r_wait[id].size() == 0)) begin
+      if ((!env.axi.b_wait.exists(
+              id
+          ) || env.axi.b_wait[id].size() == 0) && (!env.axi.r_wait.exists(
+              id
+          ) || env.axi.r_wait[id].size() == 0)) begin
         next_atomic_id = id + 1;
         return id;
       end
@@ -202,7 +216,9 @@ class test_random_shared_lines extends rim_tb_test;
     bit [255:0] compare;
     bit [255:0] operand;
     line_addr = first_line + line_addr_t'(env.rng.below(SharedLines));
-    case (env.rng.below(4))
+    case (env.rng.below(
+        4
+    ))
       0: atop = {AtopStore, env.rng.chance(50) ? 1'b1 : 1'b0, 3'(env.rng.below(8))};
       1: atop = {AtopLoad, env.rng.chance(50) ? 1'b1 : 1'b0, 3'(env.rng.below(8))};
       2: atop = AtopSwap;
@@ -229,8 +245,20 @@ class test_random_shared_lines extends rim_tb_test;
         compare[8*k+:8] = ln.ver_data[$][8*(offset+k)+:8];
       end
     end
-    t = env.axi.make_atomic(stream, free_atomic_id(), {line_addr, 6'(offset)}, atop, size,
-                            env.rng.below(3), compare, operand);
+    t = env.axi.make_atomic(
+        stream,
+        free_atomic_id(),
+        {
+          line_addr, 6'(offset)
+        },
+        atop,
+        size,
+        env.rng.below(
+            3
+        ),
+        compare,
+        operand
+    );
     atomics++;
     env.axi.push_write(t);
   endfunction
@@ -256,16 +284,16 @@ class test_random_shared_lines extends rim_tb_test;
   // Keep the AXI queues fed
   function void generate_traffic();
     rim_tb_axi_txn t;
-    int unsigned pick;
-    int unsigned stream;
-    int unsigned first;
-    int unsigned count;
+    int unsigned   pick;
+    int unsigned   stream;
+    int unsigned   first;
+    int unsigned   count;
     for (int i = 0; i < 2 && generated < txn_count; i++) begin
       if (env.axi.aw_q.size() >= 4 || env.axi.ar_q.size() >= 4) begin
         return;
       end
       stream = env.rng.below(Streams);
-      pick = env.rng.below(100);
+      pick   = env.rng.below(100);
       pick_lines(first, count);
       generated++;
       if (pick < pct_atomic) begin
@@ -312,7 +340,7 @@ class test_random_shared_lines extends rim_tb_test;
 
     // Stop the CPU traffic once every burst is answered, so the run can end
     if (phase == 2 && env.axi.idle()) begin
-      cfg.cpu_load_pct = 0;
+      cfg.cpu_load_pct  = 0;
       cfg.cpu_store_pct = 0;
       cfg.cpu_snoop_pct = 0;
       next_phase("every burst answered, CPU traffic stopped");
@@ -331,11 +359,9 @@ class test_random_shared_lines extends rim_tb_test;
                 ));
     expect_true(env.refm.reads_checked >= read_pieces, $sformatf(
                 "%0d ReadOnces compared for %0d read pieces", env.refm.reads_checked, read_pieces));
-    expect_true(env.axi.compared_beats >= MinComparedReads, $sformatf(
-                "only %0d R beats were compared, below %0d",
-                env.axi.compared_beats,
-                MinComparedReads
-                ));
+    expect_true(
+        env.axi.compared_beats >= MinComparedReads, $sformatf(
+        "only %0d R beats were compared, below %0d", env.axi.compared_beats, MinComparedReads));
     expect_true(env.refm.reads_other_stream >= MinOtherStreamReads, $sformatf(
                 "only %0d reads returned a line last written by another stream, below %0d",
                 env.refm.reads_other_stream,
@@ -442,9 +468,11 @@ class test_late_write_other_stream_read extends rim_tb_test;
     rim_tb_piece read_piece;
     rim_tb_piece write_piece;
     rim_pkg::line_data_t expected;
-    expect_true(write.answered && write.resp_seen == AXI_RESP_OKAY && read.answered &&
-                    read.resp_seen == AXI_RESP_OKAY, "the write or the read was not answered OKAY");
-    read_piece = read.pieces[0];
+    expect_true(
+        write.answered && write.resp_seen == AXI_RESP_OKAY && read.answered &&
+                    read.resp_seen == AXI_RESP_OKAY,
+        "the write or the read was not answered OKAY");
+    read_piece  = read.pieces[0];
     write_piece = write.pieces[0];
     expect_true(read.accept_cycle > write.accept_cycle, $sformatf(
                 "the read was accepted at %0d, not after the write at %0d",
@@ -465,8 +493,8 @@ class test_late_write_other_stream_read extends rim_tb_test;
                      ));
 
     // Check the outcome that the meeting table gives
-    expect_true(read_piece.read_data_valid && rim_tb_lanes_equal(
-                read_piece.read_data, expected, '1), $sformatf(
+    expect_true(read_piece.read_data_valid && rim_tb_lanes_equal(read_piece.read_data, expected, '1
+                ), $sformatf(
                 "the read of stream %0d returned %s, not the bytes of the earlier write of stream %0d",
                 ReadStream,
                 rim_tb_lanes_equal(
@@ -520,9 +548,18 @@ class test_waiting_read_other_stream_write extends rim_tb_test;
         slow = env.home.get_line(first + line_addr_t'(k));
         slow.read_latency_override = SlowLatency;
       end
-      fills.push_back(env.axi.make_read(FillStream, i % 4, {first, 6'b0},
-                                        FillLines * BeatsPerLine - 1, $clog2(DataWidth / 8),
-                                        AXI_BURST_INCR));
+      fills.push_back(env.axi.make_read(
+                      FillStream,
+                      i % 4,
+                      {
+                        first, 6'b0
+                      },
+                      FillLines * BeatsPerLine - 1,
+                      $clog2(
+                          DataWidth / 8
+                      ),
+                      AXI_BURST_INCR
+                      ));
       env.axi.push_read(fills[$]);
     end
     line_addr = line_on_home(ReadStream, 0, 5, 0);
@@ -554,9 +591,11 @@ class test_waiting_read_other_stream_write extends rim_tb_test;
   virtual function void check_end();
     rim_tb_piece read_piece;
     rim_tb_piece write_piece;
-    expect_true(write.answered && write.resp_seen == AXI_RESP_OKAY && read.answered &&
-                    read.resp_seen == AXI_RESP_OKAY, "the write or the read was not answered OKAY");
-    read_piece = read.pieces[0];
+    expect_true(
+        write.answered && write.resp_seen == AXI_RESP_OKAY && read.answered &&
+                    read.resp_seen == AXI_RESP_OKAY,
+        "the write or the read was not answered OKAY");
+    read_piece  = read.pieces[0];
     write_piece = write.pieces[0];
     expect_true(write.accept_cycle > read.accept_cycle, $sformatf(
                 "the write was accepted at %0d, not after the read at %0d",
