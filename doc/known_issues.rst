@@ -23,9 +23,9 @@ machine.
   full-line write of stream 2 is accepted and sends its one W beat 300
   cycles later. A read of stream 5 to the same line is accepted one cycle
   after the AW. The table expects the read to return the write's bytes. The
-  read requests the line 4 cycles after its AR, long before the W beat, and
-  returns the line from before the write, and the write requests the line
-  after its W beat. In the Small build the AW is accepted at cycle 13, the
+  read's ReadOnce reaches its home 4 cycles after the AR, long before the W
+  beat, and the read returns the line from before the write, whose request
+  follows its W beat. In the Small build the AW is accepted at cycle 13, the
   read at 14, its ReadOnce reaches the home at 18, the W beat is taken at
   319 and the write's MakeUnique reaches the home at 323. In the Large build
   the same events come at cycles 13, 14, 18, 314 and 318.
@@ -35,11 +35,11 @@ machine.
   write of stream 3 to L one cycle later. The read is not held aside, so the
   table expects it to return the line from before the write. The write's
   MakeUnique reaches its home first, and the read, which by the allocation
-  rules waits for a read tracker, returns the write's bytes. In the Small build the read
-  is accepted at cycle 24, the write at 25, the write's MakeUnique reaches
-  the home at 37 and its B comes at 107, and the read's ReadOnce reaches the
-  home at 667. In the Large build they come at cycles 158, 159, 168, 285 and
-  650.
+  rules waits for a read tracker, returns the write's bytes. In the Small
+  build the read is accepted at cycle 24, the write at 25, the write's
+  MakeUnique reaches the home at 37 and its B comes at 107, and the read's
+  ReadOnce reaches the home at 667. In the Large build they come at cycles
+  158, 159, 168, 285 and 650.
 
 * Large test_random_stress seeds 91 and 92 can reach the 600 s wall-clock
   limit of ``dv/run_top.sh`` on a machine loaded to about 25. Run without the
@@ -99,8 +99,9 @@ The synthesized Small rim_top of 924e87f passes the eight tests of
 ``make test-netlist-top``, among them the four late-grant tests that failed
 on the netlist of 723f856, and ``make test-netlist-top-reset``. The other 52
 tests of the Small list that flip no line buffer bits, and the shared-line
-tests added to the list later, have not been run on this netlist. :doc:`verification` gives the old failure and its cause, two
-fields of the rim_trk tracker view that the RTL read before writing them.
+tests added to the list later, have not been run on this netlist.
+:doc:`verification` gives the old failure and its cause, two fields of the
+rim_trk tracker view that the RTL read before writing them.
 
 * Verilator sets an automatic variable of a function or task to zero on
   every call, whatever the random initial value options, so simulation alone
@@ -501,10 +502,11 @@ Testbench weaknesses
   and a bridge that breaks one of them is not caught. A read of another ARID
   may pass a read of its stream that was not held aside. A read or a write
   of another stream may pass a piece that had taken its tracker but whose
-  request had not reached its home. An order that follows only through
-  pieces of another line, such as a write that comes after a read of its
-  stream on line M, which came after a read of the same ARID on line L, is
-  not derived for line L.
+  request had not reached its home. An order that follows only through a
+  piece of another line is not derived. For example, a write to line L that
+  arrives after a read of its stream on line M, which arrived after a read
+  of the same ARID on L, may not pass that read of L, but the model lets
+  it.
 * A read's floor counts the writes whose request had reached their home when
   the read's AR was accepted. A write that had taken its tracker but not yet
   sent its request is not counted, so a read that returns the line from
@@ -522,8 +524,8 @@ Testbench weaknesses
   test_held_read_same_id_passed and test_held_read_behind_write_passed check
   the request order of a held read instead, through the end of the hold and
   the request of a second line.
-* test_random_shared_lines sends every order of this kind on shared lines,
-  but injects no errors, flips or resets, and test_random_stress, which
+* test_random_shared_lines sends these orders on shared lines, but injects
+  no errors, flips or resets, and test_random_stress, which
   does, reads only lines that no other stream writes. Fences, failed pieces,
   link drains and hardware resets are therefore not tested on lines that
   several streams read and write.
