@@ -1110,6 +1110,18 @@ at a time.
      - Small
      - 201 to 280
      - all pass
+   * - test_random_shared_lines with ``+SHARED_TXNS=600 +PCT_READ=55
+       +PCT_RETRY=20 +PCT_ATOMIC=15``
+     - Small
+     - 301 to 360
+     - all pass
+   * - test_random_shared_lines with ``+SHARED_TXNS=600 +PCT_LATE_W=50
+       +PCT_MEETING=100 +CPU_SNOOP_PCT=30``
+     - Small
+     - 401 to 460
+     - all pass, with 84 to 222 ReadOnces that passed an earlier write of
+       another stream and 0 to 7 write requests that passed an earlier read
+       per seed
    * - test_late_write_other_stream_read
      - Small, Large
      - 164
