@@ -1105,7 +1105,7 @@ at a time.
    * - test_random_shared_lines
      - Large
      - 1 to 5, 161, 162
-     - all pass, 18 to 22 s each
+     - all pass, 14 to 22 s each
    * - test_random_shared_lines with ``+SHARED_TXNS=800 +PCT_LATE_W=30``
      - Small
      - 201 to 280
@@ -1130,10 +1130,13 @@ at a time.
      - Small, Large
      - 165
      - fails as given under failing tests in :doc:`known_issues`
-   * - the four read order tests, test_same_line_strobes and
+   * - the four read order tests, test_same_line_strobes,
+       test_reset_midtraffic, test_random_writes, test_throughput_snooped,
+       test_read_after_write_burst, test_random_mixed, test_escalation,
+       test_atomics, test_reset_atomics, test_read_flood_write_progress and
        test_random_stress_short
      - Large
-     - 40 to 43, 3, and 32 and 106
+     - those of the Large list
      - all pass
    * - the whole Small list
      - Small
