@@ -276,6 +276,38 @@ result depends on them. The producer-consumer check skips a load whose line
 holds an unknown byte in the version it returned or a later one, since the
 load cannot then show which writes it saw.
 
+Writes and atomics of one line are performed in the order of their AWs,
+whatever their streams, so each line has one sequence of versions. The model
+does not see the order in which pieces take their trackers, so it gives each
+request that reaches a home to a piece of its line by the collision chain
+rules of the trackers chapter.
+
+* A piece that holds the line takes every request of its own tag. A request
+  of another tag while it is unfinished is a chain error.
+* Otherwise the request goes to the oldest unfinished piece of the line that
+  suits the opcode and that no earlier unfinished piece of the line must
+  precede. A write precedes every later write, a piece precedes every later
+  piece of its stream unless both are reads of different ARIDs, and a read
+  precedes every later read of its ARID.
+* A read whose stream still owes it an earlier write cannot send its
+  ReadOnce yet, so a later read that can is taken first.
+
+Any other pair, such as a read and a write of different streams or two reads
+of different ARIDs, may reach the line in either order. A request that no
+piece of the line may send is an error.
+
+A read is compared with a range of versions. Its floor is the newest version
+made by an earlier write of its stream or by a write whose request had
+reached its home when the read's AR was accepted, and no older than the
+version that an earlier read of its ARID returned on that line. Its ceiling
+is the version before the first later write of its stream. The ReadOnce data
+must match one version from the floor to the ceiling on every compared byte
+and poison bit, and each R beat must carry that line exactly. Two reads of
+different ARIDs that may both send the ReadOnce get the same line from the
+home, and the first R beat shows which of them took it. The model then moves
+the served line to that read, provided the read was accepted before the
+request and the served version lies within its range.
+
 Each version also holds the poison of every 64-bit word. A write's version
 follows the fill rule of the line buffer chapter: a word takes the W poison
 where the byte mask covers all of it, the line's poison where the mask covers
@@ -1099,6 +1131,245 @@ figures were the same in both unless the table gives two, Small first.
        the other write requested the line before the held read, and with 3
        to 6 cycles the read came first. In the seventh trial the read
        returned the bytes of both writes.
+
+Shared-line tests
+~~~~~~~~~~~~~~~~~
+
+The tests in ``dv/tests/rim_tb_tests_shared.svh`` make pieces of different
+streams meet on one line. In the other random tests every stream reads and
+writes its own pages, so only the writes that race an atomic share a line.
+
+test_random_shared_lines sends the bursts of six streams to 16 consecutive
+lines of one page. A write covers one to four lines with full or narrow
+beats, starts inside its first line one time in five and carries partial
+strobes on a quarter of its beats. Half of the writes are ordered, a fifth
+relaxed, a fifth ID-ordered and a tenth carry both bits. Reads cover one to
+four lines, and atomics of every kind, size and ordering class go to any of
+the lines. Every fourth line is a CPU line, whose top eight bytes only the
+CPU agents store to, so the DMA writes and atomics leave them alone. The CPU
+agents load the lines of recent ordered writes for the producer-consumer
+check and snoop 10% of held lines, and 8% of requests are refused with a
+CreditGrant later. Some writes send their W beats late, which holds every
+later W beat as well. After half of those the test also sends a read of the
+write's stream to the same lines, which is held aside behind it, a read of
+another stream, which may pass it, and a write of another stream, which may
+pass the held read. The test injects no errors, flips and resets. Its knobs
+are plusargs, which you pass in ``RIM_TOP_PLUSARGS``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 60
+
+   * - Plusarg
+     - Default
+     - Feature
+   * - ``SHARED_TXNS``
+     - 400
+     - bursts generated, atomics and the meetings after late writes included
+   * - ``PCT_READ``, ``PCT_ATOMIC``
+     - 40, 10
+     - share of reads and of atomics
+   * - ``PCT_NARROW``, ``PCT_PARTIAL``
+     - 20, 25
+     - bursts with narrow beats, and beats with partial strobes
+   * - ``PCT_LATE_W``, ``PCT_MEETING``
+     - 15, 50
+     - writes whose W beats come 30 to 200 cycles after their AW, and the
+       share of those followed by the three meeting bursts
+   * - ``PCT_RETRY``
+     - 8
+     - requests refused with RetryAck
+   * - ``CPU_SNOOP_PCT``, ``CPU_LOAD_PCT``, ``CPU_STORE_PCT``
+     - 10, 2, 1
+     - snooped share of held lines, and CPU loads and stores per CPU and
+       cycle
+
+The reference model checks every answer as given under `Top-level
+testbench`_: the request order of each line against the collision chain
+rules, each ReadOnce against the versions between the read's floor and
+ceiling, each R beat and atomic R beat exactly, each grant, WriteBack,
+SnpRespData and WritePtl against the line that its home granted, the
+per-stream visibility order at every commit, ReadOnce, WritePtl and B, the
+producer-consumer rule at every CPU load, one owner per line, one answer per
+transaction, the snoop bound and the homes' lines at the end. A CPU load that
+returns a version counts as having seen every ordered write of every older
+version of that line, of any stream. The test fails when fewer than 40
+ReadOnces or 40 R beats were compared, when fewer ReadOnces were compared
+than read pieces were sent, when fewer than 8 reads returned a line last
+written by another stream, or when fewer than 10 CPU loads were checked for
+the producer-consumer rule. Its summary counts the reads that passed an
+earlier write of another stream, the writes that passed an earlier read, the
+reads that passed an earlier read and the lines moved between reads.
+
+The model accepts either order for a read and a write of different streams
+on one line, following the collision chains of the trackers chapter. The
+meeting table of the interface chapter fixes the outcome of both orders, and
+two directed tests hold the bridge to it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - What it sends and expects
+   * - ``test_late_write_other_stream_read``
+     - An ordered full-line write of stream 2 whose W beat comes 300 cycles
+       after its AW, then a read of stream 5 to the same line. The table
+       expects the read to return the write's bytes.
+   * - ``test_waiting_read_other_stream_write``
+     - Reads of stream 1 to slow lines that ask for 16 more pieces than the
+       build has read trackers, a read of stream 2 to line L and then a
+       full-line write of stream 3 to L. The read is not held aside, so the
+       table expects it to return the line from before the write.
+
+Neither test is checked by the reference model alone, because the model
+accepts both orders. Each compares the line that the home served to the read
+with the expected one and logs the cycles of both requests.
+
+test_random_shared_lines does not check these cases.
+
+* Fences, failed pieces, link drains and hardware resets on shared lines.
+  test_random_stress injects them, but reads only lines that no other stream
+  writes.
+* Poisoned W data, line buffer flips, WRAP and FIXED bursts.
+* Orders that the model leaves free but the bridge does not, as given under
+  testbench weaknesses in :doc:`known_issues`.
+
+Shared-line results
+^^^^^^^^^^^^^^^^^^^
+
+These runs used the RTL of cb01c0e and the testbench of this change, through
+``dv/run_top.sh`` with ``RIM_COVERAGE=0``, except the whole Small list, which
+ran through ``make test-top-small`` with coverage. Large runs were made one
+at a time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 18 30
+
+   * - Run
+     - Build
+     - Seeds
+     - Result
+   * - test_random_shared_lines
+     - Small
+     - 1 to 20, 161 to 163
+     - all pass, 2 to 4 s each
+   * - test_random_shared_lines
+     - Large
+     - 1 to 5, 161, 162
+     - all pass, 14 to 22 s each
+   * - test_random_shared_lines with ``+SHARED_TXNS=800 +PCT_LATE_W=30``
+     - Small
+     - 201 to 280
+     - all pass
+   * - test_random_shared_lines with ``+SHARED_TXNS=600 +PCT_READ=55
+       +PCT_RETRY=20 +PCT_ATOMIC=15``
+     - Small
+     - 301 to 360
+     - all pass
+   * - test_random_shared_lines with ``+SHARED_TXNS=600 +PCT_LATE_W=50
+       +PCT_MEETING=100 +CPU_SNOOP_PCT=30``
+     - Small
+     - 401 to 460
+     - all pass, with 84 to 222 ReadOnces that passed an earlier write of
+       another stream and 0 to 7 write requests that passed an earlier read
+       per seed
+   * - test_late_write_other_stream_read
+     - Small, Large
+     - 164
+     - fails as given under failing tests in :doc:`known_issues`
+   * - test_waiting_read_other_stream_write
+     - Small, Large
+     - 165
+     - fails as given under failing tests in :doc:`known_issues`
+   * - the four read order tests, test_same_line_strobes,
+       test_reset_midtraffic, test_random_writes, test_throughput_snooped,
+       test_read_after_write_burst, test_random_mixed, test_escalation,
+       test_atomics, test_reset_atomics, test_read_flood_write_progress and
+       test_random_stress_short
+     - Large
+     - those of the Large list
+     - all pass
+   * - the whole Small list
+     - Small
+     - as listed
+     - 125 of 127 pass, and the two tests above fail as known
+
+The summaries of the default runs give these figures per seed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Figure
+     - Small, seeds 1 to 20
+     - Large, seeds 1 to 5
+   * - cycles
+     - 19,550 to 27,176
+     - 21,681 to 28,049
+   * - read pieces, each compared at its ReadOnce
+     - 354 to 457
+     - 397 to 436
+   * - ReadOnces whose bounds allowed more than one version
+     - 307 to 400
+     - 340 to 380
+   * - reads that returned a line last written by another stream
+     - 262 to 341
+     - 315 to 357
+   * - reads that returned a version older than the line at their AR
+     - 64 to 133
+     - 17 to 26
+   * - reads that returned a version newer than the line at their AR
+     - 0 to 4
+     - 0 to 3
+   * - R beats compared
+     - 1,052 to 1,838
+     - 762 to 1,092
+   * - ReadOnces that passed an earlier write of another stream
+     - 59 to 131
+     - 14 to 19
+   * - write requests that passed an earlier read
+     - 0 to 3
+     - 0 to 3
+   * - ReadOnces that passed an earlier read
+     - 4 to 18
+     - 1 to 10
+   * - lines moved between reads at an R beat
+     - 3 to 17
+     - 4 to 13
+   * - CPU loads checked for the producer-consumer rule
+     - 2,987 to 4,563
+     - 2,751 to 3,762
+   * - snoops
+     - 542 to 772
+     - 519 to 740
+   * - WritePtl after four losses
+     - 32 to 70
+     - 29 to 66
+   * - RetryAck
+     - 82 to 128
+     - 83 to 111
+
+The first 60 seeds of the longer run, 201 to 260, found two testbench faults,
+both in the reference model and both now fixed. Twelve seeds failed. A write
+that changed no compared byte left two versions alike, the model took the
+newer one for a read and raised the floor of a later read of its ARID above
+its ceiling. On seed 222 the model gave a ReadOnce to a read of stream 5
+whose earlier atomic was granted but not committed, and inferred the
+atomic's commit from it. The R beats showed that a read of stream 4 had sent
+the ReadOnce, and the atomic then lost its line to a snoop, which the model
+reported as a commit undone. The model now keeps the oldest matching version
+and gives a ReadOnce first to a read whose earlier writes are all visible.
+All 80 seeds pass with both fixes.
+
+To show that the bridge takes the orders that the model leaves free, the
+test ran on Small seeds 1 to 10 on a copy whose model kept arrival order for
+every pair of pieces on a line. All ten failed within their first 160
+cycles. Nine failed on a ReadOnce that reached a line whose oldest piece was
+an unrequested write of another stream. The tenth failed because the strict
+model gave such a ReadOnce to a read that was still held behind a write of
+its own stream.
 
 Reduced build
 -------------
@@ -3626,7 +3897,8 @@ were taken on the eight-core machine while other builds shared it.
      - built in 264 s and run in 123 s
 
 The other 52 tests of the Small list that flip no line buffer bits have not
-been run on the netlist of 924e87f.
+been run on the netlist of 924e87f, nor have the shared-line tests, which
+joined the list later.
 
 On the netlist of 723f856 those 52 tests passed, among them
 test_throughput_ordered at 0.424 lines per cycle and test_fence_target, and
