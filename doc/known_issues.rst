@@ -297,12 +297,6 @@ Design gaps
   index of ``rd_trk_done`` in rim_rd_beats and the index of
   ``snp_trk_supply_done`` in rim_snp. Each is read only under its
   valid bit, so the cost is clock power alone.
-* ``rim_pkg`` still writes some widths as numbers. The poison field of
-  ``dat_header_t`` is eight bits where ``line_poison_t`` would serve, the
-  AWATOP field constants are two and six bits wide where ``axi_atop_t``
-  slices would serve, and ``home_of`` counts with a loop variable named
-  ``i``. Changing them touches every unit that imports the package, so
-  they wait until those units can change together.
 * rim_lbuf takes its banks' uncorrectable errors in turn with a remainder
   by ``NumBanks`` on a signal. ``NumBanks`` is 1 or 2, so synthesis makes a
   bit select of it, but the code reads like the divide that the house rules

@@ -149,13 +149,6 @@ package rim_pkg;
 
   localparam int unsigned AxiUserWidth = $bits(axi_user_t);
 
-  // AWATOP fields
-  localparam logic [1:0] AtopNone = 2'b00;
-  localparam logic [1:0] AtopStore = 2'b01;
-  localparam logic [1:0] AtopLoad = 2'b10;
-  localparam logic [5:0] AtopSwap = 6'b110000;
-  localparam logic [5:0] AtopCompare = 6'b110001;
-
   typedef enum logic [2:0] {
     ATOM_ADD  = 3'd0,
     ATOM_CLR  = 3'd1,
@@ -169,7 +162,16 @@ package rim_pkg;
 
   // AWATOP layout
   localparam int unsigned AtopTypeWidth = 2;
+
+  // Atomic types in AWATOP[5:4]
+  localparam logic [AtopTypeWidth-1:0] AtopNone = 2'b00;
+  localparam logic [AtopTypeWidth-1:0] AtopStore = 2'b01;
+  localparam logic [AtopTypeWidth-1:0] AtopLoad = 2'b10;
   localparam logic [AtopTypeWidth-1:0] AtopSwapCompare = 2'b11;
+
+  // Whole AWATOP values of the swap and compare
+  localparam axi_atop_t AtopSwap = 6'b110000;
+  localparam axi_atop_t AtopCompare = 6'b110001;
 
   typedef struct packed {
     logic [AtopTypeWidth-1:0] atomic_type;
@@ -197,8 +199,8 @@ package rim_pkg;
   function automatic home_t home_of(line_addr_t line_addr);
     home_t home;
     home = '0;
-    for (int i = 0; i < LineAddrWidth / HomeWidth; i++) begin
-      home = home ^ line_addr[HomeWidth*i+:HomeWidth];
+    for (int unsigned part = 0; part < LineAddrWidth / HomeWidth; part++) begin
+      home = home ^ line_addr[HomeWidth*part+:HomeWidth];
     end
     return home;
   endfunction
@@ -315,7 +317,7 @@ package rim_pkg;
     home_t home;
     txn_id_t txn_id;
     logic beat;
-    logic [7:0] poison;
+    line_poison_t poison;
   } dat_header_t;
 
   localparam int unsigned DatPadWidth = DatHeaderWidth - $bits(dat_header_t);
