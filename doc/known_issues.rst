@@ -292,11 +292,9 @@ Design gaps
   harnesses can follow it. The snoop and SnpResp queues take every push
   on the strength of the SNP credits, and the checker asserts that no push
   meets a full queue.
-* Three index registers beside a valid bit are loaded in every cycle
-  without an enable. They are ``complete_rec_q`` of rim_rd_records, the
-  index of ``rd_trk_done`` in rim_rd_beats and the index of
-  ``snp_trk_supply_done`` in rim_snp. Each is read only under its
-  valid bit, so the cost is clock power alone.
+* The index of ``snp_trk_supply_done`` in rim_snp is loaded in every cycle
+  without an enable. It is read only under its valid bit, so the cost is
+  clock power alone.
 * rim_lbuf takes its banks' uncorrectable errors in turn with a remainder
   by ``NumBanks`` on a signal. ``NumBanks`` is 1 or 2, so synthesis makes a
   bit select of it, but the code reads like the divide that the house rules

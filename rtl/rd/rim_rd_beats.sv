@@ -370,12 +370,18 @@ module rim_rd_beats
   assign s_axi_rvalid = r_valid_q;
 
   // Release the tracker after its last beat
+  logic trk_release;
+
+  assign trk_release = emit && source_last && source_visit.done;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_trk_done <= '0;
     end else begin
-      rd_trk_done.valid <= emit && source_last && source_visit.done;
-      rd_trk_done.idx   <= source_visit.idx;
+      rd_trk_done.valid <= trk_release;
+      if (trk_release) begin
+        rd_trk_done.idx <= source_visit.idx;
+      end
     end
   end
 

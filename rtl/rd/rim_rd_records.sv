@@ -148,7 +148,9 @@ module rim_rd_records
       complete_rec_q   <= '0;
     end else begin
       complete_valid_q <= final_valid_in;
-      complete_rec_q   <= final_rec_in;
+      if (final_valid_in) begin
+        complete_rec_q <= final_rec_in;
+      end
     end
   end
 
