@@ -142,7 +142,7 @@ def renumber(table, rows):
 def write_table(table, rows):
     """Write the table with its header."""
     with table.open("w", newline="") as handle:
-        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t")
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
 
