@@ -209,7 +209,7 @@ module rim_axi_in_checker
   for (genvar word = 0; word < WordsPerLine; word++) begin : gen_poison_check
     assert property (@(posedge clk) disable iff (!rst_n)
         axi_trk_wr_valid && axi_lbuf_piece_data.poison[word]
-        |-> |axi_lbuf_piece_data.byte_mask[word*8+:8])
+        |-> |axi_lbuf_piece_data.byte_mask[word*LineChunkBytes+:LineChunkBytes])
     else $error("rim_axi_in: poison on a word without written bytes");
   end
 

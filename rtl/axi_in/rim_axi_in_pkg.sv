@@ -17,6 +17,16 @@ package rim_axi_in_pkg;
   localparam int unsigned LineChunkBytes = 8;
   localparam logic [LineOffsetWidth-1:0] LineLastOffset = '1;
 
+  // Byte lanes
+  localparam int unsigned ByteWidth = 8;
+  localparam int unsigned OperandWords = OperandBytes / LineChunkBytes;
+
+  // AxLEN of the WRAP lengths of 2, 4, 8 and 16 beats
+  localparam axi_len_t WrapLength2 = axi_len_t'(1);
+  localparam axi_len_t WrapLength4 = axi_len_t'(3);
+  localparam axi_len_t WrapLength8 = axi_len_t'(7);
+  localparam axi_len_t WrapLength16 = axi_len_t'(15);
+
   // Largest AWSIZE of an atomic
   // AtomicCompare carries up to two 16-byte values, the others one 8-byte value.
   localparam axi_size_t AtomicMaxSize = 3'd3;
@@ -116,8 +126,8 @@ package rim_axi_in_pkg;
 
     // Checks
     size_bad = (32'(size) > MaxSize);
-    wrap_length_bad = !(len == axi_len_t'(1) || len == axi_len_t'(3) || len == axi_len_t'(7) ||
-                        len == axi_len_t'(15));
+    wrap_length_bad = !(len == WrapLength2 || len == WrapLength4 || len == WrapLength8 ||
+                        len == WrapLength16);
     wrap_align_bad = ((addr & size_mask) != '0);
     cross_bad = (end_in_page >= total_t'(PageBytes));
     shape.violation = size_bad || !(is_fixed || is_incr || is_wrap)

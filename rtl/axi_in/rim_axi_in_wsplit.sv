@@ -211,7 +211,7 @@ module rim_axi_in_wsplit
 
     assign window = burst.addr[BusOffsetWidth-1:$clog2(OperandBytes)];
     assign operand_window = s_axi_wdata[window*OperandWidth+:OperandWidth];
-    assign operand_window_poison = s_axi_wuser[window*(OperandBytes/8)+:(OperandBytes/8)];
+    assign operand_window_poison = s_axi_wuser[window*OperandWords+:OperandWords];
   end else begin : gen_bus_window
     assign operand_window = s_axi_wdata;
     assign operand_window_poison = s_axi_wuser;
@@ -241,9 +241,9 @@ module rim_axi_in_wsplit
 
     merged.byte_mask = base.byte_mask | beat_line_mask;
     for (int unsigned byte_index = 0; byte_index < LineBytes; byte_index++) begin
-      merged.data[byte_index*8+:8] = beat_line_mask[byte_index]
-                                   ? beat_line_data[byte_index*8+:8]
-                                   : base.data[byte_index*8+:8];
+      merged.data[byte_index*ByteWidth+:ByteWidth] = beat_line_mask[byte_index]
+                                   ? beat_line_data[byte_index*ByteWidth+:ByteWidth]
+                                   : base.data[byte_index*ByteWidth+:ByteWidth];
     end
 
     // A beat that writes a whole word replaces its poison, a partial one adds to it
