@@ -295,10 +295,6 @@ Design gaps
 * The index of ``snp_trk_supply_done`` in rim_snp is loaded in every cycle
   without an enable. It is read only under its valid bit, so the cost is
   clock power alone.
-* rim_lbuf takes its banks' uncorrectable errors in turn with a remainder
-  by ``NumBanks`` on a signal. ``NumBanks`` is 1 or 2, so synthesis makes a
-  bit select of it, but the code reads like the divide that the house rules
-  forbid.
 * The rim_lbuf checker asserts that an accepted write-back is later
   offered to the link with an unbounded delay (``##[0:$]``). Simulation
   never fails such a property, and any older line at the queue head would

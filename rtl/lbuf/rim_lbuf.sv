@@ -594,7 +594,7 @@ module rim_lbuf
     uncorrectable_head_idx = '0;
     for (int unsigned offset = 0; offset < NumBanks; offset++) begin
       bank_t bank;
-      bank = bank_t'((32'(uncorrectable_turn_q) + offset) % NumBanks);
+      bank = (uncorrectable_turn_q + bank_t'(offset)) & BankSelectMask;
       if (uncorrectable_valid[bank] && !uncorrectable_any) begin
         uncorrectable_pop[bank] = 1'b1;
         uncorrectable_any = 1'b1;
@@ -607,7 +607,7 @@ module rim_lbuf
     if (!rst_n) begin
       uncorrectable_turn_q <= '0;
     end else if (uncorrectable_any) begin
-      uncorrectable_turn_q <= bank_t'((32'(uncorrectable_turn_q) + 1) % NumBanks);
+      uncorrectable_turn_q <= (uncorrectable_turn_q + 1'b1) & BankSelectMask;
     end
   end
 

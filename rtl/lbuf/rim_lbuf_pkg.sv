@@ -20,6 +20,11 @@ package rim_lbuf_pkg;
   typedef logic [BankSelectWidth-1:0] bank_t;
   typedef logic [RowAddrWidth-1:0] row_addr_t;
 
+  // Bank bits of a bank count
+  // NumBanks is a power of two, so a count wraps onto the banks in its low
+  // BankShift bits, and the one-bank build keeps none.
+  localparam bank_t BankSelectMask = bank_t'(NumBanks - 1);
+
   // Row in plain form
   typedef struct packed {
     line_poison_t w_poison;
