@@ -301,9 +301,21 @@ Design gaps
   satisfy it anyway. The slot count assertion beside it catches a request
   dropped between acceptance and the output queue, and the rim_lbuf
   testbench reports write-back data still missing after its drain, but a
-  write-back starved inside its bank is found only by that end check. A
-  bound on the wait would need the worst case of snoop reads and crowded
-  fills ahead of it, which has not been worked out.
+  write-back starved inside its bank is found only by that end check. No
+  bound on its wait in the bank could be derived, so the property stays.
+  Snoop data alone would hold it for at most four cycles in a row. A snoop
+  keeps its SNP credit from its flit until the link takes its line. Through
+  the rim_link and rim_snp pipelines, and with a mesh that sends a flit no
+  earlier than the cycle after a credit pulse, two row reads on one credit
+  are at least ten cycles apart, so the four credits allow four snoop reads
+  in any ten cycles. A bank whose fill queue holds two or more fills with
+  a merging fill at its head, however, also reads that fill before
+  write-back data. The DAT credits limit the lines held in the fill queues,
+  not the rate at which new ones arrive, and the Large build takes one line
+  per cycle, so merging fills for one bank's trackers can keep its queue
+  crowded for as long as the mesh sends them. What ends such a run is how
+  soon rim_trk frees the trackers of those fills and what the home sends,
+  neither of which the line buffer sees.
 * The netlist reset testbenches repeat the start-from-unknown check, about
   35 lines, in eight files under ``dv/netlist``, and the snoop unit's port
   wiring stands three times, in the rim_snp and trk_snp testbenches and in
@@ -314,6 +326,12 @@ Design gaps
 
 Specification gaps
 ------------------
+
+* The access priority table of the line buffer chapter ranks WriteBack and
+  WritePtl data reads above fill reads. rim_lbuf gives a merging fill at
+  the head of its bank's queue the read port ahead of them while that
+  queue holds ``FillCrowdedCount`` (2) or more fills, because fabric data
+  cannot be refused, and the chapter does not say so.
 
 * A link drain fails every write that has not committed, as the errors
   chapter gives under link drain and reset, but the commit point is inside
