@@ -316,13 +316,12 @@ Design gaps
   crowded for as long as the mesh sends them. What ends such a run is how
   soon rim_trk frees the trackers of those fills and what the home sends,
   neither of which the line buffer sees.
-* The netlist reset testbenches repeat the start-from-unknown check, about
-  35 lines, in eight files under ``dv/netlist``, and the snoop unit's port
-  wiring stands three times, in the rim_snp and trk_snp testbenches and in
-  the snoop-bound proof harness. One include file for each would keep them
-  from drifting apart. The one-hot encoders of rim_arb_prio, rim_arb_rr,
-  rim_req_lowest_two and rim_snp are alike too, but a package function
-  cannot take the width of each caller, so they stay written out.
+* The snoop unit's port wiring stands three times, in the rim_snp and
+  trk_snp testbenches and in the snoop-bound proof harness. One include
+  file would keep them from drifting apart. The one-hot encoders of
+  rim_arb_prio, rim_arb_rr, rim_req_lowest_two and rim_snp are alike too,
+  but a package function cannot take the width of each caller, so they
+  stay written out.
 
 Specification gaps
 ------------------

@@ -3210,7 +3210,8 @@ known. The control outputs are every valid, ready and credit, the link
 request, the interrupt, the link state and the valid bit of every message
 output. In rim_ras every output is checked. In rim_lbuf_bank the fill count
 and the error flags of the ECC result are checked as well. The testbenches
-are ``dv/netlist/tb_rim_<unit>_reset.sv``.
+are ``dv/netlist/tb_rim_<unit>_reset.sv``, and each includes the same reset
+and check sequence from ``dv/netlist/rim_reset_from_x.svh``.
 
 Top-level netlist tests
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -37,7 +37,7 @@ for stage in 1_2_yosys 6_final; do
   # The flops of these models read their data and reset through the delayed
   # nets of their timing checks, so the specify blocks must be compiled in.
   echo "test-netlist-reset-${unit}: building ${top} on ${netlist}"
-  if ! iverilog -g2012 -gspecify -o "${build_dir}/${stage}.vvp" -s "${top}" \
+  if ! iverilog -g2012 -gspecify -I dv/netlist -o "${build_dir}/${stage}.vvp" -s "${top}" \
       "rtl/cfg/${build}/rim_cfg_pkg.sv" rtl/common/rim_pkg.sv rtl/lbuf/rim_lbuf_pkg.sv "${netlist}" \
       "${cells}"/asap7sc7p5t_*RVT*.v "${cells}/empty.v" rtl/common/models/*.sv \
       "dv/netlist/${top}.sv" >"${build_dir}/${stage}_build.log" 2>&1; then

@@ -76,7 +76,7 @@ module tb_rim_order_reset;
   always #1.39 clk = ~clk;
 
   // Collect the valid outputs and the per-tracker and per-stream flags
-  wire [4:0] control = {
+  wire [4:0] valids = {
     order_axi_burst_ready,
     order_trk_grant[1].valid,
     order_trk_grant[0].valid,
@@ -88,8 +88,9 @@ module tb_rim_order_reset;
     order_trk_stream_busy,
     order_ras_fenced
   };
+  wire [$bits(valids)+$bits(flags)-1:0] control = {valids, flags};
 
-  int errors = 0;
+  `include "rim_reset_from_x.svh"
 
   initial begin
     clk = 1'b0;
@@ -112,38 +113,7 @@ module tb_rim_order_reset;
     ras_order_fence_set = '0;
     link_reset = 1'b0;
 
-    // Check that the flops start unknown, or the test proves nothing
-    #0.1;
-    $display("reset: outputs before reset %b", control);
-    if (!$isunknown(control) && !$isunknown(flags)) begin
-      $display("ERROR reset: every output is known before the reset");
-      errors++;
-    end
-
-    // Assert the reset before the first clock edge
-    rst_n = 1'b0;
-
-    // Hold the reset, then release it away from the clock edge
-    repeat (ResetCycles) @(posedge clk);
-    #0.5 rst_n = 1'b1;
-    $display("reset: released at %0t", $realtime);
-
-    // Check every output flag on every cycle after the release
-    repeat (CheckCycles) begin
-      @(negedge clk);
-      if ($isunknown(control) || $isunknown(flags)) begin
-        $display("ERROR reset: unknown output at %0t: %b %b", $realtime, control, flags);
-        errors++;
-      end
-    end
-    $display("reset: outputs after %0d cycles %b", CheckCycles, control);
-
-    if (errors == 0) begin
-      $display("test_reset_from_x: PASS");
-    end else begin
-      $display("test_reset_from_x: FAIL, %0d cycles with unknown outputs", errors);
-    end
-    $finish;
+    check_reset_from_x();
   end
 
 endmodule
