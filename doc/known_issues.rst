@@ -329,40 +329,45 @@ Design gaps
   harnesses can follow it. The snoop and SnpResp queues take every push
   on the strength of the SNP credits, and the checker asserts that no push
   meets a full queue.
-* Three index registers beside a valid bit are loaded in every cycle
-  without an enable. They are ``complete_rec_q`` of rim_rd_records, the
-  index of ``rd_trk_done`` in rim_rd_beats and the index of
-  ``snp_trk_supply_done`` in rim_snp. Each is read only under its
-  valid bit, so the cost is clock power alone.
-* ``rim_pkg`` still writes some widths as numbers. The poison field of
-  ``dat_header_t`` is eight bits where ``line_poison_t`` would serve, the
-  AWATOP field constants are two and six bits wide where ``axi_atop_t``
-  slices would serve, and ``home_of`` counts with a loop variable named
-  ``i``. Changing them touches every unit that imports the package, so
-  they wait until those units can change together.
-* rim_lbuf takes its banks' uncorrectable errors in turn with a remainder
-  by ``NumBanks`` on a signal. ``NumBanks`` is 1 or 2, so synthesis makes a
-  bit select of it, but the code reads like the divide that the house rules
-  forbid.
+* The index of ``snp_trk_supply_done`` in rim_snp is loaded in every cycle
+  without an enable. It is read only under its valid bit, so the cost is
+  clock power alone.
 * The rim_lbuf checker asserts that an accepted write-back is later
   offered to the link with an unbounded delay (``##[0:$]``). Simulation
   never fails such a property, and any older line at the queue head would
   satisfy it anyway. The slot count assertion beside it catches a request
   dropped between acceptance and the output queue, and the rim_lbuf
   testbench reports write-back data still missing after its drain, but a
-  write-back starved inside its bank is found only by that end check. A
-  bound on the wait would need the worst case of snoop reads and crowded
-  fills ahead of it, which has not been worked out.
-* The netlist reset testbenches repeat the start-from-unknown check, about
-  35 lines, in eight files under ``dv/netlist``, and the snoop unit's port
-  wiring stands three times, in the rim_snp and trk_snp testbenches and in
-  the snoop-bound proof harness. One include file for each would keep them
-  from drifting apart. The one-hot encoders of rim_arb_prio, rim_arb_rr,
-  rim_req_lowest_two and rim_snp are alike too, but a package function
-  cannot take the width of each caller, so they stay written out.
+  write-back starved inside its bank is found only by that end check. No
+  bound on its wait in the bank could be derived, so the property stays.
+  Snoop data alone would hold it for at most four cycles in a row. A snoop
+  keeps its SNP credit from its flit until the link takes its line. Through
+  the rim_link and rim_snp pipelines, and with a mesh that sends a flit no
+  earlier than the cycle after a credit pulse, two row reads on one credit
+  are at least ten cycles apart, so the four credits allow four snoop reads
+  in any ten cycles. A bank whose fill queue holds two or more fills with
+  a merging fill at its head, however, also reads that fill before
+  write-back data. The DAT credits limit the lines held in the fill queues,
+  not the rate at which new ones arrive, and the Large build takes one line
+  per cycle, so merging fills for one bank's trackers can keep its queue
+  crowded for as long as the mesh sends them. What ends such a run is how
+  soon rim_trk frees the trackers of those fills and what the home sends,
+  neither of which the line buffer sees.
+* The snoop unit's port wiring stands three times, in the rim_snp and
+  trk_snp testbenches and in the snoop-bound proof harness. One include
+  file would keep them from drifting apart. The one-hot encoders of
+  rim_arb_prio, rim_arb_rr, rim_req_lowest_two and rim_snp are alike too,
+  but a package function cannot take the width of each caller, so they
+  stay written out.
 
 Specification gaps
 ------------------
+
+* The access priority table of the line buffer chapter ranks WriteBack and
+  WritePtl data reads above fill reads. rim_lbuf gives a merging fill at
+  the head of its bank's queue the read port ahead of them while that
+  queue holds ``FillCrowdedCount`` (2) or more fills, because fabric data
+  cannot be refused, and the chapter does not say so.
 
 * A link drain fails every write that has not committed, as the errors
   chapter gives under link drain and reset, but the commit point is inside
