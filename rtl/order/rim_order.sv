@@ -178,7 +178,9 @@ module rim_order
   entry_code_e  [NumTrackers-1:0] trk_code;
   stream_t      [NumTrackers-1:0] trk_stream;
   arrival_t                       join_arrival;
+  trk_vec_t     [  SlotCount-1:0] window_pick;
   slot_action_t [  SlotCount-1:0] window_slot;
+  trk_vec_t                       window_open;
   stream_vec_t                    stream_occupied_next;
 
   rim_order_streams u_streams (
@@ -193,18 +195,25 @@ module rim_order
       .join_idx            (join_q.idx),
       .join_stream         (join_q.stream),
       .join_arrival        (join_arrival),
+      .window_pick         (window_pick),
       .window_slot         (window_slot),
+      .window_open         (window_open),
       .stream_occupied_next(stream_occupied_next)
   );
 
   // Merge the window and vector grants
-  // Window actions come first. A vector pick fills a free slot unless it
-  // names the entry the window already chose. A vector pick that found no
-  // slot leaves the window a single slot in the next cycle, so relaxed and
-  // ID-ordered grants get at least every other second slot.
+  // Window actions come first, and a vector pick fills a free slot. The
+  // vector picks leave out the heads that the window may pick, so the two
+  // never name one entry. A vector pick that found no slot leaves the window
+  // a single slot in the next cycle, so relaxed and ID-ordered grants get at
+  // least every other second slot. The picks reach the tracker flags as
+  // vectors and are encoded only for the grant register and the events.
   slot_action_t [SlotCount-1:0] vector_slot;
+  trk_vec_t     [SlotCount-1:0] vector_choice;
   slot_action_t [SlotCount-1:0] final_slot;
   logic         [SlotCount-1:0] vector_used;
+  trk_vec_t                     final_window_pick;
+  trk_vec_t                     final_vector_pick;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -222,24 +231,36 @@ module rim_order
     end else if (!window_slot[0].valid) begin
       final_slot  = vector_slot;
       vector_used = {vector_slot[1].valid, vector_slot[0].valid};
-    end else if (!window_slot[1].valid) begin
-      if (vector_slot[0].valid && (vector_slot[0].idx != window_slot[0].idx)) begin
-        final_slot[1]  = vector_slot[0];
-        vector_used[0] = 1'b1;
-      end else if (vector_slot[1].valid) begin
-        final_slot[1]  = vector_slot[1];
-        vector_used[1] = 1'b1;
+    end else if (!window_slot[1].valid && vector_slot[0].valid) begin
+      final_slot[1]  = vector_slot[0];
+      vector_used[0] = 1'b1;
+    end
+
+    final_window_pick = (window_pick[0] | window_pick[1]) & {NumTrackers{!link_reset}};
+    final_vector_pick = (vector_choice[0] & {NumTrackers{vector_used[0]}}) |
+        (vector_choice[1] & {NumTrackers{vector_used[1]}});
+  end
+
+  // Grant register
+  // rim_trk takes a grant one cycle after its pick, from this register. The
+  // tracker flags change at the pick, so no tracker is picked twice.
+  order_grant_t [SlotCount-1:0] grant_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_q <= '0;
+    end else if (link_reset) begin
+      grant_q <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < SlotCount; slot++) begin
+        grant_q[slot].valid <= final_slot[slot].valid && final_slot[slot].grant;
+        grant_q[slot].idx   <= final_slot[slot].idx;
+        grant_q[slot].kind  <= final_slot[slot].kind;
       end
     end
   end
 
-  always_comb begin
-    for (int unsigned slot = 0; slot < SlotCount; slot++) begin
-      order_trk_grant[slot].valid = final_slot[slot].valid && final_slot[slot].grant;
-      order_trk_grant[slot].idx   = final_slot[slot].idx;
-      order_trk_grant[slot].kind  = final_slot[slot].kind;
-    end
-  end
+  assign order_trk_grant = grant_q;
 
   // Per-tracker state
   trk_ref_t done_ref;
@@ -264,6 +285,9 @@ module rim_order
       .join_arrival            (join_arrival),
       .join_mark               (join_mark),
       .final_slot              (final_slot),
+      .window_pick             (final_window_pick),
+      .vector_pick             (final_vector_pick),
+      .window_open             (window_open),
       .done_ref                (done_ref),
       .fail_ref                (fail_ref),
       .fence_event             (fence_event_q),
@@ -273,6 +297,7 @@ module rim_order
       .trk_code                (trk_code),
       .trk_stream              (trk_stream),
       .vector_slot             (vector_slot),
+      .vector_choice           (vector_choice),
       .order_trk_unlisted_pulse(order_trk_unlisted_pulse),
       .done_info               (done_info),
       .fail_info               (fail_info),
@@ -361,8 +386,11 @@ module rim_order
   // Busy flags
   // A stream is busy while any entry of it is listed or about to join, or
   // while it is fenced. A listed read counts too, so that a read released at
-  // allocation is later than every listed entry of its stream.
+  // allocation is later than every listed entry of its stream. A flag drops
+  // one cycle late, because rim_trk takes the grant of the last entry one
+  // cycle after its pick, and rises at once.
   stream_vec_t busy_q;
+  stream_vec_t busy_late_q;
   stream_vec_t busy_next;
 
   always_comb begin
@@ -375,12 +403,14 @@ module rim_order
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q <= '0;
+      busy_late_q <= '0;
     end else begin
       busy_q <= busy_next;
+      busy_late_q <= busy_q;
     end
   end
 
-  assign order_trk_stream_busy = busy_q;
+  assign order_trk_stream_busy = busy_q | busy_late_q;
   assign order_ras_fenced = fence_q;
 
 endmodule

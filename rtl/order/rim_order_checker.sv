@@ -43,6 +43,12 @@ module rim_order_checker
     input fetch_count_t                         fetch_count             [    NumStreams],
     input fetch_port_t   [       SlotCount-1:0] fetch_port,
     input trk_vec_t                             front_head,
+    input stream_t                              lead,
+    input logic                                 lead_skip,
+    input logic                                 delayed_pop_valid,
+    input stream_t                              delayed_pop_stream,
+    input logic          [                 1:0] refresh_valid,
+    input stream_t       [                 1:0] refresh_stream,
     input list_length_t                         open_count              [    NumStreams],
     input logic          [  NumWriteBursts-1:0] record_open,
     input piece_count_t                         record_pending          [NumWriteBursts],
@@ -62,44 +68,91 @@ module rim_order_checker
   assign done_unused  = trk_order_done;
   assign fail_unused  = trk_order_fail;
 
+  // Tracker state one cycle back
+  // A grant leaves the grant register one cycle after its pick, so its
+  // checks read the flags and ready bits of the pick cycle.
+  trk_vec_t commit_ready_q;
+  trk_vec_t start_ready_q;
+  trk_vec_t open_q;
+  trk_vec_t listed_q;
+  trk_vec_t listed_before_q;
+  trk_vec_t stream_listed_q;
+  trk_vec_t marked_q;
+  trk_vec_t is_read_q;
+  trk_vec_t is_relaxed_q;
+  logic     link_reset_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_ready_q  <= '0;
+      start_ready_q   <= '0;
+      open_q          <= '0;
+      listed_q        <= '0;
+      listed_before_q <= '0;
+      stream_listed_q <= '0;
+      marked_q        <= '0;
+      is_read_q       <= '0;
+      is_relaxed_q    <= '0;
+      link_reset_q    <= 1'b0;
+    end else begin
+      commit_ready_q  <= trk_order_commit_ready;
+      start_ready_q   <= trk_order_start_ready;
+      open_q          <= ~resolved & ~permitted;
+      listed_q        <= stream_listed | pair_listed;
+      listed_before_q <= listed_q;
+      stream_listed_q <= stream_listed;
+      marked_q        <= marked;
+      is_read_q       <= is_read;
+      is_relaxed_q    <= is_relaxed;
+      link_reset_q    <= link_reset;
+    end
+  end
+
   // Grant slots
   for (genvar slot = 0; slot < SlotCount; slot++) begin : gen_grant
     order_grant_t grant;
 
     assign grant = order_trk_grant[slot];
 
-    assert property (@(posedge clk) disable iff (!rst_n) link_reset |-> !grant.valid)
-    else $error("rim_order: grant %0d during link reset", slot);
+    assert property (@(posedge clk) disable iff (!rst_n) link_reset_q |-> !grant.valid)
+    else $error("rim_order: grant %0d left the grant register after a link reset", slot);
 
     assert property (@(posedge clk) disable iff (!rst_n)
-        grant.valid |-> !resolved[grant.idx] && !permitted[grant.idx] &&
-                        (stream_listed[grant.idx] || pair_listed[grant.idx]))
+        grant.valid |-> open_q[grant.idx] && listed_q[grant.idx] && permitted[grant.idx])
     else
       $error(
-          "rim_order: grant %0d to tracker %0d that is unlisted or already permitted",
+          "rim_order: grant %0d to tracker %0d that was unlisted or already permitted at its pick",
           slot,
           grant.idx
       );
 
     assert property (@(posedge clk) disable iff (!rst_n)
-        grant.valid && (grant.kind == GRANT_COMMIT) |-> trk_order_commit_ready[grant.idx])
-    else $error("rim_order: commit grant to tracker %0d that is not commit-ready", grant.idx);
+        grant.valid && (grant.kind == GRANT_COMMIT) |-> commit_ready_q[grant.idx])
+    else
+      $error(
+          "rim_order: commit grant to tracker %0d that was not commit-ready in the cycle before",
+          grant.idx
+      );
 
     assert property (@(posedge clk) disable iff (!rst_n)
-        grant.valid && (grant.kind == GRANT_START) |-> trk_order_start_ready[grant.idx])
-    else $error("rim_order: start grant to tracker %0d that is not start-ready", grant.idx);
+        grant.valid && (grant.kind == GRANT_START) |-> start_ready_q[grant.idx])
+    else
+      $error(
+          "rim_order: start grant to tracker %0d that was not start-ready in the cycle before",
+          grant.idx
+      );
 
     assert property (@(posedge clk) disable iff (!rst_n)
         grant.valid && (grant.kind == GRANT_READ_RELEASE) |->
-        is_read[grant.idx] && stream_listed[grant.idx])
+        is_read_q[grant.idx] && stream_listed_q[grant.idx])
     else $error("rim_order: read release to tracker %0d that is no listed read", grant.idx);
 
     assert property (@(posedge clk) disable iff (!rst_n)
-        grant.valid && (grant.kind == GRANT_FAIL) |-> marked[grant.idx] && !is_relaxed[grant.idx])
+        grant.valid && (grant.kind == GRANT_FAIL) |-> marked_q[grant.idx] && !is_relaxed_q[grant.idx])
     else $error("rim_order: fail grant to tracker %0d that is not marked", grant.idx);
 
     assert property (@(posedge clk) disable iff (!rst_n)
-        grant.valid && (grant.kind != GRANT_FAIL) |-> !marked[grant.idx])
+        grant.valid && (grant.kind != GRANT_FAIL) |-> !marked_q[grant.idx])
     else $error("rim_order: marked tracker %0d granted without failing", grant.idx);
   end
 
@@ -142,37 +195,77 @@ module rim_order_checker
   else $error("rim_order: done report for joining tracker %0d", trk_order_done.idx);
 
   // Released trackers
-  // A tracker released to rim_trk has left both of its lists.
+  // A tracker released to rim_trk has left both of its lists. Its pulse
+  // comes two cycles after the pick that popped it, one cycle after the
+  // grant of that pick reached rim_trk.
   assert property (@(posedge clk) disable iff (!rst_n)
-      (order_trk_unlisted_pulse & (stream_listed | pair_listed)) == '0)
+      (order_trk_unlisted_pulse & (stream_listed | pair_listed | listed_q)) == '0)
   else $error("rim_order: unlisted pulse for a tracker that is still listed");
 
-  assert property (@(posedge clk) disable iff (!rst_n) (order_trk_unlisted_pulse & ~$past(
-      stream_listed | pair_listed
-  )) == '0)
-  else $error("rim_order: unlisted pulse for a tracker that was not listed");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (order_trk_unlisted_pulse & ~listed_before_q) == '0)
+  else $error("rim_order: unlisted pulse for a tracker that was not listed two cycles before");
 
+  for (genvar slot = 0; slot < SlotCount; slot++) begin : gen_pulse_after_grant
+    assert property (@(posedge clk) disable iff (!rst_n)
+        order_trk_grant[slot].valid |-> !order_trk_unlisted_pulse[order_trk_grant[slot].idx])
+    else
+      $error(
+          "rim_order: unlisted pulse for tracker %0d with its grant", order_trk_grant[slot].idx
+      );
+  end
+
+  // Streams whose head is read from the window or refreshed in this cycle
+  function automatic window_count_t skipped(input int unsigned stream);
+    return window_count_t'((lead == stream_t'(stream)) && lead_skip) +
+        window_count_t'(delayed_pop_valid && (delayed_pop_stream == stream_t'(stream)));
+  endfunction
+
+  function automatic logic refreshed(input int unsigned stream);
+    logic found;
+    found = 1'b0;
+    for (int unsigned port = 0; port < 2; port++) begin
+      found |= refresh_valid[port] && (refresh_stream[port] == stream_t'(stream));
+    end
+    return found;
+  endfunction
+
+  // Window entries
+  // A head popped through the rotation or by a new lead stays in the first
+  // window slot for one cycle, and the window is read behind it.
   for (genvar stream = 0; stream < NumStreams; stream++) begin : gen_stream
     for (genvar slot = 0; slot < WindowDepth; slot++) begin : gen_window
       assert property (@(posedge clk) disable iff (!rst_n)
-          (window_count[stream] > window_count_t'(slot)) |->
+          (window_count[stream] > window_count_t'(slot)) &&
+          (window_count_t'(slot) >= skipped(stream)) |->
           stream_listed[window_idx[stream][slot]] &&
           (entry_stream[window_idx[stream][slot]] == stream_t'(stream)))
       else $error("rim_order: window %0d of stream %0d holds an unlisted entry", slot, stream);
     end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (skipped(stream) != '0) |-> (window_count[stream] >= skipped(stream)))
+    else $error("rim_order: stream %0d has a delayed pop and an empty window", stream);
+
+    // Every other stream with a head has it flagged, unless it is refreshed now
+    assert property (@(posedge clk) disable iff (!rst_n || link_reset)
+        (lead != stream_t'(stream)) && !refreshed(stream) &&
+        (window_count[stream] > skipped(stream)) |->
+        front_head[window_idx[stream][window_index_t'(skipped(stream))]])
+    else $error("rim_order: head of stream %0d has no head flag", stream);
   end
 
-  // Link reads land behind the first two slots
-  // The head flags of a stream that does not pop rely on this.
+  // Link reads land behind the first two slots of a stream that is not the lead
+  // The head refreshes read the window registers and rely on this.
   for (genvar port = 0; port < SlotCount; port++) begin : gen_fetch_front
     assert property (@(posedge clk) disable iff (!rst_n)
-        fetch_port[port].valid |-> (window_count[fetch_port[port].stream] > window_count_t'(1)))
+        fetch_port[port].valid && (fetch_port[port].stream != lead) |->
+        (window_count[fetch_port[port].stream] > window_count_t'(1)))
     else $error("rim_order: link read %0d delivers into the first two slots", port);
   end
 
   // Window head flags
-  // A tracker's head flag names exactly the first entry of its stream's
-  // window.
+  // A tracker's head flag names the first entry of its stream's window.
   for (genvar trk = 0; trk < NumTrackers; trk++) begin : gen_front
     logic    listed;
     stream_t stream;
@@ -180,12 +273,16 @@ module rim_order_checker
 
     assign listed = stream_listed[trk];
     assign stream = entry_stream[trk];
-    assign is_head = listed && (window_count[stream] != '0) &&
-        (window_idx[stream][0] == trk_idx_t'(trk));
+    assign is_head = listed && (window_count[stream] > skipped(stream)) &&
+        (window_idx[stream][window_index_t'(skipped(stream))] == trk_idx_t'(trk));
 
-    assert property (@(posedge clk) disable iff (!rst_n) front_head[trk] == is_head)
-    else $error("rim_order: head flag of tracker %0d is %0b", trk, front_head[trk]);
+    assert property (@(posedge clk) disable iff (!rst_n) front_head[trk] |-> is_head)
+    else $error("rim_order: head flag on tracker %0d, which is no window head", trk);
   end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      delayed_pop_valid |-> (delayed_pop_stream != lead))
+  else $error("rim_order: delayed pop of the lead stream %0d", lead);
 
   // Pair lists
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -214,13 +311,23 @@ module rim_order_checker
         list_length_t'(window_count[stream]) + list_length_t'(delivering) <= list_length[stream])
     else $error("rim_order: stream %0d window holds more than its list", stream);
 
+    // The lead may fall one entry short after it takes over with a delayed pop
     assert property (@(posedge clk) disable iff (!rst_n)
+        (lead != stream_t'(stream)) &&
         (window_count[stream] + window_count_t'(delivering) < window_count_t'(WindowDepth)) |->
         (list_length_t'(window_count[stream]) + list_length_t'(delivering) == list_length[stream]))
     else $error("rim_order: stream %0d window has room while entries wait unread", stream);
 
     assert property (@(posedge clk) disable iff (!rst_n)
-        !link_reset && (pop_count[stream] == '0) |-> (fetch_count[stream] == '0))
+        (lead == stream_t'(stream)) &&
+        (window_count[stream] + window_count_t'(delivering) + window_count_t'(1) <
+         window_count_t'(WindowDepth)) |->
+        (list_length_t'(window_count[stream]) + list_length_t'(delivering) == list_length[stream]))
+    else $error("rim_order: lead stream %0d window has room while entries wait unread", stream);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !link_reset && (lead != stream_t'(stream)) && (pop_count[stream] == '0) |->
+        (fetch_count[stream] == '0))
     else $error("rim_order: stream %0d needs a link read without popping", stream);
   end
 
@@ -229,6 +336,7 @@ module rim_order_checker
   else $error("rim_order: both link reads serve stream %0d", fetch_port[0].stream);
 
   // Count the listed entries both ways
+  // A delayed pop leaves its list one cycle after its entry.
   count_t listed_total;
   count_t length_total;
 
@@ -239,7 +347,7 @@ module rim_order_checker
       listed_total = listed_total + count_t'(stream_listed[trk]);
     end
     for (int unsigned stream = 0; stream < NumStreams; stream++) begin
-      length_total = length_total + count_t'(list_length[stream]);
+      length_total = length_total + count_t'(list_length[stream]) - count_t'(skipped(stream));
     end
   end
 
@@ -360,7 +468,9 @@ module rim_order_checker
   // These mirror the formal harness of rim_order. Every listed allocation
   // gets a sequence number, and an ordered entry or read is granted only
   // once every earlier listed entry of its stream has been granted to
-  // commit, release or fail, or reported done or failed.
+  // commit, release or fail, or reported done or failed. A grant leaves the
+  // register one cycle after its pick, so the reports count from the cycle
+  // after they arrive, and order_resolved_q holds those of the cycles before.
   localparam int unsigned SequenceWidth = 32;
 
   typedef logic [SequenceWidth-1:0] sequence_t;
@@ -374,6 +484,7 @@ module rim_order_checker
   trk_vec_t  order_alloc;
   trk_vec_t  order_final;
   trk_vec_t  order_report;
+  trk_vec_t  order_report_q;
   trk_vec_t  order_early;
   logic      order_alloc_listed;
 
@@ -405,15 +516,18 @@ module rim_order_checker
       order_life_q     <= '0;
       order_waits_q    <= '0;
       order_resolved_q <= '0;
+      order_report_q   <= '0;
     end else if (link_reset) begin
       order_life_q     <= '0;
       order_resolved_q <= '0;
+      order_report_q   <= '0;
     end else begin
       if (order_alloc_listed) begin
         alloc_count_q <= alloc_count_q + 1'b1;
       end
       order_life_q <= (order_life_q & ~order_trk_unlisted_pulse) | order_alloc;
-      order_resolved_q <= (order_resolved_q | order_final | order_report) & ~order_alloc;
+      order_resolved_q <= (order_resolved_q | order_final | order_report_q) & ~order_alloc;
+      order_report_q <= order_report & ~order_alloc;
       if (order_alloc_listed) begin
         order_waits_q[trk_alloc.idx] <= (trk_alloc.order_class == ORDER_ORDERED);
       end
@@ -433,7 +547,7 @@ module rim_order_checker
       order_early[index] = 1'b0;
       for (int unsigned other = 0; other < NumTrackers; other++) begin
         if ((other != index) && order_life_q[other] && !order_resolved_q[other] &&
-            !order_final[other] && !order_report[other] &&
+            !order_final[other] && !order_report_q[other] &&
             (order_stream_q[other] == order_stream_q[index]) &&
             (order_sequence_q[other] < order_sequence_q[index])) begin
           order_early[index] = 1'b1;
@@ -511,6 +625,12 @@ bind rim_order rim_order_checker u_order_checker (
     .fetch_count             (u_streams.fetch_count),
     .fetch_port              (u_streams.port_q),
     .front_head              (u_streams.front_head_q),
+    .lead                    (u_streams.lead_q),
+    .lead_skip               (u_streams.lead_skip_q),
+    .delayed_pop_valid       (u_streams.delayed_pop_valid_q),
+    .delayed_pop_stream      (u_streams.delayed_pop_stream_q),
+    .refresh_valid           (u_streams.refresh_valid),
+    .refresh_stream          (u_streams.refresh_stream),
     .open_count              (u_trackers.open_count_closed),
     .record_open             (u_bursts.open_q),
     .record_pending          (u_bursts.pending_q),

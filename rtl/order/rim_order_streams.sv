@@ -15,7 +15,9 @@ module rim_order_streams
     input  trk_idx_t                           join_idx,
     input  stream_t                            join_stream,
     output arrival_t                           join_arrival,
+    output trk_vec_t     [      SlotCount-1:0] window_pick,
     output slot_action_t [      SlotCount-1:0] window_slot,
+    output trk_vec_t                           window_open,
     output stream_vec_t                        stream_occupied_next
 );
 
@@ -43,7 +45,9 @@ module rim_order_streams
   // Window head flags
   // Each tracker knows whether it is the head of its stream's window, so the
   // stream pick works on a tracker vector. Reading the entry codes through
-  // the window indices would take a tracker-wide selection per stream.
+  // the window indices would take a tracker-wide selection per stream. A
+  // flag always names a true head, but a head may wait one cycle for its
+  // flag after its stream popped or lost the lead.
   trk_vec_t                      front_head_q;
 
   logic                          join_listed;
@@ -77,135 +81,240 @@ module rim_order_streams
     end
   end
 
-  // Head actions
-  // A tracker acts at the head unless its stream is being marked. A link
-  // reset discards the head actions after the pick, in rim_order and at the
-  // registers here, so it stays off the pick's requests.
-  trk_vec_t head_act;
+  // Entry actions
+  // A tracker acts when its code asks for a grant or a pop and its stream is
+  // not being marked. A link reset discards the actions after the pick, in
+  // rim_order and at the registers here, so it stays off the pick's requests.
+  trk_vec_t entry_act;
+  trk_vec_t entry_pops;
 
   always_comb begin
     for (int unsigned trk = 0; trk < NumTrackers; trk++) begin
-      head_act[trk] = front_head_q[trk] && !hold_q[trk] && (trk_code[trk] != CODE_IDLE);
+      entry_act[trk]  = !hold_q[trk] && (trk_code[trk] != CODE_IDLE);
+      entry_pops[trk] = code_pops(trk_code[trk]);
     end
   end
 
-  // Stream selection
-  // The first stream may take both slots, its head and the entry behind it.
-  // Otherwise the second slot goes to the head of the last stream in order.
-  // In a single-slot cycle the second slot is left to the vector grants.
-  // Every stream has one head at most, so picking among the head trackers
-  // picks among the streams.
-  trk_vec_t head_first;
-  trk_vec_t head_last;
-  logic     stream_first_valid;
-  logic     stream_last_valid;
-  logic     first_double;
-  logic     last_used;
+  // Lead stream
+  // The lead stream reads its head and the entry behind it from its window
+  // registers, so it can pop two entries in every cycle without waiting for
+  // its head flags. A stream that took the lead in the cycle before still
+  // holds the head it popped then in its first window slot, and lead_skip_q
+  // steps over it.
+  stream_t       lead_q;
+  logic          lead_skip_q;
+  window_t       lead_window;
+  window_count_t lead_count;
+  window_index_t lead_head_slot;
+  trk_idx_t      lead_head_idx;
+  trk_idx_t      lead_second_idx;
+  logic          lead_head_present;
+  logic          lead_second_present;
+  trk_vec_t      lead_head;
+  trk_vec_t      lead_second;
+  trk_vec_t      lead_member;
+
+  assign lead_window = window_idx_q[lead_q];
+  assign lead_count = window_count_q[lead_q];
+  assign lead_head_slot = window_index_t'(lead_skip_q);
+  assign lead_head_idx = lead_window[lead_head_slot];
+  assign lead_second_idx = lead_window[lead_head_slot+window_index_t'(1)];
+  assign lead_head_present = lead_count > window_count_t'(lead_skip_q);
+  assign lead_second_present = lead_count > (window_count_t'(lead_skip_q) + window_count_t'(1));
+
+  always_comb begin
+    for (int unsigned trk = 0; trk < NumTrackers; trk++) begin
+      lead_head[trk]   = lead_head_present && (lead_head_idx == trk_idx_t'(trk));
+      lead_second[trk] = lead_second_present && (lead_second_idx == trk_idx_t'(trk));
+      lead_member[trk] = (trk_stream[trk] == lead_q);
+    end
+  end
+
+  // Lead actions
+  logic lead_head_act;
+  logic lead_head_pops;
+  logic lead_second_act;
+  logic lead_second_pops;
+  logic lead_double;
+
+  assign lead_head_act = |(lead_head & entry_act);
+  assign lead_head_pops = |(lead_head & entry_pops);
+  assign lead_second_act = |(lead_second & entry_act);
+  assign lead_second_pops = |(lead_second & entry_pops);
+  assign lead_double = lead_head_act && lead_head_pops && lead_second_act && !single_slot;
+
+  // Rotation among the other heads
+  // Every other stream has one flagged head at most, so picking among the
+  // head trackers picks among the streams.
+  trk_vec_t other_request;
+  trk_vec_t other_first;
+  trk_vec_t other_last;
+  logic     other_first_valid;
+  logic     other_last_valid;
+  logic     other_first_used;
+
+  assign other_request = front_head_q & ~lead_member & entry_act;
 
   rim_order_pick2 #(
       .Width(NumTrackers)
   ) u_stream_pick (
       .clk             (clk),
       .rst_n           (rst_n),
-      .request_in      (head_act),
-      .advance_first_in(!link_reset),
+      .request_in      (other_request),
+      .advance_first_in(other_first_used && !link_reset),
       .advance_last_in (1'b0),
-      .first_out       (head_first),
-      .first_valid_out (stream_first_valid),
-      .last_out        (head_last),
-      .last_valid_out  (stream_last_valid)
+      .first_out       (other_first),
+      .first_valid_out (other_first_valid),
+      .last_out        (other_last),
+      .last_valid_out  (other_last_valid)
   );
 
-  // Read out the chosen heads
-  trk_idx_t   first_head_idx;
-  trk_idx_t   last_head_idx;
-  code_bits_t first_head_bits;
-  code_bits_t last_head_bits;
-  stream_t    first_stream;
-  stream_t    last_stream;
+  // Fill the slots
+  // An acting lead head takes the first slot, and the entry behind it the
+  // second one when the head pops. Otherwise the first other head in
+  // rotation order takes the free slot, and without a lead action the last
+  // one takes the second slot. In a single-slot cycle the second slot is
+  // left to the vector grants.
+  trk_vec_t [SlotCount-1:0] slot_pick;
+  logic     [SlotCount-1:0] slot_valid;
+  trk_vec_t                 other_popped;
+  logic                     other_popped_valid;
 
   always_comb begin
-    first_head_idx = '0;
-    last_head_idx = '0;
-    first_head_bits = '0;
-    last_head_bits = '0;
-    first_stream = '0;
-    last_stream = '0;
-    for (int unsigned trk = 0; trk < NumTrackers; trk++) begin
-      first_head_idx |= {TrkIdxWidth{head_first[trk]}} & trk_idx_t'(trk);
-      last_head_idx |= {TrkIdxWidth{head_last[trk]}} & trk_idx_t'(trk);
-      first_head_bits |= {EntryCodeWidth{head_first[trk]}} & code_bits_t'(trk_code[trk]);
-      last_head_bits |= {EntryCodeWidth{head_last[trk]}} & code_bits_t'(trk_code[trk]);
-      first_stream |= {StreamWidth{head_first[trk]}} & trk_stream[trk];
-      last_stream |= {StreamWidth{head_last[trk]}} & trk_stream[trk];
-    end
-  end
-
-  // Read the entry behind the first head
-  // Only the first stream may take two slots, so one selection through its
-  // window serves every stream.
-  trk_idx_t    first_second_idx;
-  entry_code_e first_second_code;
-  logic        first_second_act;
-
-  assign first_second_idx = window_idx_q[first_stream][1];
-  assign first_second_code = trk_code[first_second_idx];
-  assign first_second_act = (window_count_q[first_stream] > window_count_t'(1)) &&
-      (first_second_code != CODE_IDLE);
-
-  // Decode the chosen codes
-  entry_code_e first_head_code;
-  entry_code_e last_head_code;
-  logic        first_head_pops;
-  logic        first_second_pops;
-  logic        last_head_pops;
-
-  assign first_head_code = entry_code_e'(first_head_bits);
-  assign last_head_code = entry_code_e'(last_head_bits);
-  assign first_head_pops = code_pops(first_head_code);
-  assign first_second_pops = code_pops(first_second_code);
-  assign last_head_pops = code_pops(last_head_code);
-
-  assign first_double = stream_first_valid && first_head_pops && first_second_act && !single_slot;
-  assign last_used = stream_last_valid && !first_double && !single_slot;
-
-  always_comb begin
-    window_slot[0] = code_slot(stream_first_valid, first_head_idx, first_head_code);
-    if (first_double) begin
-      window_slot[1] = code_slot(1'b1, first_second_idx, first_second_code);
+    slot_pick = '0;
+    slot_valid = '0;
+    other_first_used = 1'b0;
+    other_popped = '0;
+    if (lead_head_act) begin
+      slot_pick[0]  = lead_head;
+      slot_valid[0] = 1'b1;
+      if (lead_double) begin
+        slot_pick[1]  = lead_second;
+        slot_valid[1] = 1'b1;
+      end else if (!single_slot && other_first_valid) begin
+        slot_pick[1] = other_first;
+        slot_valid[1] = 1'b1;
+        other_first_used = 1'b1;
+        other_popped = other_first;
+      end
     end else begin
-      window_slot[1] = code_slot(last_used, last_head_idx, last_head_code);
+      slot_pick[0] = other_first;
+      slot_valid[0] = other_first_valid;
+      other_first_used = other_first_valid;
+      if (!single_slot && other_last_valid) begin
+        slot_pick[1]  = other_last;
+        slot_valid[1] = 1'b1;
+        other_popped  = other_last;
+      end
+    end
+    other_popped_valid = |(other_popped & entry_pops);
+  end
+
+  assign window_pick  = slot_pick;
+  assign window_open  = (front_head_q & ~lead_member) | lead_head;
+
+  // Read out the chosen entries
+  always_comb begin
+    for (int unsigned slot = 0; slot < SlotCount; slot++) begin
+      trk_idx_t   idx;
+      code_bits_t bits;
+      idx  = '0;
+      bits = '0;
+      for (int unsigned trk = 0; trk < NumTrackers; trk++) begin
+        idx |= {TrkIdxWidth{slot_pick[slot][trk]}} & trk_idx_t'(trk);
+        bits |= {EntryCodeWidth{slot_pick[slot][trk]}} & code_bits_t'(trk_code[trk]);
+      end
+      window_slot[slot] = code_slot(slot_valid[slot], idx, entry_code_e'(bits));
     end
   end
 
-  // Decode the chosen streams
-  stream_vec_t  stream_first;
-  stream_vec_t  stream_last;
-  fetch_count_t first_pop_count;
-  fetch_count_t last_pop_count;
+  // Streams of the other heads
+  stream_t lead_candidate;
+  stream_t other_popped_stream;
 
   always_comb begin
-    for (int unsigned stream = 0; stream < NumStreams; stream++) begin
-      stream_first[stream] = stream_first_valid && (first_stream == stream_t'(stream));
-      stream_last[stream]  = last_used && (last_stream == stream_t'(stream));
+    lead_candidate = '0;
+    other_popped_stream = '0;
+    for (int unsigned trk = 0; trk < NumTrackers; trk++) begin
+      lead_candidate |= {StreamWidth{other_first[trk]}} & trk_stream[trk];
+      other_popped_stream |= {StreamWidth{other_popped[trk]}} & trk_stream[trk];
     end
   end
 
-  assign first_pop_count = fetch_count_t'(first_head_pops) +
-      fetch_count_t'(first_double && first_second_pops);
-  assign last_pop_count = fetch_count_t'(last_head_pops);
+  // Pops of the lead stream in this cycle
+  fetch_count_t lead_pop_count;
+
+  assign lead_pop_count = fetch_count_t'(lead_skip_q) +
+      fetch_count_t'(lead_head_act && lead_head_pops) +
+      fetch_count_t'(lead_double && lead_second_pops);
+
+  // Delayed pops
+  // A head popped through the rotation leaves its window one cycle later, so
+  // the window registers take their pops from the lead and from flops only.
+  // Its stream gets its next head flag in that cycle and waits for it.
+  logic    delayed_pop_valid_q;
+  stream_t delayed_pop_stream_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      delayed_pop_valid_q  <= 1'b0;
+      delayed_pop_stream_q <= '0;
+    end else if (link_reset) begin
+      delayed_pop_valid_q <= 1'b0;
+    end else begin
+      delayed_pop_valid_q  <= other_popped_valid;
+      delayed_pop_stream_q <= other_popped_stream;
+    end
+  end
 
   // Count the pops of each stream
-  fetch_count_t pop_count[NumStreams];
+  fetch_count_t pop_count   [NumStreams];
+  fetch_count_t skip_count  [NumStreams];
 
   always_comb begin
     for (int unsigned stream = 0; stream < NumStreams; stream++) begin
-      pop_count[stream] = '0;
-      if (stream_first[stream]) begin
-        pop_count[stream] = first_pop_count;
-      end else if (stream_last[stream]) begin
-        pop_count[stream] = last_pop_count;
-      end
+      logic is_lead;
+      logic delayed;
+      is_lead = (lead_q == stream_t'(stream));
+      delayed = delayed_pop_valid_q && (delayed_pop_stream_q == stream_t'(stream));
+      skip_count[stream] = fetch_count_t'(is_lead && lead_skip_q) + fetch_count_t'(delayed);
+      pop_count[stream] = (is_lead ? lead_pop_count : '0) + fetch_count_t'(delayed);
+    end
+  end
+
+  // Hand over the lead
+  // The lead stays while its head acts. An idle lead passes to the stream of
+  // the first other head, which the rotation chose, or to a stream that joins
+  // while the lead has no entries. The stream that loses the lead gets its
+  // head flag in the next cycle.
+  logic    lead_empty;
+  logic    lead_to_other;
+  logic    lead_to_join;
+  stream_t lead_next;
+  logic    old_lead_valid_q;
+  stream_t old_lead_q;
+
+  assign lead_empty = (list_length_q[lead_q] == list_length_t'(lead_skip_q));
+  assign lead_to_other = !lead_head_act && other_first_valid;
+  assign lead_to_join = !lead_head_act && !other_first_valid && lead_empty && join_listed &&
+      (join_stream != lead_q);
+  assign lead_next = lead_to_other ? lead_candidate : (lead_to_join ? join_stream : lead_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lead_q <= '0;
+      lead_skip_q <= 1'b0;
+      old_lead_valid_q <= 1'b0;
+      old_lead_q <= '0;
+    end else if (link_reset) begin
+      lead_q <= '0;
+      lead_skip_q <= 1'b0;
+      old_lead_valid_q <= 1'b0;
+    end else begin
+      lead_q <= lead_next;
+      lead_skip_q <= lead_to_other && (|(other_first & entry_pops));
+      old_lead_valid_q <= lead_to_other || lead_to_join;
+      old_lead_q <= lead_q;
     end
   end
 
@@ -222,8 +331,9 @@ module rim_order_streams
 
   // Window updates
   // A stream keeps its window full or holds every listed entry in it, and
-  // only a popping stream gains room, so only the streams in the two slots
-  // ever need a link read.
+  // only a popping stream gains room, so only the lead and the stream with a
+  // delayed pop ever need a link read. The lead may fall one entry short for
+  // a cycle after it takes over with a delayed pop.
   window_t       window_next      [NumStreams];
   window_count_t window_count_next[NumStreams];
   list_length_t  list_length_next [NumStreams];
@@ -297,32 +407,22 @@ module rim_order_streams
     end
   end
 
-  // Point the link reads at the slot streams
-  fetch_count_t first_fetch_count;
-  fetch_count_t last_fetch_count;
-  trk_idx_t     first_fetch_addr;
-  trk_idx_t     last_fetch_addr;
+  // Point the link reads at the lead and the delayed pop
+  fetch_count_t lead_fetch_count;
+  fetch_count_t delayed_fetch_count;
+
+  assign lead_fetch_count = fetch_count[lead_q];
+  assign delayed_fetch_count = fetch_count[delayed_pop_stream_q];
 
   always_comb begin
-    first_fetch_count = '0;
-    last_fetch_count  = '0;
-    first_fetch_addr  = '0;
-    last_fetch_addr   = '0;
-    for (int unsigned stream = 0; stream < NumStreams; stream++) begin
-      first_fetch_count |= {FetchCountWidth{stream_first[stream]}} & fetch_count[stream];
-      last_fetch_count |= {FetchCountWidth{stream_last[stream]}} & fetch_count[stream];
-      first_fetch_addr |= {TrkIdxWidth{stream_first[stream]}} & fetch_addr[stream];
-      last_fetch_addr |= {TrkIdxWidth{stream_last[stream]}} & fetch_addr[stream];
-    end
-
-    port_d[0].valid  = stream_first_valid && (first_fetch_count != '0);
-    port_d[0].stream = first_stream;
-    port_d[0].addr   = first_fetch_addr;
-    port_d[0].count  = first_fetch_count;
-    port_d[1].valid  = last_used && (last_fetch_count != '0);
-    port_d[1].stream = last_stream;
-    port_d[1].addr   = last_fetch_addr;
-    port_d[1].count  = last_fetch_count;
+    port_d[0].valid  = lead_fetch_count != '0;
+    port_d[0].stream = lead_q;
+    port_d[0].addr   = fetch_addr[lead_q];
+    port_d[0].count  = lead_fetch_count;
+    port_d[1].valid  = delayed_pop_valid_q && (delayed_fetch_count != '0);
+    port_d[1].stream = delayed_pop_stream_q;
+    port_d[1].addr   = fetch_addr[delayed_pop_stream_q];
+    port_d[1].count  = delayed_fetch_count;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -361,51 +461,53 @@ module rim_order_streams
     end
   end
 
-  // Window heads of the changed streams
-  // A stream that pops takes a new head by the shift, its link read or a
-  // join. A stream that does not pop keeps its head whenever a link read
-  // delivers to it, so there only a joining entry can become the head. The
-  // new heads set their flags, and a pop clears them.
-  localparam int unsigned FrontPorts = 2;
+  // Head flag refreshes
+  // A stream with a delayed pop reads its next head behind the popped one,
+  // and a stream that lost the lead reads its head from the front of its
+  // window. Neither can have a link read landing in its first slot.
+  localparam int unsigned RefreshPorts = 2;
 
-  stream_t  [FrontPorts-1:0] front_stream;
-  logic     [FrontPorts-1:0] front_valid;
-  trk_idx_t [FrontPorts-1:0] front_head_idx;
-  logic     [FrontPorts-1:0] front_head_valid;
-  logic                      join_front_head;
+  logic          [RefreshPorts-1:0] refresh_valid;
+  stream_t       [RefreshPorts-1:0] refresh_stream;
+  window_index_t [RefreshPorts-1:0] refresh_slot;
+  trk_idx_t      [RefreshPorts-1:0] refresh_idx;
+  logic          [RefreshPorts-1:0] refresh_present;
+  logic                             join_front_head;
 
   always_comb begin
-    front_stream[0] = first_stream;
-    front_valid[0]  = stream_first_valid;
-    front_stream[1] = last_stream;
-    front_valid[1]  = last_used;
-    for (int unsigned port = 0; port < FrontPorts; port++) begin
-      front_head_idx[port]   = window_next[front_stream[port]][0];
-      front_head_valid[port] = front_valid[port] && (window_count_next[front_stream[port]] != '0);
+    refresh_valid[0]  = delayed_pop_valid_q;
+    refresh_stream[0] = delayed_pop_stream_q;
+    refresh_slot[0]   = window_index_t'(1);
+    refresh_valid[1]  = old_lead_valid_q;
+    refresh_stream[1] = old_lead_q;
+    refresh_slot[1]   = '0;
+    for (int unsigned port = 0; port < RefreshPorts; port++) begin
+      refresh_idx[port] = window_idx_q[refresh_stream[port]][refresh_slot[port]];
+      refresh_present[port] = refresh_valid[port] &&
+          (window_count_q[refresh_stream[port]] > window_count_t'(refresh_slot[port]));
     end
 
-    // Make a direct join into an empty window the head
-    join_front_head = join_direct[join_stream] &&
-        (window_count_next[join_stream] == window_count_t'(1));
+    // Make a join into an empty list the head
+    join_front_head = join_listed &&
+        (list_length_q[join_stream] == list_length_t'(skip_count[join_stream]));
   end
 
   // Head flags
   trk_vec_t front_head_next;
 
   always_comb begin
-    logic popped;
-    logic enter_head;
     for (int unsigned trk = 0; trk < NumTrackers; trk++) begin
+      logic popped;
+      logic enter_head;
       popped = 1'b0;
       for (int unsigned slot = 0; slot < SlotCount; slot++) begin
-        popped |= window_slot[slot].valid && window_slot[slot].pop &&
-            (window_slot[slot].idx == trk_idx_t'(trk));
+        popped |= slot_pick[slot][trk] && entry_pops[trk];
       end
       enter_head = join_front_head && (join_idx == trk_idx_t'(trk));
-      for (int unsigned port = 0; port < FrontPorts; port++) begin
-        enter_head |= front_head_valid[port] && (front_head_idx[port] == trk_idx_t'(trk));
+      for (int unsigned port = 0; port < RefreshPorts; port++) begin
+        enter_head |= refresh_present[port] && (refresh_idx[port] == trk_idx_t'(trk));
       end
-      front_head_next[trk] = enter_head || (front_head_q[trk] && !popped);
+      front_head_next[trk] = (enter_head || front_head_q[trk]) && !popped;
     end
   end
 

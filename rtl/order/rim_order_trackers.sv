@@ -13,6 +13,9 @@ module rim_order_trackers
     input  arrival_t                            join_arrival,
     input  logic                                join_mark,
     input  slot_action_t [       SlotCount-1:0] final_slot,
+    input  trk_vec_t                            window_pick,
+    input  trk_vec_t                            vector_pick,
+    input  trk_vec_t                            window_open,
     input  trk_ref_t                            done_ref,
     input  trk_ref_t                            fail_ref,
     input  fence_event_t [ FenceEventCount-1:0] fence_event,
@@ -22,6 +25,7 @@ module rim_order_trackers
     output entry_code_e  [     NumTrackers-1:0] trk_code,
     output stream_t      [     NumTrackers-1:0] trk_stream,
     output slot_action_t [       SlotCount-1:0] vector_slot,
+    output trk_vec_t     [       SlotCount-1:0] vector_choice,
     output trk_vec_t                            order_trk_unlisted_pulse,
     output entry_info_t                         done_info,
     output entry_info_t                         fail_info,
@@ -43,6 +47,7 @@ module rim_order_trackers
   trk_vec_t     relaxed_q;
   trk_vec_t     id_ordered_q;
   trk_vec_t     unlisted_pulse_q;
+  trk_vec_t     unlisted_late_q;
 
   // Entry attributes
   // Attributes are written at join and read only for listed entries or for
@@ -68,19 +73,21 @@ module rim_order_trackers
   assign join_listed = join_write && join_entry.listed;
   assign join_pair   = join_listed && (join_entry.kind != KIND_READ);
 
+  // Take the picks as tracker vectors
+  // Each picked tracker acts on its own entry code or vector request, so
+  // the picks never pass through an index.
   always_comb begin
     for (int unsigned trk = 0; trk < NumTrackers; trk++) begin
+      entry_code_e code;
+      logic        vector_resolves;
+      code = trk_code[trk];
+      vector_resolves = vector_fail[trk] || vector_commit[trk];
       join_hit[trk] = join_write && (join_entry.idx == trk_idx_t'(trk));
-      slot_pop_hit[trk] = 1'b0;
-      slot_grant_hit[trk] = 1'b0;
-      slot_resolve_hit[trk] = 1'b0;
-      for (int unsigned slot = 0; slot < SlotCount; slot++) begin
-        if (final_slot[slot].valid && (final_slot[slot].idx == trk_idx_t'(trk))) begin
-          slot_pop_hit[trk] |= final_slot[slot].pop;
-          slot_grant_hit[trk] |= final_slot[slot].grant;
-          slot_resolve_hit[trk] |= final_slot[slot].grant && (final_slot[slot].kind != GRANT_START);
-        end
-      end
+      slot_pop_hit[trk] = window_pick[trk] && code_pops(code);
+      slot_grant_hit[trk] = (window_pick[trk] && (code != CODE_PASS) && (code != CODE_IDLE)) ||
+          vector_pick[trk];
+      slot_resolve_hit[trk] = (window_pick[trk] && ((code == CODE_COMMIT) ||
+          (code == CODE_RELEASE) || (code == CODE_FAIL))) || (vector_pick[trk] && vector_resolves);
       done_hit[trk] = done_ref.valid && (done_ref.idx == trk_idx_t'(trk));
       fail_hit[trk] = fail_ref.valid && (fail_ref.idx == trk_idx_t'(trk));
     end
@@ -103,7 +110,8 @@ module rim_order_trackers
   // Grants away from the stream heads
   // Relaxed entries are granted wherever they stand, and ID-ordered entries
   // at the head of their pair list. A marked ID-ordered entry fails there
-  // without waiting to be ready.
+  // without waiting to be ready. A stream head that the window may pick is
+  // left to the window, so a vector pick never names the window's entry.
   trk_vec_t vector_request;
   trk_vec_t vector_fail;
   trk_vec_t vector_commit;
@@ -120,8 +128,9 @@ module rim_order_trackers
       open = !resolved_q[trk] && !permitted_q[trk];
       vector_fail[trk] = id_ordered_q[trk] && mark_q[trk];
       vector_commit[trk] = trk_order_commit_ready[trk];
-      vector_request[trk] = open && ((stream_listed_q[trk] && relaxed_q[trk] && ready) ||
-          (pair_head_q[trk] && id_ordered_q[trk] && !vector_hold && (ready || mark_q[trk])));
+      vector_request[trk] = open && !window_open[trk] &&
+          ((stream_listed_q[trk] && relaxed_q[trk] && ready) ||
+           (pair_head_q[trk] && id_ordered_q[trk] && !vector_hold && (ready || mark_q[trk])));
     end
   end
 
@@ -161,6 +170,9 @@ module rim_order_trackers
       first_commit |= vector_first[trk] && vector_commit[trk];
       last_commit |= vector_last[trk] && vector_commit[trk];
     end
+
+    vector_choice[0] = vector_first;
+    vector_choice[1] = vector_last & {NumTrackers{vector_last_valid}};
 
     vector_slot[0].valid = vector_first_valid;
     vector_slot[0].idx   = first_idx;
@@ -360,7 +372,21 @@ module rim_order_trackers
     end
   end
 
-  assign order_trk_unlisted_pulse = unlisted_pulse_q;
+  // Delay the pulses
+  // rim_trk takes a grant one cycle after its pick, so a pulse for an entry
+  // that a grant popped waits one more cycle, to reach rim_trk one cycle
+  // after that grant as before. A link reset drops the pulses in flight.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unlisted_late_q <= '0;
+    end else if (link_reset) begin
+      unlisted_late_q <= '0;
+    end else begin
+      unlisted_late_q <= unlisted_pulse_q;
+    end
+  end
+
+  assign order_trk_unlisted_pulse = unlisted_late_q;
 
   always_comb begin
     for (int unsigned trk = 0; trk < NumTrackers; trk++) begin

@@ -180,7 +180,31 @@ module tb_rim_order;
         "%s: busy %h with fences %h at the end", phase, order_trk_stream_busy, order_ras_fenced));
     $display("%s: %0d vector grants, %0d double pops, %0d single-slot cycles, %0d fence holds",
              phase, vector_grants, double_pops, single_slot_cycles, hold_cycles);
+    begin
+      int low;
+      int high;
+      delay_range(env.grant_delay[GRANT_COMMIT], low, high);
+      $display("%s: %0d commit grants %0d to %0d cycles after their ready level rose", phase,
+               env.grant_delay[GRANT_COMMIT].size(), low, high);
+      rim_check::check((low < 0) || (low >= 1), $sformatf(
+                       "%s: commit grant %0d cycles after its ready level", phase, low));
+      foreach (env.pulse_delay[kind]) begin
+        delay_range(env.pulse_delay[kind], low, high);
+        if (low < 0) continue;
+        $display("%s: %0d unlisted pulses %0d to %0d cycles after their %s", phase,
+                 env.pulse_delay[kind].size(), low, high, grant_kind_e'(kind));
+        rim_check::check(low >= 1, $sformatf(
+                         "%s: unlisted pulse %0d cycles after its %s", phase, low,
+                         grant_kind_e'(kind)));
+      end
+    end
   endtask
+
+  // Delays from a ready level to its grant and from a grant to its pulse
+  function automatic void delay_range(input int delays[$], output int low, output int high);
+    low  = delays.size() ? delays.min()[0] : -1;
+    high = delays.size() ? delays.max()[0] : -1;
+  endfunction
 
   // Random piece timing
   function automatic void shape_piece(order_piece piece, int ready_max, int loss_count,
@@ -660,6 +684,75 @@ module tb_rim_order;
     finish_checks("fence_batch");
   endtask
 
+  // Directed: a grant comes one cycle after the ready level it answers, and
+  // the unlisted pulse of an entry popped by a grant one cycle after it
+  task automatic test_grant_timing();
+    order_transfer ordered;
+    order_transfer atomic;
+    order_transfer head;
+    order_transfer relaxed;
+    int            low;
+    int            high;
+    int            relaxed_from;
+
+    // Ordered writes on an idle stream, ready one after another at the head
+    ordered = env.add_write(2, 1, ORDER_ORDERED, 6);
+    foreach (ordered.pieces[piece]) ordered.pieces[piece].ready_delay = 10 + 5 * piece;
+    run_until_idle("grant_timing ordered", 2000);
+    delay_range(env.grant_delay[GRANT_COMMIT], low, high);
+    $display("[%0d] grant_timing: %0d commit grants %0d to %0d cycles after ready", env.now,
+             env.grant_delay[GRANT_COMMIT].size(), low, high);
+    rim_check::check((env.grant_delay[GRANT_COMMIT].size() == 6) && (low == 1) && (high == 1),
+                     "grant_timing: an ordered head is not granted one cycle after its ready");
+    // A write leaves its pair list one cycle after it leaves its stream list
+    delay_range(env.pulse_delay[GRANT_COMMIT], low, high);
+    $display("[%0d] grant_timing: %0d pulses %0d to %0d cycles after their commit grant", env.now,
+             env.pulse_delay[GRANT_COMMIT].size(), low, high);
+    rim_check::check((env.pulse_delay[GRANT_COMMIT].size() == 6) && (low == 2) && (high == 2),
+                     "grant_timing: a pulse does not come two cycles after its commit grant");
+
+    // A read released at the head of its stream
+    head = env.add_write(8, 0, ORDER_ORDERED, 1);
+    head.pieces[0].ready_delay = 20;
+    void'(env.add_read(8, 1, 2));
+    run_until_idle("grant_timing read", 2000);
+    delay_range(env.pulse_delay[GRANT_READ_RELEASE], low, high);
+    $display("[%0d] grant_timing: %0d pulses %0d to %0d cycles after their read release", env.now,
+             env.pulse_delay[GRANT_READ_RELEASE].size(), low, high);
+    rim_check::check((env.pulse_delay[GRANT_READ_RELEASE].size() == 2) && (low == 1) &&
+                     (high == 1),
+                     "grant_timing: a pulse does not come one cycle after its read release");
+
+    // An atomic on another idle stream
+    atomic = env.add_write(4, 2, ORDER_ORDERED, 1, KIND_ATOMIC);
+    atomic.pieces[0].ready_delay = 8;
+    run_until_idle("grant_timing atomic", 2000);
+    delay_range(env.grant_delay[GRANT_START], low, high);
+    $display("[%0d] grant_timing: %0d start grants %0d to %0d cycles after ready", env.now,
+             env.grant_delay[GRANT_START].size(), low, high);
+    rim_check::check((env.grant_delay[GRANT_START].size() == 1) && (low == 1) && (high == 1),
+                     "grant_timing: an atomic is not started one cycle after its ready");
+
+    // Relaxed writes behind a held head, granted by the vector pick
+    relaxed_from = env.grant_delay[GRANT_COMMIT].size();
+    head = env.add_write(6, 0, ORDER_ORDERED, 1);
+    head.pieces[0].hold = 1'b1;
+    relaxed = env.add_write(6, 3, ORDER_RELAXED, 3);
+    foreach (relaxed.pieces[piece]) relaxed.pieces[piece].ready_delay = 12 + 6 * piece;
+    run_cycles(80);
+    rim_check::check(env.grant_delay[GRANT_COMMIT].size() == relaxed_from + 3,
+                     "grant_timing: the relaxed writes are not granted behind the held head");
+    for (int number = relaxed_from; number < env.grant_delay[GRANT_COMMIT].size(); number++) begin
+      rim_check::check(env.grant_delay[GRANT_COMMIT][number] == 1, $sformatf(
+                       "grant_timing: relaxed write granted %0d cycles after its ready",
+                       env.grant_delay[GRANT_COMMIT][number]));
+    end
+    $display("[%0d] grant_timing: relaxed writes granted one cycle after ready", env.now);
+    env.release_holds();
+    run_until_idle("grant_timing relaxed", 2000);
+    finish_checks("grant_timing");
+  endtask
+
   // Chip reset in mid traffic, then an access in the first cycle after it
   task automatic test_reset();
     random_traffic(40, 4, 3, 60, 2, 1000);
@@ -715,6 +808,7 @@ module tb_rim_order;
       "test_order_random": test_random();
       "test_order_fence_batch": test_fence_batch();
       "test_order_reset": test_reset();
+      "test_order_grant_timing": test_grant_timing();
       default: rim_check::check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
     rim_check::finish(test_name);

@@ -583,6 +583,7 @@ package tb_rim_order_pkg;
     order_model    model;
     order_drive_t  drive;
     order_drive_t  applied;
+    order_drive_t  applied_before;
     order_transfer transfers         [          $];
     int            transfer_count;
     int            now;
@@ -599,6 +600,8 @@ package tb_rim_order_pkg;
     bit            report_pending    [NumTrackers];
     bit            failed_by_report  [NumTrackers];
     int            losses_left       [NumTrackers];
+    bit            leaving           [NumTrackers];
+    bit            leave_fails       [NumTrackers];
     trk_idx_t      free_list         [          $];
     trk_event_t    done_queue        [          $];
     trk_event_t    fail_queue        [          $];
@@ -625,7 +628,15 @@ package tb_rim_order_pkg;
     int            fenced_since      [ NumStreams];
 
     // Measurements
+    // ready_since holds the first cycle of a tracker's current ready level,
+    // and the delays run from it to the grant and from the grant to the
+    // unlisted pulse.
     int            commit_cycle      [ NumStreams] [$];
+    int            ready_since       [NumTrackers];
+    int            grant_cycle       [NumTrackers];
+    grant_kind_e   grant_kind        [NumTrackers];
+    int            grant_delay       [            4] [$];
+    int            pulse_delay       [            4] [$];
     int            last_progress;
     int            active_trackers;
 
@@ -634,6 +645,7 @@ package tb_rim_order_pkg;
       model = new();
       drive = '{default: '0};
       applied = '{default: '0};
+      applied_before = '{default: '0};
       transfer_count = 0;
       now = 0;
       bready_percent = 100;
@@ -657,6 +669,10 @@ package tb_rim_order_pkg;
         pulsed[idx] = 1'b0;
         report_pending[idx] = 1'b0;
         failed_by_report[idx] = 1'b0;
+        leaving[idx] = 1'b0;
+        leave_fails[idx] = 1'b0;
+        ready_since[idx] = -1;
+        grant_cycle[idx] = -1;
         free_list.push_back(trk_idx_t'(idx));
       end
       foreach (fenced_since[stream]) fenced_since[stream] = -1;
@@ -738,16 +754,45 @@ package tb_rim_order_pkg;
       foreach (state[idx]) begin
         if (state[idx] != TRACK_FREE) return 1'b0;
       end
-      return model.records_answered() && !applied.alloc_valid;
+      return model.records_answered() && !applied.alloc_valid && !applied.done.valid &&
+          !applied.fail.valid;
     endfunction
 
     // Observe one cycle
+    // A grant leaves rim_order one cycle after its pick, so the model judges
+    // it against the state of the pick cycle, before the reports, fence sets
+    // and clears of that cycle, which it takes here one cycle late.
     function void observe(order_sample_t sample);
-      // Pulses use the state from before this cycle's grants
+      // Grants of the cycle before
+      for (int slot = 0; slot < 2; slot++) begin
+        if (sample.grant[slot].valid) begin
+          model.grant(sample.grant[slot], now - 1);
+          if (!applied.link_reset) take_grant(sample.grant[slot]);
+          last_progress = now;
+        end
+      end
+
+      // Reports and clears of the cycle before
+      // A tracker stays allocated until the model has taken its report.
+      if (applied_before.done.valid) begin
+        model.done(applied_before.done, now - 1);
+        report_pending[applied_before.done.idx] = 1'b0;
+      end
+      if (applied_before.fail.valid) begin
+        model.fail(applied_before.fail, now - 1);
+        report_pending[applied_before.fail.idx] = 1'b0;
+      end
+      for (int stream = 0; stream < NumStreams; stream++) begin
+        if (applied_before.fence_set[stream]) model.fence_set(stream_t'(stream), now - 1);
+        if (applied_before.fence_clear[stream]) model.clear(stream_t'(stream), now - 1);
+      end
+
+      // Pulses come a cycle after the grant that popped their entry
       for (int idx = 0; idx < NumTrackers; idx++) begin
         if (sample.unlisted_pulse[idx]) begin
           model.unlisted(trk_idx_t'(idx));
           pulsed[idx] = 1'b1;
+          if (grant_cycle[idx] >= 0) pulse_delay[grant_kind[idx]].push_back(now - grant_cycle[idx]);
         end
       end
 
@@ -762,6 +807,9 @@ package tb_rim_order_pkg;
             free_list.push_back(trk_idx_t'(idx));
           end
           report_pending[idx] = 1'b0;
+          leaving[idx] = 1'b0;
+          ready_since[idx] = -1;
+          grant_cycle[idx] = -1;
         end
         done_queue.delete();
         fail_queue.delete();
@@ -812,25 +860,8 @@ package tb_rim_order_pkg;
         last_progress = now;
       end
 
-      // Flags use the state from before this cycle's grants
+      // Flags use the state after the grants picked in the cycle before
       model.check_flags(sample, now, alloc_cycle);
-
-      // Grants
-      for (int slot = 0; slot < 2; slot++) begin
-        if (sample.grant[slot].valid) begin
-          model.grant(sample.grant[slot], now);
-          take_grant(sample.grant[slot]);
-          last_progress = now;
-        end
-      end
-
-      // Reports and clears
-      if (applied.done.valid) model.done(applied.done, now);
-      if (applied.fail.valid) model.fail(applied.fail, now);
-      for (int stream = 0; stream < NumStreams; stream++) begin
-        if (applied.fence_set[stream]) model.fence_set(stream_t'(stream), now);
-        if (applied.fence_clear[stream]) model.clear(stream_t'(stream), now);
-      end
 
       // B
       if (applied.wlast_valid) model.wlast(applied.wlast_id);
@@ -857,21 +888,29 @@ package tb_rim_order_pkg;
       if (piece == null) return;
       unique case (grant.kind)
         GRANT_COMMIT: begin
-          rim_check::check((state[idx] == TRACK_READY) && applied.commit_ready[idx], $sformatf(
-                           "commit grant to tracker %0d in state %s", idx, state[idx].name()));
+          rim_check::check((state[idx] == TRACK_READY) && applied_before.commit_ready[idx],
+                           $sformatf("commit grant to tracker %0d in state %s, ready %0b before",
+                                     idx, state[idx].name(), applied_before.commit_ready[idx]));
+          note_grant_delay(idx, grant.kind);
+          leaving[idx] = 1'b0;
           state[idx] = TRACK_DONE;
           free_timer[idx] = random.below(free_delay_max + 1);
           commit_cycle[piece.stream].push_back(now);
         end
         GRANT_START: begin
-          rim_check::check((state[idx] == TRACK_READY) && applied.start_ready[idx], $sformatf(
-                           "start grant to tracker %0d in state %s", idx, state[idx].name()));
+          rim_check::check((state[idx] == TRACK_READY) && applied_before.start_ready[idx],
+                           $sformatf("start grant to tracker %0d in state %s, ready %0b before",
+                                     idx, state[idx].name(), applied_before.start_ready[idx]));
+          note_grant_delay(idx, grant.kind);
+          leaving[idx] = 1'b0;
           state[idx] = TRACK_STARTED;
           timer[idx] = piece.done_delay;
         end
         GRANT_READ_RELEASE: begin
           rim_check::check(state[idx] == TRACK_READ_WAIT, $sformatf(
                            "read release to tracker %0d in state %s", idx, state[idx].name()));
+          grant_cycle[idx] = now;
+          grant_kind[idx] = grant.kind;
           state[idx] = TRACK_READ_ACTIVE;
           timer[idx] = 2 + random.below(6);
         end
@@ -883,11 +922,21 @@ package tb_rim_order_pkg;
                 (state[idx] == TRACK_WAIT) || (state[idx] == TRACK_READY) ||
                              (state[idx] == TRACK_READ_WAIT),
                 $sformatf("fail grant to tracker %0d in state %s", idx, state[idx].name()));
+            grant_cycle[idx] = now;
+            grant_kind[idx] = grant.kind;
+            leaving[idx] = 1'b0;
             state[idx] = TRACK_DONE;
             free_timer[idx] = random.below(free_delay_max + 1);
           end
         end
       endcase
+    endfunction
+
+    // Record how long a granted tracker was ready
+    function void note_grant_delay(trk_idx_t idx, grant_kind_e kind);
+      grant_cycle[idx] = now;
+      grant_kind[idx] = kind;
+      if (ready_since[idx] >= 0) grant_delay[kind].push_back(now - ready_since[idx]);
     endfunction
 
     // Queue a fail report and stop the tracker
@@ -910,12 +959,31 @@ package tb_rim_order_pkg;
         piece = piece_of[idx];
         if (state[idx] == TRACK_FREE) continue;
 
+        // Leave the ready state one cycle after the ready level dropped
+        // A grant picked in the last ready cycle arrives meanwhile and wins.
+        if (leaving[idx]) begin
+          leaving[idx] = 1'b0;
+          if (state[idx] == TRACK_READY) begin
+            if (leave_fails[idx]) begin
+              report_fail(trk_idx_t'(idx));
+              continue;
+            end
+            state[idx] = TRACK_WAIT;
+            timer[idx] = 1 + random.below(20);
+          end
+          continue;
+        end
+
         // Injected failure
+        // A ready tracker lowers its ready level first, as rim_trk promises.
         if ((piece.kind != KIND_READ) && (fail_timer[idx] >= 0)) begin
           if (fail_timer[idx] == 0) begin
             fail_timer[idx] = -1;
-            if ((state[idx] == TRACK_WAIT) || (state[idx] == TRACK_READY) ||
-                (state[idx] == TRACK_STARTED)) begin
+            if (state[idx] == TRACK_READY) begin
+              leaving[idx] = 1'b1;
+              leave_fails[idx] = 1'b1;
+              continue;
+            end else if ((state[idx] == TRACK_WAIT) || (state[idx] == TRACK_STARTED)) begin
               report_fail(trk_idx_t'(idx));
               continue;
             end
@@ -937,8 +1005,8 @@ package tb_rim_order_pkg;
           TRACK_READY: begin
             if ((losses_left[idx] > 0) && random.chance(loss_percent)) begin
               losses_left[idx]--;
-              state[idx] = TRACK_WAIT;
-              timer[idx] = 1 + random.below(20);
+              leaving[idx] = 1'b1;
+              leave_fails[idx] = 1'b0;
             end
           end
           TRACK_STARTED: begin
@@ -1016,21 +1084,26 @@ package tb_rim_order_pkg;
       if (!drive.link_reset) begin
         if (done_queue.size() != 0) begin
           drive.done = done_queue.pop_front();
-          report_pending[drive.done.idx] = 1'b0;
         end
         if (fail_queue.size() != 0) begin
           drive.fail = fail_queue.pop_front();
-          report_pending[drive.fail.idx] = 1'b0;
         end
       end
 
       // Readiness levels
       for (int idx = 0; idx < NumTrackers; idx++) begin
         bit starts;
+        bit ready;
         starts = (piece_of[idx] != null) &&
             ((piece_of[idx].kind == KIND_ATOMIC) || piece_of[idx].escalate);
-        drive.commit_ready[idx] = (state[idx] == TRACK_READY) && !starts;
-        drive.start_ready[idx] = (state[idx] == TRACK_READY) && starts;
+        ready = (state[idx] == TRACK_READY) && !leaving[idx];
+        drive.commit_ready[idx] = ready && !starts;
+        drive.start_ready[idx] = ready && starts;
+        if (!ready) begin
+          ready_since[idx] = -1;
+        end else if (ready_since[idx] < 0) begin
+          ready_since[idx] = now + 1;
+        end
       end
 
       drive.bready = random.chance(bready_percent);
@@ -1078,6 +1151,8 @@ package tb_rim_order_pkg;
         pulsed[idx] = 1'b0;
         report_pending[idx] = 1'b0;
         failed_by_report[idx] = 1'b0;
+        leaving[idx] = 1'b0;
+        grant_cycle[idx] = -1;
         drive.alloc_valid = 1'b1;
         drive.alloc = '0;
         drive.alloc.idx = idx;
@@ -1122,6 +1197,7 @@ package tb_rim_order_pkg;
     // Plan the first cycle after a reset, before any sample exists
     function void prime();
       plan();
+      applied_before = '{default: '0};
       applied = drive;
       now++;
     endfunction
@@ -1130,6 +1206,7 @@ package tb_rim_order_pkg;
     function void step(order_sample_t sample);
       observe(sample);
       plan();
+      applied_before = applied;
       applied = drive;
       now++;
     endfunction
