@@ -148,6 +148,7 @@ module rim_formal_order
   logic     [NumTags-1:0] tag_report;
   logic     [NumTags-1:0] tag_life_q;
   logic     [NumTags-1:0] tag_resolved_q;
+  logic     [NumTags-1:0] tag_report_q;
   logic     [NumTags-1:0] tag_waits;
   stream_t  [NumTags-1:0] tag_stream_q;
   logic     [NumTags-1:0] tag_behind_q;
@@ -164,7 +165,9 @@ module rim_formal_order
 
   // Classify the events of each tagged tracker
   // Any grant but a start grant ends an entry's wait for order, and so do
-  // its done and fail reports.
+  // its done and fail reports. A grant leaves rim_order one cycle after its
+  // pick, so a report counts from the cycle after it arrives, and
+  // tag_resolved_q holds the reports of the cycles before that.
   always_comb begin
     for (int unsigned tag = 0; tag < NumTags; tag++) begin
       tag_alloc[tag] = alloc_listed && (alloc_in.idx == tag_idx[tag]);
@@ -188,17 +191,22 @@ module rim_formal_order
     if (!rst_n) begin
       tag_life_q     <= '0;
       tag_resolved_q <= '0;
+      tag_report_q   <= '0;
     end else if (link_reset) begin
       tag_life_q     <= '0;
       tag_resolved_q <= '0;
+      tag_report_q   <= '0;
     end else begin
       for (int unsigned tag = 0; tag < NumTags; tag++) begin
         if (tag_alloc[tag]) begin
           tag_life_q[tag]     <= 1'b1;
           tag_resolved_q[tag] <= 1'b0;
+          tag_report_q[tag]   <= 1'b0;
         end else begin
           tag_life_q[tag] <= tag_life_q[tag] && !order_trk_unlisted_pulse[tag_idx[tag]];
-          tag_resolved_q[tag] <= tag_resolved_q[tag] || tag_final_grant[tag] || tag_report[tag];
+          tag_resolved_q[tag] <= tag_resolved_q[tag] || tag_final_grant[tag] ||
+              tag_report_q[tag];
+          tag_report_q[tag] <= tag_report[tag];
         end
       end
     end
@@ -225,7 +233,7 @@ module rim_formal_order
       for (int unsigned tag = 0; tag < NumTags; tag++) begin
         if (tag_alloc[tag]) begin
           tag_behind_q[tag] <= tag_waits[tag] && tag_life_q[1-tag] && !tag_resolved_q[1-tag] &&
-              (tag_stream_q[1-tag] == alloc_in.stream);
+              !tag_report_q[1-tag] && (tag_stream_q[1-tag] == alloc_in.stream);
         end else if (tag_alloc[1-tag]) begin
           tag_behind_q[tag] <= 1'b0;
         end
@@ -239,8 +247,8 @@ module rim_formal_order
 
     // Grant an ordered entry only after every earlier entry of its stream
     assert property (@(posedge clk) disable iff (!rst_n)
-        !(tag_grant[tag] && tag_behind_q[tag]) || tag_resolved_q[1-tag] ||
-        tag_final_grant[1-tag] || tag_report[1-tag]);
+        !(tag_grant[tag] && tag_behind_q[tag]) || tag_resolved_q[1-tag] || tag_report_q[1-tag] ||
+        tag_final_grant[1-tag]);
 
     // Commit, release or fail an entry once
     assert property (@(posedge clk) disable iff (!rst_n)

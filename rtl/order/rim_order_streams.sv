@@ -214,6 +214,8 @@ module rim_order_streams
   assign window_open  = (front_head_q & ~lead_member) | lead_head;
 
   // Read out the chosen entries
+  // A chosen entry always acts, so the slot's valid flag skips its code and
+  // the merge with the vector grants waits for no code read.
   always_comb begin
     for (int unsigned slot = 0; slot < SlotCount; slot++) begin
       trk_idx_t   idx;
@@ -225,6 +227,7 @@ module rim_order_streams
         bits |= {EntryCodeWidth{slot_pick[slot][trk]}} & code_bits_t'(trk_code[trk]);
       end
       window_slot[slot] = code_slot(slot_valid[slot], idx, entry_code_e'(bits));
+      window_slot[slot].valid = slot_valid[slot];
     end
   end
 

@@ -68,6 +68,8 @@ module rim_order_trackers
   trk_vec_t     slot_resolve_hit;
   trk_vec_t     done_hit;
   trk_vec_t     fail_hit;
+  trk_vec_t     vector_fail;
+  trk_vec_t     vector_commit;
 
   assign join_write  = join_entry.valid && !link_reset;
   assign join_listed = join_write && join_entry.listed;
@@ -113,8 +115,6 @@ module rim_order_trackers
   // without waiting to be ready. A stream head that the window may pick is
   // left to the window, so a vector pick never names the window's entry.
   trk_vec_t vector_request;
-  trk_vec_t vector_fail;
-  trk_vec_t vector_commit;
   trk_vec_t vector_first;
   trk_vec_t vector_last;
   logic     vector_first_valid;

@@ -192,10 +192,10 @@ module tb_rim_order;
         delay_range(env.pulse_delay[kind], low, high);
         if (low < 0) continue;
         $display("%s: %0d unlisted pulses %0d to %0d cycles after their %s", phase,
-                 env.pulse_delay[kind].size(), low, high, grant_kind_e'(kind));
+                 env.pulse_delay[kind].size(), low, high, grant_words(grant_kind_e'(kind)));
         rim_check::check(low >= 1, $sformatf(
                          "%s: unlisted pulse %0d cycles after its %s", phase, low,
-                         grant_kind_e'(kind)));
+                         grant_words(grant_kind_e'(kind))));
       end
     end
   endtask
@@ -204,6 +204,15 @@ module tb_rim_order;
   function automatic void delay_range(input int delays[$], output int low, output int high);
     low  = delays.size() ? delays.min()[0] : -1;
     high = delays.size() ? delays.max()[0] : -1;
+  endfunction
+
+  function automatic string grant_words(input grant_kind_e kind);
+    unique case (kind)
+      GRANT_COMMIT: return "commit grant";
+      GRANT_START: return "start grant";
+      GRANT_READ_RELEASE: return "read release";
+      default: return "fence failure grant";
+    endcase
   endfunction
 
   // Random piece timing
