@@ -44,6 +44,7 @@ module rim_order_checker
     input fetch_port_t   [       SlotCount-1:0] fetch_port,
     input trk_vec_t                             front_head,
     input stream_t                              lead,
+    input fetch_count_t                         lead_fetch_count,
     input logic                                 lead_skip,
     input logic                                 delayed_pop_valid,
     input stream_t                              delayed_pop_stream,
@@ -279,6 +280,9 @@ module rim_order_checker
     assert property (@(posedge clk) disable iff (!rst_n) front_head[trk] |-> is_head)
     else $error("rim_order: head flag on tracker %0d, which is no window head", trk);
   end
+
+  assert property (@(posedge clk) disable iff (!rst_n) lead_fetch_count == fetch_count[lead])
+  else $error("rim_order: lead stream %0d sizes its link read apart from its window", lead);
 
   assert property (@(posedge clk) disable iff (!rst_n)
       delayed_pop_valid |-> (delayed_pop_stream != lead))
@@ -626,6 +630,7 @@ bind rim_order rim_order_checker u_order_checker (
     .fetch_port              (u_streams.port_q),
     .front_head              (u_streams.front_head_q),
     .lead                    (u_streams.lead_q),
+    .lead_fetch_count        (u_streams.lead_fetch_count),
     .lead_skip               (u_streams.lead_skip_q),
     .delayed_pop_valid       (u_streams.delayed_pop_valid_q),
     .delayed_pop_stream      (u_streams.delayed_pop_stream_q),

@@ -345,6 +345,20 @@ module rim_order_streams
   stream_vec_t   window_enable;
   fetch_count_t  fetch_count      [NumStreams];
   trk_idx_t      fetch_addr       [NumStreams];
+  list_length_t  unfetched_base   [NumStreams];
+  fetch_count_t  delivered        [NumStreams];
+  stream_vec_t   length_complete;
+
+  // Link read size for an unfetched count and the window count after the update
+  function automatic fetch_count_t fetch_size(input list_length_t unfetched,
+                                              input window_count_t count_next);
+    window_count_t room;
+    fetch_count_t  limit;
+    room  = window_count_t'(WindowDepth) - count_next;
+    limit = (room > window_count_t'(LinksPerRead)) ? fetch_count_t'(LinksPerRead) :
+        fetch_count_t'(room);
+    return (unfetched > list_length_t'(limit)) ? limit : fetch_count_t'(unfetched);
+  endfunction
 
   always_comb begin
     for (int unsigned stream = 0; stream < NumStreams; stream++) begin
@@ -353,9 +367,6 @@ module rim_order_streams
       trk_idx_t      deliver_second;
       window_count_t kept;
       window_count_t filled;
-      list_length_t  unfetched;
-      window_count_t room;
-      fetch_count_t  fetch_limit;
 
       // Take the link read of this stream
       deliver_count  = '0;
@@ -399,22 +410,48 @@ module rim_order_streams
           join_direct[stream];
 
       // Size the link read for the next cycle
-      unfetched = list_length_next[stream] - list_length_t'(window_count_next[stream]);
-      room = window_count_t'(WindowDepth) - window_count_next[stream];
-      fetch_limit = (room > window_count_t'(LinksPerRead)) ? fetch_count_t'(LinksPerRead) :
-          fetch_count_t'(room);
-      fetch_count[stream] = (unfetched > list_length_t'(fetch_limit)) ? fetch_limit :
-          fetch_count_t'(unfetched);
-      fetch_addr[stream] = window_next[stream][window_index_t'(window_count_next[stream]) -
-          window_index_t'(1)];
+      // The pops cancel out of the unfetched count. Whenever a read is due,
+      // the window keeps an entry or takes a delivery and no joining entry,
+      // so the read starts behind the last entry delivered or kept, which the
+      // pops do not move. Only the room waits for the pops.
+      unfetched_base[stream] = list_length_q[stream] + list_length_t'(join_here[stream]) -
+          list_length_t'(window_count_q[stream]) - list_length_t'(deliver_count);
+      delivered[stream] = deliver_count;
+      length_complete[stream] = (list_length_q[stream] ==
+          list_length_t'(window_count_q[stream]) + list_length_t'(deliver_count));
+      fetch_count[stream] = fetch_size(unfetched_base[stream] - list_length_t'(join_direct[stream]),
+                                       window_count_next[stream]);
+      if (deliver_count == fetch_count_t'(2)) begin
+        fetch_addr[stream] = deliver_second;
+      end else if (deliver_count == fetch_count_t'(1)) begin
+        fetch_addr[stream] = deliver_first;
+      end else begin
+        fetch_addr[stream] = window_idx_q[stream][window_index_t'(window_count_q[stream]) -
+            window_index_t'(1)];
+      end
     end
   end
 
+  // Size the lead's link read
+  // The lead's pops come last in the cycle, so its read is sized from its
+  // own registers and pop count rather than selected after the per-stream
+  // sizes.
+  fetch_count_t  lead_fetch_count;
+
+  always_comb begin
+    window_count_t kept;
+    window_count_t filled;
+    logic          direct;
+    kept = lead_count - window_count_t'(lead_pop_count);
+    filled = kept + window_count_t'(delivered[lead_q]);
+    direct = join_here[lead_q] && (filled < window_count_t'(WindowDepth)) && length_complete[lead_q];
+    lead_fetch_count = fetch_size(unfetched_base[lead_q] - list_length_t'(direct),
+                                  filled + window_count_t'(direct));
+  end
+
   // Point the link reads at the lead and the delayed pop
-  fetch_count_t lead_fetch_count;
   fetch_count_t delayed_fetch_count;
 
-  assign lead_fetch_count = fetch_count[lead_q];
   assign delayed_fetch_count = fetch_count[delayed_pop_stream_q];
 
   always_comb begin

@@ -188,7 +188,9 @@ module rim_order_trackers
 
   // Pair list pops
   // A resolved pair head leaves its pair list, and the entry after it becomes
-  // the head. Two pops are taken per cycle, from different pairs or not.
+  // the head. Two pops are taken per cycle, from different pairs or not. A
+  // link reset clears the pair flags at the registers, so it stays off the
+  // pick's requests.
   trk_vec_t pair_pop_request;
   trk_vec_t pair_pop_first;
   trk_vec_t pair_pop_last;
@@ -197,7 +199,7 @@ module rim_order_trackers
   trk_vec_t pair_pop;
   trk_vec_t pair_successor;
 
-  assign pair_pop_request = pair_listed_q & pair_head_q & resolved_q & {NumTrackers{!link_reset}};
+  assign pair_pop_request = pair_listed_q & pair_head_q & resolved_q;
 
   rim_order_pick2 #(
       .Width(NumTrackers)
