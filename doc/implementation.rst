@@ -585,6 +585,82 @@ larger slacks. Timed alone, the list's worst paths run through the read of
 the head's next link, which in rim_req starts from the pick register early
 in the cycle.
 
+Grant register of rim_order
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+From 2a00994 on, rim_order drives ``order_trk_grant`` from a grant register.
+A grant that rim_trk sees in one cycle was picked in the cycle before, from
+the ready bits of that cycle, and rim_order updates its own tracker and window
+state at the pick, so it never picks a tracker twice. rim_trk promises in
+turn that a tracker whose ready bit is high stays for one more cycle in the
+state that takes the grant. The loop of `Paths between units`_ then no longer
+closes within one cycle on the rim_order side. The pick itself was shortened
+so that it fits the cycle from the ready inputs into the registers.
+
+* The picks reach the tracker flags as tracker vectors. Each picked tracker
+  applies its own entry code or vector request to its permitted, resolved and
+  listed flags, so no pick passes through an index and a 256-way compare. The
+  index and kind are encoded only for the grant register and for the
+  registered resolution and close events.
+* The vector picks of relaxed and ID-ordered entries leave out the stream
+  heads that the window may pick, so the merge of the window and vector grants
+  compares no indices.
+* One stream at a time is the lead. The lead reads its head and the entry
+  behind it from its window registers, decoded from flops, and takes both
+  slots when its head pops and the entry behind it acts. Its window takes its
+  pops in the same cycle, so the loop from head to pick to pop to next head
+  stays within one cycle for the lead, and so does the catch-up rate of two
+  lines per cycle.
+* The other streams take the free slots in rotation among their flagged
+  heads, as before. A head popped this way leaves its window one cycle later,
+  and its stream gets the flag of its next head in that cycle, so such a
+  stream pops at most every other cycle. The windows, link reads and list
+  lengths therefore take their pops from the lead and from flops only.
+* The lead stays while its head acts. An idle lead passes to the stream of the
+  first other head in rotation, which then still holds the head it popped in
+  its first window slot for one cycle, or to a stream that joins while the
+  lead has no entries. The stream that loses the lead gets its head flag in
+  the next cycle.
+* The lead's link read is sized from its own registers and its pop count. The
+  pops cancel out of the unfetched count, and only the room waits for them.
+* The unlisted pulses and the fall of the stream busy flags wait one cycle
+  more, so both keep their timing relative to the cycle in which rim_trk takes
+  the grant. B is not delayed. It leaves two cycles after rim_trk takes the
+  commit grant of the burst's last piece at the earliest.
+
+The rim_order checker asserts that a commit or start grant names a tracker
+whose ready bit was high in the cycle before and that was neither permitted nor
+resolved at its pick, that the grant register is empty after a link reset, and
+that every stream other than the lead has its head flagged or is refreshed in
+that cycle. The unit test test_order_grant_timing measures a grant one cycle
+after the ready bit that it answers, and an unlisted pulse one cycle after a
+read release and two cycles after a commit grant, whose entry leaves its pair
+list one cycle after its stream list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 11 11 14 14 14
+
+   * - Run
+     - RTL commit
+     - Cells
+     - Area (µm²)
+     - Worst setup slack at WC (ps)
+     - Worst hold slack at BC (ps)
+     - Worst register-to-register slack at WC (ps)
+   * - Small rim_order
+     - 1b82d70
+     - 74,670
+     - 9,221
+     - 499.8
+     - 32.6
+     - 939.4
+
+The Small row comes from ``make synth-unit RIM_BUILD=small RIM_UNIT=order``.
+Its worst setup path ran from the ``link_reset`` input through the pair pick of
+``rim_order_trackers`` into its rotation register, and e3b993d takes the link
+reset off that pick.
+
 Sizes before mapping
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -645,11 +721,11 @@ share one module among identical instances, but the front end calls it
 experimental, and ``syn/config.mk`` does not use it.
 
 rim_order keeps a head flag per tracker and picks the stream heads among the
-trackers. Only the first stream of a cycle may take two slots, so the entry
-behind its head is read through that one stream's window. Before, each stream
-selected the entry codes of its head and of the entry behind it from every
-tracker, and rim_order weighed 85,129 weighted bits in the Small build and
-512,031 in the Large one. The head flags take 17% off the Large figure and add
+trackers. Only the lead stream may take two slots, and it reads its head and
+the entry behind it from its own window registers (see `Grant register of
+rim_order`_). Before the head flags, each stream selected the entry codes of
+its head and of the entry behind it from every tracker, and rim_order weighed
+85,129 weighted bits in the Small build and 512,031 in the Large one. The head flags take 17% off the Large figure and add
 4% to the Small one. One line of rim_order still grows with trackers times
 streams: each tracker selects the fence clear bit of its stream, which weighs
 16,384 weighted bits in the Large build. :doc:`known_issues` gives the
@@ -800,6 +876,12 @@ twice within one cycle, so the unit runs, which give each crossing a fifth
 of the cycle, do not see it whole. In the Large build the half of the loop
 from a tracker entry into a rim_order register (``permitted_q``) misses as
 well, by 559.0 ps on 03889ba. :doc:`known_issues` lists the miss.
+
+From 2a00994 on, rim_order drives ``order_trk_grant`` from a register (see
+`Grant register of rim_order`_), so a grant reaches rim_trk one cycle after
+its pick and the loop no longer closes within one cycle. rim_trk must keep
+its ready promise for that. No row above reads RTL with the grant register,
+and ``make sta-bottom-up`` has not been run on it.
 
 The Small rim_order of fc2543c and that of 03889ba differ in names and types
 only, and a Yosys equivalence check proved them the same logic, yet their

@@ -191,7 +191,10 @@ Missed or unmeasured targets
   needs the grant a cycle after the ready, or the RetryAck answer of
   rim_trk decided without the grant of the same cycle.
   Either changes when a tracker may start, and its cost to the throughput
-  figures is not measured. :doc:`implementation` gives every path.
+  figures is not measured. :doc:`implementation` gives every path. From
+  2a00994 on, rim_order registers its grant. The top-level tests and the
+  bottom-up timing have not been run on it, because they need the ready
+  promise of rim_trk as well.
 * One line of rim_order still grows with trackers times streams, each
   tracker's selection of its stream's fence clear bit (16,384 of the
   426,311 weighted bits of the Large rim_order in ``make synth-stat``). A
@@ -257,6 +260,18 @@ Missed or unmeasured targets
 
 Design gaps
 -----------
+
+* Only the lead stream of rim_order pops two entries in a cycle. A stream
+  that pops through the rotation waits one cycle for its next head flag, so
+  while the lead is busy every other stream pops at most every other cycle,
+  and a lead that commits two lines in every cycle keeps both window slots
+  until its backlog is gone. The unit tests measure the one-stream rates
+  only, and no target covers several streams at once.
+* The stream busy flags of rim_order fall one cycle after the last entry of
+  a stream pops, and the unlisted pulses come one cycle later than before the
+  grant register. A read allocated in the cycle after its stream empties is
+  therefore listed instead of released at allocation, and a tracker is freed
+  one cycle later.
 
 * In the Large build an uncorrectable row read that finds its bank's queue
   of four log events full sends no log event. It is still counted in

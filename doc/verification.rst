@@ -112,8 +112,13 @@ Unit testbenches
    * - ``test-order``
      - stream and pair lists, relaxed writes, reads, fences, burst records and
        per-ID B order, B held for the burst's last W beat, also after a link
-       reset, the catch-up rate after a stall, and clears of every fence at
-       once while marked entries stand on several fenced streams
+       reset, the catch-up rate after a stall, clears of every fence at
+       once while marked entries stand on several fenced streams, and a grant
+       one cycle after the ready bit that it answers, with the unlisted pulse
+       one cycle after a read release and two after a commit grant
+       (test_order_grant_timing). The tracker model takes each grant one
+       cycle after its pick and lowers a ready bit one cycle before it loses
+       its line or fails, as rim_trk promises
    * - ``test-lbuf``
      - row writes and fills, every read kind, ECC errors injected into the
        array, poison rules, the WritePtl data of a poisoned partial write,

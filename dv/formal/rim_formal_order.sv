@@ -204,8 +204,7 @@ module rim_formal_order
           tag_report_q[tag]   <= 1'b0;
         end else begin
           tag_life_q[tag] <= tag_life_q[tag] && !order_trk_unlisted_pulse[tag_idx[tag]];
-          tag_resolved_q[tag] <= tag_resolved_q[tag] || tag_final_grant[tag] ||
-              tag_report_q[tag];
+          tag_resolved_q[tag] <= tag_resolved_q[tag] || tag_final_grant[tag] || tag_report_q[tag];
           tag_report_q[tag] <= tag_report[tag];
         end
       end

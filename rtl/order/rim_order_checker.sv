@@ -211,22 +211,20 @@ module rim_order_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         order_trk_grant[slot].valid |-> !order_trk_unlisted_pulse[order_trk_grant[slot].idx])
     else
-      $error(
-          "rim_order: unlisted pulse for tracker %0d with its grant", order_trk_grant[slot].idx
-      );
+      $error("rim_order: unlisted pulse for tracker %0d with its grant", order_trk_grant[slot].idx);
   end
 
   // Streams whose head is read from the window or refreshed in this cycle
-  function automatic window_count_t skipped(input int unsigned stream);
-    return window_count_t'((lead == stream_t'(stream)) && lead_skip) +
-        window_count_t'(delayed_pop_valid && (delayed_pop_stream == stream_t'(stream)));
+  function automatic window_count_t skipped(input stream_t stream);
+    return window_count_t'((lead == stream) && lead_skip) +
+        window_count_t'(delayed_pop_valid && (delayed_pop_stream == stream));
   endfunction
 
-  function automatic logic refreshed(input int unsigned stream);
+  function automatic logic refreshed(input stream_t stream);
     logic found;
     found = 1'b0;
     for (int unsigned port = 0; port < 2; port++) begin
-      found |= refresh_valid[port] && (refresh_stream[port] == stream_t'(stream));
+      found |= refresh_valid[port] && (refresh_stream[port] == stream);
     end
     return found;
   endfunction
@@ -238,21 +236,29 @@ module rim_order_checker
     for (genvar slot = 0; slot < WindowDepth; slot++) begin : gen_window
       assert property (@(posedge clk) disable iff (!rst_n)
           (window_count[stream] > window_count_t'(slot)) &&
-          (window_count_t'(slot) >= skipped(stream)) |->
-          stream_listed[window_idx[stream][slot]] &&
+          (window_count_t'(slot) >= skipped(
+          stream_t'(stream)
+      )) |-> stream_listed[window_idx[stream][slot]] &&
           (entry_stream[window_idx[stream][slot]] == stream_t'(stream)))
       else $error("rim_order: window %0d of stream %0d holds an unlisted entry", slot, stream);
     end
 
-    assert property (@(posedge clk) disable iff (!rst_n)
-        (skipped(stream) != '0) |-> (window_count[stream] >= skipped(stream)))
+    assert property (@(posedge clk) disable iff (!rst_n) (skipped(
+        stream_t'(stream)
+    ) != '0) |-> (window_count[stream] >= skipped(
+        stream_t'(stream)
+    )))
     else $error("rim_order: stream %0d has a delayed pop and an empty window", stream);
 
     // Every other stream with a head has it flagged, unless it is refreshed now
     assert property (@(posedge clk) disable iff (!rst_n || link_reset)
-        (lead != stream_t'(stream)) && !refreshed(stream) &&
-        (window_count[stream] > skipped(stream)) |->
-        front_head[window_idx[stream][window_index_t'(skipped(stream))]])
+        (lead != stream_t'(stream)) && !refreshed(
+        stream_t'(stream)
+    ) && (window_count[stream] > skipped(
+        stream_t'(stream)
+    )) |-> front_head[window_idx[stream][window_index_t'(skipped(
+        stream_t'(stream)
+    ))]])
     else $error("rim_order: head of stream %0d has no head flag", stream);
   end
 
@@ -274,8 +280,11 @@ module rim_order_checker
 
     assign listed = stream_listed[trk];
     assign stream = entry_stream[trk];
-    assign is_head = listed && (window_count[stream] > skipped(stream)) &&
-        (window_idx[stream][window_index_t'(skipped(stream))] == trk_idx_t'(trk));
+    assign is_head = listed && (window_count[stream] > skipped(
+        stream
+    )) && (window_idx[stream][window_index_t'(skipped(
+        stream
+    ))] == trk_idx_t'(trk));
 
     assert property (@(posedge clk) disable iff (!rst_n) front_head[trk] |-> is_head)
     else $error("rim_order: head flag on tracker %0d, which is no window head", trk);
@@ -351,7 +360,8 @@ module rim_order_checker
       listed_total = listed_total + count_t'(stream_listed[trk]);
     end
     for (int unsigned stream = 0; stream < NumStreams; stream++) begin
-      length_total = length_total + count_t'(list_length[stream]) - count_t'(skipped(stream));
+      length_total = length_total + count_t'(list_length[stream]) -
+          count_t'(skipped(stream_t'(stream)));
     end
   end
 

@@ -210,8 +210,8 @@ module rim_order_streams
     other_popped_valid = |(other_popped & entry_pops);
   end
 
-  assign window_pick  = slot_pick;
-  assign window_open  = (front_head_q & ~lead_member) | lead_head;
+  assign window_pick = slot_pick;
+  assign window_open = (front_head_q & ~lead_member) | lead_head;
 
   // Read out the chosen entries
   // A chosen entry always acts, so the slot's valid flag skips its code and
@@ -271,8 +271,8 @@ module rim_order_streams
   end
 
   // Count the pops of each stream
-  fetch_count_t pop_count   [NumStreams];
-  fetch_count_t skip_count  [NumStreams];
+  fetch_count_t pop_count [NumStreams];
+  fetch_count_t skip_count[NumStreams];
 
   always_comb begin
     for (int unsigned stream = 0; stream < NumStreams; stream++) begin
@@ -354,7 +354,7 @@ module rim_order_streams
                                               input window_count_t count_next);
     window_count_t room;
     fetch_count_t  limit;
-    room  = window_count_t'(WindowDepth) - count_next;
+    room = window_count_t'(WindowDepth) - count_next;
     limit = (room > window_count_t'(LinksPerRead)) ? fetch_count_t'(LinksPerRead) :
         fetch_count_t'(room);
     return (unfetched > list_length_t'(limit)) ? limit : fetch_count_t'(unfetched);
@@ -436,7 +436,7 @@ module rim_order_streams
   // The lead's pops come last in the cycle, so its read is sized from its
   // own registers and pop count rather than selected after the per-stream
   // sizes.
-  fetch_count_t  lead_fetch_count;
+  fetch_count_t lead_fetch_count;
 
   always_comb begin
     window_count_t kept;

@@ -175,15 +175,15 @@ module rim_order_trackers
     vector_choice[1] = vector_last & {NumTrackers{vector_last_valid}};
 
     vector_slot[0].valid = vector_first_valid;
-    vector_slot[0].idx   = first_idx;
-    vector_slot[0].pop   = 1'b0;
+    vector_slot[0].idx = first_idx;
+    vector_slot[0].pop = 1'b0;
     vector_slot[0].grant = 1'b1;
-    vector_slot[0].kind  = first_fail ? GRANT_FAIL : (first_commit ? GRANT_COMMIT : GRANT_START);
+    vector_slot[0].kind = first_fail ? GRANT_FAIL : (first_commit ? GRANT_COMMIT : GRANT_START);
     vector_slot[1].valid = vector_last_valid;
-    vector_slot[1].idx   = last_idx;
-    vector_slot[1].pop   = 1'b0;
+    vector_slot[1].idx = last_idx;
+    vector_slot[1].pop = 1'b0;
     vector_slot[1].grant = 1'b1;
-    vector_slot[1].kind  = last_fail ? GRANT_FAIL : (last_commit ? GRANT_COMMIT : GRANT_START);
+    vector_slot[1].kind = last_fail ? GRANT_FAIL : (last_commit ? GRANT_COMMIT : GRANT_START);
   end
 
   // Pair list pops

@@ -82,8 +82,9 @@ module tb_rim_order;
 
   always @(negedge clk) begin
     if (running) begin
-      batch_clear_cycles += int'(($countones(u_dut.ras_order_fence_clear & u_dut.fence_q) > 2) &&
-                                 (u_dut.u_trackers.mark_q != '0));
+      batch_clear_cycles += int'(($countones(
+          u_dut.ras_order_fence_clear & u_dut.fence_q
+      ) > 2) && (u_dut.u_trackers.mark_q != '0));
       vector_grants += $countones(u_dut.vector_used);
       double_pops += int'(u_dut.window_slot[0].valid && u_dut.window_slot[0].pop &&
                           u_dut.window_slot[1].valid && u_dut.window_slot[1].pop);
@@ -194,16 +195,21 @@ module tb_rim_order;
         $display("%s: %0d unlisted pulses %0d to %0d cycles after their %s", phase,
                  env.pulse_delay[kind].size(), low, high, grant_words(grant_kind_e'(kind)));
         rim_check::check(low >= 1, $sformatf(
-                         "%s: unlisted pulse %0d cycles after its %s", phase, low,
-                         grant_words(grant_kind_e'(kind))));
+                         "%s: unlisted pulse %0d cycles after its %s",
+                         phase,
+                         low,
+                         grant_words(
+                             grant_kind_e'(kind)
+                         )
+                         ));
       end
     end
   endtask
 
   // Delays from a ready level to its grant and from a grant to its pulse
   function automatic void delay_range(input int delays[$], output int low, output int high);
-    low  = delays.size() ? delays.min()[0] : -1;
-    high = delays.size() ? delays.max()[0] : -1;
+    low  = delays.size() ? delays.min() [0] : -1;
+    high = delays.size() ? delays.max() [0] : -1;
   endfunction
 
   function automatic string grant_words(input grant_kind_e kind);
@@ -688,8 +694,9 @@ module tb_rim_order;
     run_until_idle("fence_batch", 400000);
     $display("fence_batch: %0d cycles clear more than two fenced streams with marks standing",
              batch_clear_cycles);
-    rim_check::check(batch_clear_cycles != 0,
-                     "fence_batch: no clear named more than two fenced streams with marks standing");
+    rim_check::check(
+        batch_clear_cycles != 0,
+        "fence_batch: no clear named more than two fenced streams with marks standing");
     finish_checks("fence_batch");
   endtask
 
@@ -728,8 +735,7 @@ module tb_rim_order;
     delay_range(env.pulse_delay[GRANT_READ_RELEASE], low, high);
     $display("[%0d] grant_timing: %0d pulses %0d to %0d cycles after their read release", env.now,
              env.pulse_delay[GRANT_READ_RELEASE].size(), low, high);
-    rim_check::check((env.pulse_delay[GRANT_READ_RELEASE].size() == 2) && (low == 1) &&
-                     (high == 1),
+    rim_check::check((env.pulse_delay[GRANT_READ_RELEASE].size() == 2) && (low == 1) && (high == 1),
                      "grant_timing: a pulse does not come one cycle after its read release");
 
     // An atomic on another idle stream
@@ -754,7 +760,8 @@ module tb_rim_order;
     for (int number = relaxed_from; number < env.grant_delay[GRANT_COMMIT].size(); number++) begin
       rim_check::check(env.grant_delay[GRANT_COMMIT][number] == 1, $sformatf(
                        "grant_timing: relaxed write granted %0d cycles after its ready",
-                       env.grant_delay[GRANT_COMMIT][number]));
+                       env.grant_delay[GRANT_COMMIT][number]
+                       ));
     end
     $display("[%0d] grant_timing: relaxed writes granted one cycle after ready", env.now);
     env.release_holds();

@@ -635,8 +635,8 @@ package tb_rim_order_pkg;
     int            ready_since       [NumTrackers];
     int            grant_cycle       [NumTrackers];
     grant_kind_e   grant_kind        [NumTrackers];
-    int            grant_delay       [            4] [$];
-    int            pulse_delay       [            4] [$];
+    int            grant_delay       [          4] [$];
+    int            pulse_delay       [          4] [$];
     int            last_progress;
     int            active_trackers;
 
@@ -889,8 +889,12 @@ package tb_rim_order_pkg;
       unique case (grant.kind)
         GRANT_COMMIT: begin
           rim_check::check((state[idx] == TRACK_READY) && applied_before.commit_ready[idx],
-                           $sformatf("commit grant to tracker %0d in state %s, ready %0b before",
-                                     idx, state[idx].name(), applied_before.commit_ready[idx]));
+                           $sformatf(
+                           "commit grant to tracker %0d in state %s, ready %0b before",
+                           idx,
+                           state[idx].name(),
+                           applied_before.commit_ready[idx]
+                           ));
           note_grant_delay(idx, grant.kind);
           leaving[idx] = 1'b0;
           state[idx] = TRACK_DONE;
@@ -899,12 +903,16 @@ package tb_rim_order_pkg;
         end
         GRANT_START: begin
           rim_check::check((state[idx] == TRACK_READY) && applied_before.start_ready[idx],
-                           $sformatf("start grant to tracker %0d in state %s, ready %0b before",
-                                     idx, state[idx].name(), applied_before.start_ready[idx]));
+                           $sformatf(
+                           "start grant to tracker %0d in state %s, ready %0b before",
+                           idx,
+                           state[idx].name(),
+                           applied_before.start_ready[idx]
+                           ));
           note_grant_delay(idx, grant.kind);
           leaving[idx] = 1'b0;
-          state[idx] = TRACK_STARTED;
-          timer[idx] = piece.done_delay;
+          state[idx]   = TRACK_STARTED;
+          timer[idx]   = piece.done_delay;
         end
         GRANT_READ_RELEASE: begin
           rim_check::check(state[idx] == TRACK_READ_WAIT, $sformatf(
@@ -935,7 +943,7 @@ package tb_rim_order_pkg;
     // Record how long a granted tracker was ready
     function void note_grant_delay(trk_idx_t idx, grant_kind_e kind);
       grant_cycle[idx] = now;
-      grant_kind[idx] = kind;
+      grant_kind[idx]  = kind;
       if (ready_since[idx] >= 0) grant_delay[kind].push_back(now - ready_since[idx]);
     endfunction
 
