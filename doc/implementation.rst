@@ -588,7 +588,7 @@ in the cycle.
 Grant register of rim_order
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-From 2a00994 on, rim_order drives ``order_trk_grant`` from a grant register.
+From 1b82d70 on, rim_order drives ``order_trk_grant`` from a grant register.
 A grant that rim_trk sees in one cycle was picked in the cycle before, from
 the ready bits of that cycle, and rim_order updates its own tracker and window
 state at the pick, so it never picks a tracker twice. rim_trk promises in
@@ -877,7 +877,7 @@ of the cycle, do not see it whole. In the Large build the half of the loop
 from a tracker entry into a rim_order register (``permitted_q``) misses as
 well, by 559.0 ps on 03889ba. :doc:`known_issues` lists the miss.
 
-From 2a00994 on, rim_order drives ``order_trk_grant`` from a register (see
+From 1b82d70 on, rim_order drives ``order_trk_grant`` from a register (see
 `Grant register of rim_order`_), so a grant reaches rim_trk one cycle after
 its pick and the loop no longer closes within one cycle. rim_trk must keep
 its ready promise for that. No row above reads RTL with the grant register,

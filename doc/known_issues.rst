@@ -192,7 +192,7 @@ Missed or unmeasured targets
   rim_trk decided without the grant of the same cycle.
   Either changes when a tracker may start, and its cost to the throughput
   figures is not measured. :doc:`implementation` gives every path. From
-  2a00994 on, rim_order registers its grant. The top-level tests and the
+  1b82d70 on, rim_order registers its grant. The top-level tests and the
   bottom-up timing have not been run on it, because they need the ready
   promise of rim_trk as well.
 * One line of rim_order still grows with trackers times streams, each
@@ -363,15 +363,22 @@ Formal proofs
 -------------
 
 * The stream order of ``rim_order`` is proved only with two trackers. With four
-  trackers it is checked to 9 cycles after reset (``order_trackers4``), with
-  ``smtbmc bitwuzla`` on the memories mapped to flops. On the rim_order with
-  head flags it took 159 s to 360 s against its 600 s limit on a loaded
-  machine, and ``abc bmc3``, the engine before, took 502 s. ``abc pdr`` did
-  not decide the four-tracker proof within 10 minutes on the rim_order before
-  the head flags, nor within 20 minutes on a version that also kept a second
-  flag per tracker, and the bounded check
-  takes several times longer for each cycle added, so 9 cycles is what fits in
-  the time of ``make formal``.
+  trackers it is checked to 10 cycles after reset (``order_trackers4``), with
+  ``smtbmc bitwuzla`` on the memories mapped to flops. A grant leaves the
+  grant register one cycle after its pick, so the tenth cycle takes the place
+  of the ninth, to which the check ran before the grant register. On that
+  rim_order, with head flags and the grant in the pick cycle, the 9-cycle
+  check took 159 s to 360 s against its 600 s limit on a loaded machine, and
+  ``abc bmc3``, the engine before, took 502 s. ``abc pdr`` did not decide the
+  four-tracker proof within 10 minutes on the rim_order before the head
+  flags, nor within 20 minutes on a version that also kept a second flag per
+  tracker. On the rim_order with the grant register, run with
+  ``dv/formal/run_formal.py`` on the two order proofs alone on a loaded
+  machine, the checks to 9 and 10 cycles took 13 s and 40 s, and one to
+  11 cycles took 3.5 minutes. The two-tracker proof took 140 s to 217 s
+  there, against 48 s before. The bounded check takes several times longer
+  for each cycle added, so 10 cycles is what fits in the time of
+  ``make formal``.
 * The snoop bound proof covers the 5 cycles that ``rim_snp`` takes of the 16.
   The link register, the row read and the DAT flits of a SnpRespData are
   checked only by the top-level snoop-bound monitor.

@@ -3038,16 +3038,18 @@ Results
        is committed, released or failed twice, and only listed trackers are
        granted
      - ``abc pdr``, proved
-     - 48 s
+     - 140 s
    * - ``order_trackers4``
      - ``rim_order``, 4 trackers
      - the same properties
      - ``smtbmc bitwuzla`` on the memories mapped to flops, bounded, no
-       failure within 9 cycles of reset
-     - 177 s
+       failure within 10 cycles of reset
+     - 40 s
 
 The times were measured with ``make formal`` on a shared machine and vary with
-its load. The whole target took 197 s with two proofs at a time, on a machine
+its load. The two rim_order rows were measured again with
+``dv/formal/run_formal.py`` on those two proofs alone, after rim_order took
+its grant register. The whole target took 197 s with two proofs at a time, on a machine
 loaded about three and a half times over its eight cores.
 
 The snoop bound counts, as the coherent port chapter does, every cycle after
