@@ -43,7 +43,11 @@ module rim_order_checker
     input fetch_count_t                         fetch_count             [    NumStreams],
     input fetch_port_t   [       SlotCount-1:0] fetch_port,
     input trk_vec_t                             front_head,
+    input logic                                 join_valid,
+    input trk_idx_t                             join_idx,
+    input trk_vec_t                             picked,
     input stream_t                              lead,
+    input stream_vec_t                          lead_one,
     input fetch_count_t                         lead_fetch_count,
     input logic                                 lead_skip,
     input logic                                 delayed_pop_valid,
@@ -161,6 +165,11 @@ module rim_order_checker
       order_trk_grant[0].valid && order_trk_grant[1].valid |->
       order_trk_grant[0].idx != order_trk_grant[1].idx)
   else $error("rim_order: both grants name tracker %0d", order_trk_grant[0].idx);
+
+  // Picks never name the tracker that joins in the same cycle
+  assert property (@(posedge clk) disable iff (!rst_n)
+      join_valid && !link_reset |-> !picked[join_idx])
+  else $error("rim_order: tracker %0d picked in the cycle it joins", join_idx);
 
   // Tracker events
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -289,6 +298,9 @@ module rim_order_checker
     assert property (@(posedge clk) disable iff (!rst_n) front_head[trk] |-> is_head)
     else $error("rim_order: head flag on tracker %0d, which is no window head", trk);
   end
+
+  assert property (@(posedge clk) disable iff (!rst_n) lead_one == (stream_vec_t'(1) << lead))
+  else $error("rim_order: one-hot lead %h does not name lead stream %0d", lead_one, lead);
 
   assert property (@(posedge clk) disable iff (!rst_n) lead_fetch_count == fetch_count[lead])
   else $error("rim_order: lead stream %0d sizes its link read apart from its window", lead);
@@ -639,7 +651,11 @@ bind rim_order rim_order_checker u_order_checker (
     .fetch_count             (u_streams.fetch_count),
     .fetch_port              (u_streams.port_q),
     .front_head              (u_streams.front_head_q),
+    .join_valid              (join_q.valid),
+    .join_idx                (join_q.idx),
+    .picked                  (final_window_pick | final_vector_pick),
     .lead                    (u_streams.lead_q),
+    .lead_one                (u_streams.lead_one_q),
     .lead_fetch_count        (u_streams.lead_fetch_count),
     .lead_skip               (u_streams.lead_skip_q),
     .delayed_pop_valid       (u_streams.delayed_pop_valid_q),

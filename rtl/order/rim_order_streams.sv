@@ -100,11 +100,15 @@ module rim_order_streams
   // registers, so it can pop two entries in every cycle without waiting for
   // its head flags. A stream that took the lead in the cycle before still
   // holds the head it popped then in its first window slot, and lead_skip_q
-  // steps over it.
+  // steps over it. The lead is also kept one-hot, so its registers are
+  // selected through narrow AND-OR trees instead of a multiplexer whose
+  // select lines fan out to every stream.
   stream_t       lead_q;
+  stream_vec_t   lead_one_q;
   logic          lead_skip_q;
   window_t       lead_window;
   window_count_t lead_count;
+  list_length_t  lead_length;
   window_index_t lead_head_slot;
   trk_idx_t      lead_head_idx;
   trk_idx_t      lead_second_idx;
@@ -112,21 +116,47 @@ module rim_order_streams
   logic          lead_second_present;
   trk_vec_t      lead_head;
   trk_vec_t      lead_second;
-  trk_vec_t      lead_member;
 
-  assign lead_window = window_idx_q[lead_q];
-  assign lead_count = window_count_q[lead_q];
+  always_comb begin
+    lead_window = '0;
+    lead_count  = '0;
+    lead_length = '0;
+    for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+      lead_window |= window_idx_q[stream] & {$bits(window_t) {lead_one_q[stream]}};
+      lead_count |= window_count_q[stream] & {WindowCountWidth{lead_one_q[stream]}};
+      lead_length |= list_length_q[stream] & {LengthWidth{lead_one_q[stream]}};
+    end
+  end
+
   assign lead_head_slot = window_index_t'(lead_skip_q);
   assign lead_head_idx = lead_window[lead_head_slot];
   assign lead_second_idx = lead_window[lead_head_slot+window_index_t'(1)];
   assign lead_head_present = lead_count > window_count_t'(lead_skip_q);
   assign lead_second_present = lead_count > (window_count_t'(lead_skip_q) + window_count_t'(1));
 
+  // Decode the lead's entries in two halves
+  // Each tracker ANDs one line of each half, so no index bit drives every
+  // tracker's compare through a long buffer tree.
+  localparam int unsigned LowBits = TrkIdxWidth / 2;
+  localparam int unsigned HighBits = TrkIdxWidth - LowBits;
+
+  logic [(1 << HighBits)-1:0] head_high;
+  logic [ (1 << LowBits)-1:0] head_low;
+  logic [(1 << HighBits)-1:0] second_high;
+  logic [ (1 << LowBits)-1:0] second_low;
+
   always_comb begin
+    head_high = '0;
+    head_low = '0;
+    second_high = '0;
+    second_low = '0;
+    head_high[lead_head_idx[TrkIdxWidth-1:LowBits]] = lead_head_present;
+    head_low[lead_head_idx[LowBits-1:0]] = 1'b1;
+    second_high[lead_second_idx[TrkIdxWidth-1:LowBits]] = lead_second_present;
+    second_low[lead_second_idx[LowBits-1:0]] = 1'b1;
     for (int unsigned trk = 0; trk < NumTrackers; trk++) begin
-      lead_head[trk]   = lead_head_present && (lead_head_idx == trk_idx_t'(trk));
-      lead_second[trk] = lead_second_present && (lead_second_idx == trk_idx_t'(trk));
-      lead_member[trk] = (trk_stream[trk] == lead_q);
+      lead_head[trk]   = head_high[trk>>LowBits] && head_low[trk%(1<<LowBits)];
+      lead_second[trk] = second_high[trk>>LowBits] && second_low[trk%(1<<LowBits)];
     end
   end
 
@@ -145,7 +175,9 @@ module rim_order_streams
 
   // Rotation among the other heads
   // Every other stream has one flagged head at most, so picking among the
-  // head trackers picks among the streams.
+  // head trackers picks among the streams. A flag of the lead stream can
+  // only sit on the lead's head, so leaving out that one tracker leaves out
+  // the lead stream.
   trk_vec_t other_request;
   trk_vec_t other_first;
   trk_vec_t other_last;
@@ -153,7 +185,7 @@ module rim_order_streams
   logic     other_last_valid;
   logic     other_first_used;
 
-  assign other_request = front_head_q & ~lead_member & entry_act;
+  assign other_request = front_head_q & ~lead_head & entry_act;
 
   rim_order_pick2 #(
       .Width(NumTrackers)
@@ -211,7 +243,7 @@ module rim_order_streams
   end
 
   assign window_pick = slot_pick;
-  assign window_open = (front_head_q & ~lead_member) | lead_head;
+  assign window_open = front_head_q | lead_head;
 
   // Read out the chosen entries
   // A chosen entry always acts, so the slot's valid flag skips its code and
@@ -278,7 +310,7 @@ module rim_order_streams
     for (int unsigned stream = 0; stream < NumStreams; stream++) begin
       logic is_lead;
       logic delayed;
-      is_lead = (lead_q == stream_t'(stream));
+      is_lead = lead_one_q[stream];
       delayed = delayed_pop_valid_q && (delayed_pop_stream_q == stream_t'(stream));
       skip_count[stream] = fetch_count_t'(is_lead && lead_skip_q) + fetch_count_t'(delayed);
       pop_count[stream] = (is_lead ? lead_pop_count : '0) + fetch_count_t'(delayed);
@@ -297,7 +329,7 @@ module rim_order_streams
   logic    old_lead_valid_q;
   stream_t old_lead_q;
 
-  assign lead_empty = (list_length_q[lead_q] == list_length_t'(lead_skip_q));
+  assign lead_empty = (lead_length == list_length_t'(lead_skip_q));
   assign lead_to_other = !lead_head_act && other_first_valid;
   assign lead_to_join = !lead_head_act && !other_first_valid && lead_empty && join_listed &&
       (join_stream != lead_q);
@@ -306,15 +338,18 @@ module rim_order_streams
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lead_q <= '0;
+      lead_one_q <= stream_vec_t'(1);
       lead_skip_q <= 1'b0;
       old_lead_valid_q <= 1'b0;
       old_lead_q <= '0;
     end else if (link_reset) begin
       lead_q <= '0;
+      lead_one_q <= stream_vec_t'(1);
       lead_skip_q <= 1'b0;
       old_lead_valid_q <= 1'b0;
     end else begin
       lead_q <= lead_next;
+      lead_one_q <= stream_vec_t'(1) << lead_next;
       lead_skip_q <= lead_to_other && (|(other_first & entry_pops));
       old_lead_valid_q <= lead_to_other || lead_to_join;
       old_lead_q <= lead_q;
@@ -438,15 +473,33 @@ module rim_order_streams
   // sizes.
   fetch_count_t lead_fetch_count;
 
+  trk_idx_t     lead_fetch_addr;
+
   always_comb begin
+    fetch_count_t  lead_delivered;
+    list_length_t  lead_unfetched;
+    logic          lead_join;
+    logic          lead_complete;
     window_count_t kept;
     window_count_t filled;
     logic          direct;
+    lead_delivered = '0;
+    lead_unfetched = '0;
+    lead_join = 1'b0;
+    lead_complete = 1'b0;
+    lead_fetch_addr = '0;
+    for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+      lead_delivered |= delivered[stream] & {FetchCountWidth{lead_one_q[stream]}};
+      lead_unfetched |= unfetched_base[stream] & {LengthWidth{lead_one_q[stream]}};
+      lead_join |= join_here[stream] && lead_one_q[stream];
+      lead_complete |= length_complete[stream] && lead_one_q[stream];
+      lead_fetch_addr |= fetch_addr[stream] & {TrkIdxWidth{lead_one_q[stream]}};
+    end
     kept = lead_count - window_count_t'(lead_pop_count);
-    filled = kept + window_count_t'(delivered[lead_q]);
-    direct = join_here[lead_q] && (filled < window_count_t'(WindowDepth)) && length_complete[lead_q];
-    lead_fetch_count = fetch_size(unfetched_base[lead_q] - list_length_t'(direct),
-                                  filled + window_count_t'(direct));
+    filled = kept + window_count_t'(lead_delivered);
+    direct = lead_join && (filled < window_count_t'(WindowDepth)) && lead_complete;
+    lead_fetch_count =
+        fetch_size(lead_unfetched - list_length_t'(direct), filled + window_count_t'(direct));
   end
 
   // Point the link reads at the lead and the delayed pop
@@ -457,7 +510,7 @@ module rim_order_streams
   always_comb begin
     port_d[0].valid  = lead_fetch_count != '0;
     port_d[0].stream = lead_q;
-    port_d[0].addr   = fetch_addr[lead_q];
+    port_d[0].addr   = lead_fetch_addr;
     port_d[0].count  = lead_fetch_count;
     port_d[1].valid  = delayed_pop_valid_q && (delayed_fetch_count != '0);
     port_d[1].stream = delayed_pop_stream_q;

@@ -429,8 +429,10 @@ module rim_order_trackers
   stream_vec_t                        open_count_enable;
 
   // Collect the events of this cycle
-  // An event naming the tracker that joins in the same cycle concerns the
-  // entry that left it, which the counts no longer hold.
+  // A report naming the tracker that joins in the same cycle concerns the
+  // entry that left it, which the counts no longer hold. A grant never names
+  // the joining tracker, which is listed only from the next cycle, so the
+  // grant slots skip that compare.
   always_comb begin
     for (int unsigned slot = 0; slot < SlotCount; slot++) begin
       close_idx[slot] = final_slot[slot].idx;
@@ -441,7 +443,7 @@ module rim_order_trackers
     close_request[SlotCount] = done_ref.valid;
     close_idx[SlotCount+1] = fail_ref.idx;
     close_request[SlotCount+1] = fail_ref.valid;
-    for (int unsigned event_index = 0; event_index < CloseEventCount; event_index++) begin
+    for (int unsigned event_index = SlotCount; event_index < CloseEventCount; event_index++) begin
       close_request[event_index] &= !(join_write && (join_entry.idx == close_idx[event_index]));
     end
   end
