@@ -623,6 +623,14 @@ so that it fits the cycle from the ready inputs into the registers.
   the next cycle.
 * The lead's link read is sized from its own registers and its pop count. The
   pops cancel out of the unfetched count, and only the room waits for them.
+* The lead is kept one-hot as well as encoded. Its window, counts and link
+  read fields are selected through AND-OR trees of the one-hot lead, and its
+  head and the entry behind it are decoded in two halves of the index, each
+  tracker taking one line of each half. No register of the lead then drives
+  all 256 trackers through one buffer tree.
+* A grant never names the tracker that joins in the same cycle, which is
+  listed only from the next cycle, so the close events of the two grant slots
+  skip the compare with the joining index. The checker asserts it.
 * The unlisted pulses and the fall of the stream busy flags wait one cycle
   more, so both keep their timing relative to the cycle in which rim_trk takes
   the grant. B is not delayed. It leaves two cycles after rim_trk takes the
@@ -655,11 +663,31 @@ list one cycle after its stream list.
      - 499.8
      - 32.6
      - 939.4
+   * - Large rim_order, hierarchical
+     - e3b993d
+     - 403,992
+     - 48,419
+     - -258.3
+     - 32.6
+     - -258.3
 
-The Small row comes from ``make synth-unit RIM_BUILD=small RIM_UNIT=order``.
-Its worst setup path ran from the ``link_reset`` input through the pair pick of
+The Small row comes from ``make synth-unit RIM_BUILD=small RIM_UNIT=order``
+and the Large row adds ``SYNTH_HIERARCHICAL=1``. The Small run's worst setup
+path ran from the ``link_reset`` input through the pair pick of
 ``rim_order_trackers`` into its rotation register, and e3b993d takes the link
 reset off that pick.
+
+The Large run of e3b993d misses only from register to register. Its worst
+path, over 59 cells, starts at the encoded lead register (``u_streams/lead_q``),
+which then drove the stream compare of every tracker and the lead's window
+multiplexer. Synthesis buffered that net through 18 buffers in a row, 888 ps,
+before the compare, the rotation pick, the encoding of the picked index and the
+close event compare into ``u_trackers/close_request_q``. The other failing
+endpoints are the grant register, the resolution and close event registers,
+all behind the same pick and encoding. The worst path from a ready input ends
+at the same register with 100.1 ps of slack, found with OpenSTA on the run's
+netlist and not with a make target. 3b574f7 selects the lead one-hot, decodes
+its entries in halves and drops the join compare of the grant slots.
 
 Sizes before mapping
 ~~~~~~~~~~~~~~~~~~~~
@@ -1350,6 +1378,16 @@ the largest process.
      - 9 min for rim_trk and 1 to 6 min for each other unit
      - 0.9 GB at most
      - finished
+   * - Small rim_order
+     - 1b82d70
+     - 7 min for ``make synth-unit``, of which 4 min in Yosys and ABC
+     - 0.5 GB in Yosys
+     - finished
+   * - Large rim_order, hierarchical
+     - e3b993d
+     - 51 min for ``make synth-unit``
+     - not recorded
+     - finished, setup missed
 
 The Large runs of 6a6ec9e, 184eeec, c04b639 and 03889ba and the Small runs
 of c04b639 and 03889ba ran with ``YOSYS_MAX_THREADS=3`` in the environment, which lets
