@@ -136,27 +136,37 @@ module rim_order_streams
 
   // Decode the lead's entries in two halves
   // Each tracker ANDs one line of each half, so no index bit drives every
-  // tracker's compare through a long buffer tree.
+  // tracker's compare through a long buffer tree. An index of one bit has no
+  // halves.
   localparam int unsigned LowBits = TrkIdxWidth / 2;
   localparam int unsigned HighBits = TrkIdxWidth - LowBits;
 
-  logic [(1 << HighBits)-1:0] head_high;
-  logic [ (1 << LowBits)-1:0] head_low;
-  logic [(1 << HighBits)-1:0] second_high;
-  logic [ (1 << LowBits)-1:0] second_low;
+  if (LowBits == 0) begin : gen_decode_whole
+    always_comb begin
+      for (int unsigned trk = 0; trk < NumTrackers; trk++) begin
+        lead_head[trk]   = lead_head_present && (lead_head_idx == trk_idx_t'(trk));
+        lead_second[trk] = lead_second_present && (lead_second_idx == trk_idx_t'(trk));
+      end
+    end
+  end else begin : gen_decode_halves
+    logic [(1 << HighBits)-1:0] head_high;
+    logic [ (1 << LowBits)-1:0] head_low;
+    logic [(1 << HighBits)-1:0] second_high;
+    logic [ (1 << LowBits)-1:0] second_low;
 
-  always_comb begin
-    head_high = '0;
-    head_low = '0;
-    second_high = '0;
-    second_low = '0;
-    head_high[lead_head_idx[TrkIdxWidth-1:LowBits]] = lead_head_present;
-    head_low[lead_head_idx[LowBits-1:0]] = 1'b1;
-    second_high[lead_second_idx[TrkIdxWidth-1:LowBits]] = lead_second_present;
-    second_low[lead_second_idx[LowBits-1:0]] = 1'b1;
-    for (int unsigned trk = 0; trk < NumTrackers; trk++) begin
-      lead_head[trk]   = head_high[trk>>LowBits] && head_low[trk%(1<<LowBits)];
-      lead_second[trk] = second_high[trk>>LowBits] && second_low[trk%(1<<LowBits)];
+    always_comb begin
+      head_high = '0;
+      head_low = '0;
+      second_high = '0;
+      second_low = '0;
+      head_high[lead_head_idx[TrkIdxWidth-1:LowBits]] = lead_head_present;
+      head_low[lead_head_idx[LowBits-1:0]] = 1'b1;
+      second_high[lead_second_idx[TrkIdxWidth-1:LowBits]] = lead_second_present;
+      second_low[lead_second_idx[LowBits-1:0]] = 1'b1;
+      for (int unsigned trk = 0; trk < NumTrackers; trk++) begin
+        lead_head[trk]   = head_high[trk>>LowBits] && head_low[trk%(1<<LowBits)];
+        lead_second[trk] = second_high[trk>>LowBits] && second_low[trk%(1<<LowBits)];
+      end
     end
   end
 
