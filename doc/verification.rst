@@ -2897,7 +2897,9 @@ of its file and proves the module with and without it equivalent with eqy. A
 proved row carries the proof as its waiver, and the table waives at most two
 rows. Both proofs were run on the Small build, and both were run again after
 the named AWATOP fields and window widths changed rim_atom_pkg and
-rim_order_streams. The Large build has not been proved.
+rim_order_streams. The M16 proof was run again on the rim_order_streams of
+7ff63f1, which takes the lead stream's heads from its window registers. The
+Large build has not been proved.
 
 .. code-block:: sh
 
