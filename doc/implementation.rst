@@ -670,6 +670,13 @@ list one cycle after its stream list.
      - -258.3
      - 32.6
      - -258.3
+   * - Large rim_order, hierarchical
+     - 3b574f7
+     - 400,802
+     - 48,148
+     - 170.4
+     - 32.6
+     - 272.9
 
 The Small row comes from ``make synth-unit RIM_BUILD=small RIM_UNIT=order``
 and the Large row adds ``SYNTH_HIERARCHICAL=1``. The Small run's worst setup
@@ -688,6 +695,17 @@ all behind the same pick and encoding. The worst path from a ready input ends
 at the same register with 100.1 ps of slack, found with OpenSTA on the run's
 netlist and not with a make target. 3b574f7 selects the lead one-hot, decodes
 its entries in halves and drops the join compare of the grant slots.
+
+The Large run of 3b574f7 meets both corners, and the hold repair adds no
+buffer. Its worst setup path, over 45 cells, runs from the ready input
+``trk_order_start_ready`` through the vector requests, the vector pick and the
+merge with the window slots into the rotation register of the vector pick
+(``u_trackers/u_vector_pick/upper_mask_q``). Its worst path from register to
+register, over 51 cells, starts at the one-hot lead (``u_streams/lead_one_q``)
+and ends at the same register. The RTL of 7ff63f1 differs from 3b574f7 only
+for a one-bit tracker index, so the row holds for it. Against the run of
+03889ba, the Large rim_order gains 1,332.9 ps of setup slack, with 3% more
+cells.
 
 Sizes before mapping
 ~~~~~~~~~~~~~~~~~~~~
@@ -1388,6 +1406,11 @@ the largest process.
      - 51 min for ``make synth-unit``
      - not recorded
      - finished, setup missed
+   * - Large rim_order, hierarchical
+     - 3b574f7
+     - 48 min for ``make synth-unit``
+     - not recorded
+     - finished
 
 The Large runs of 6a6ec9e, 184eeec, c04b639 and 03889ba and the Small runs
 of c04b639 and 03889ba ran with ``YOSYS_MAX_THREADS=3`` in the environment, which lets

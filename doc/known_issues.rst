@@ -192,9 +192,10 @@ Missed or unmeasured targets
   rim_trk decided without the grant of the same cycle.
   Either changes when a tracker may start, and its cost to the throughput
   figures is not measured. :doc:`implementation` gives every path. From
-  1b82d70 on, rim_order registers its grant. The top-level tests and the
-  bottom-up timing have not been run on it, because they need the ready
-  promise of rim_trk as well.
+  1b82d70 on, rim_order registers its grant, and the Large rim_order of
+  3b574f7 meets in its unit run with 170.4 ps of setup slack at WC. The
+  top-level tests and the bottom-up timing have not been run on it, because
+  they need the ready promise of rim_trk as well.
 * One line of rim_order still grows with trackers times streams, each
   tracker's selection of its stream's fence clear bit (16,384 of the
   426,311 weighted bits of the Large rim_order in ``make synth-stat``). A
