@@ -663,6 +663,13 @@ list one cycle after its stream list.
      - 499.8
      - 32.6
      - 939.4
+   * - Small rim_order
+     - 1a26d1e
+     - 75,059
+     - 9,306
+     - 942.6
+     - 32.6
+     - 1,239.6
    * - Large rim_order, hierarchical
      - e3b993d
      - 403,992
@@ -678,11 +685,13 @@ list one cycle after its stream list.
      - 32.6
      - 272.9
 
-The Small row comes from ``make synth-unit RIM_BUILD=small RIM_UNIT=order``
-and the Large row adds ``SYNTH_HIERARCHICAL=1``. The Small run's worst setup
-path ran from the ``link_reset`` input through the pair pick of
-``rim_order_trackers`` into its rotation register, and e3b993d takes the link
-reset off that pick.
+The Small rows come from ``make synth-unit RIM_BUILD=small RIM_UNIT=order``
+and the Large rows add ``SYNTH_HIERARCHICAL=1``. The worst setup path of the
+Small run of 1b82d70 ran from the ``link_reset`` input through the pair pick
+of ``rim_order_trackers`` into its rotation register, and e3b993d takes the
+link reset off that pick. The RTL of 1a26d1e is that of 7ff63f1, and its
+Small run's worst setup path runs from the ready input
+``trk_order_commit_ready`` through the stream pick into its rotation register.
 
 The Large run of e3b993d misses only from register to register. Its worst
 path, over 59 cells, starts at the encoded lead register (``u_streams/lead_q``),
