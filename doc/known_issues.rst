@@ -202,33 +202,15 @@ the RAM wrapper's array. These cases are not covered at the top level:
 Missed or unmeasured targets
 ----------------------------
 
-* Neither build closes at 360 MHz across its units after synthesis. Timed
-  bottom-up (``make sta-bottom-up``), the landed Small build misses setup
-  at WC by 154.8 ps and the Large build of 03889ba by 1,597.1 ps, both on
-  the loop from a rim_trk tracker entry through ``trk_order_start_ready``,
-  the stream pick of rim_order and ``order_trk_grant`` back into the
-  RetryAck answer register ``u_trk/u_rsp/trk_req_retry``. In the Large
-  build the half of the loop that ends in rim_order misses by 559.0 ps
-  too. The best figures are 17.2 ps of slack in the Small build (c04b639)
-  and -1,395.5 ps in the Large build (c04b639). In the unit runs the Large
-  rim_order misses by 1,162.5 ps from the ready input to the grant output
-  and by 590.7 ps from register to register, and the landed Small
-  rim_order by 36.8 ps, where the same logic gave 70.4 ps of slack on
-  03889ba, so the Small build sits within the variation of its mapping.
-  Two attempts were made on the Large rim_order. The head flags took the
-  per-stream reads of every tracker's codes out of it, after which its
-  synthesis finished for the first time and missed by 1,854.2 ps, and
-  c04b639 counts closed entries a cycle later, registers the head holds of
-  marked streams and keeps the link reset off the pick, which took it to
-  -1,162.5 ps. The miss stays open with those best figures. Closing it
-  needs the grant a cycle after the ready, or the RetryAck answer of
-  rim_trk decided without the grant of the same cycle.
-  Either changes when a tracker may start, and its cost to the throughput
-  figures is not measured. rim_trk and rim_snp now keep the ready promise
-  that a grant one cycle after the ready needs (see ready bits in
-  :doc:`spec_trackers`), and the tracker testbench runs its list with such
-  grants, but rim_order still grants in the cycle of the ready bits, so the
-  loop is still there. :doc:`implementation` gives every path.
+* The loop between rim_trk and rim_order that missed 360 MHz in both builds
+  is cut. rim_order now registers ``order_trk_grant``, and rim_trk and
+  rim_snp keep the ready promise that such a grant needs (see ready bits in
+  :doc:`spec_trackers`). Before the change, timed bottom-up
+  (``make sta-bottom-up``), the Small build missed setup at WC by 154.8 ps
+  and the Large build of 03889ba by 1,597.1 ps on that loop, and the Large
+  rim_order unit run missed by 1,162.5 ps. The Large rim_order of 3b574f7
+  meets in its unit run with 170.4 ps. :doc:`implementation` gives the
+  bottom-up figures of the new RTL.
 * One line of rim_order still grows with trackers times streams, each
   tracker's selection of its stream's fence clear bit (16,384 of the
   426,311 weighted bits of the Large rim_order in ``make synth-stat``). A
@@ -294,6 +276,18 @@ Missed or unmeasured targets
 
 Design gaps
 -----------
+
+* Only the lead stream of rim_order pops two entries in a cycle. A stream
+  that pops through the rotation waits one cycle for its next head flag, so
+  while the lead is busy every other stream pops at most every other cycle,
+  and a lead that commits two lines in every cycle keeps both window slots
+  until its backlog is gone. The unit tests measure the one-stream rates
+  only, and no target covers several streams at once.
+* The stream busy flags of rim_order fall one cycle after the last entry of
+  a stream pops, and the unlisted pulses come one cycle later than before the
+  grant register. A read allocated in the cycle after its stream empties is
+  therefore listed instead of released at allocation, and a tracker is freed
+  one cycle later.
 
 * In the Large build an uncorrectable row read that finds its bank's queue
   of four log events full sends no log event. It is still counted in
@@ -414,15 +408,22 @@ Formal proofs
 -------------
 
 * The stream order of ``rim_order`` is proved only with two trackers. With four
-  trackers it is checked to 9 cycles after reset (``order_trackers4``), with
-  ``smtbmc bitwuzla`` on the memories mapped to flops. On the rim_order with
-  head flags it took 159 s to 360 s against its 600 s limit on a loaded
-  machine, and ``abc bmc3``, the engine before, took 502 s. ``abc pdr`` did
-  not decide the four-tracker proof within 10 minutes on the rim_order before
-  the head flags, nor within 20 minutes on a version that also kept a second
-  flag per tracker, and the bounded check
-  takes several times longer for each cycle added, so 9 cycles is what fits in
-  the time of ``make formal``.
+  trackers it is checked to 10 cycles after reset (``order_trackers4``), with
+  ``smtbmc bitwuzla`` on the memories mapped to flops. A grant leaves the
+  grant register one cycle after its pick, so the tenth cycle takes the place
+  of the ninth, to which the check ran before the grant register. On that
+  rim_order, with head flags and the grant in the pick cycle, the 9-cycle
+  check took 159 s to 360 s against its 600 s limit on a loaded machine, and
+  ``abc bmc3``, the engine before, took 502 s. ``abc pdr`` did not decide the
+  four-tracker proof within 10 minutes on the rim_order before the head
+  flags, nor within 20 minutes on a version that also kept a second flag per
+  tracker. On the rim_order with the grant register, run with
+  ``dv/formal/run_formal.py`` on the two order proofs alone on a loaded
+  machine, the checks to 9 and 10 cycles took 13 s and 40 s, and one to
+  11 cycles took 3.5 minutes. The two-tracker proof took 140 s to 217 s
+  there, against 48 s before. The bounded check takes several times longer
+  for each cycle added, so 10 cycles is what fits in the time of
+  ``make formal``.
 * The snoop bound proof covers the 5 cycles that ``rim_snp`` takes of the 16.
   The link register, the row read and the DAT flits of a SnpRespData are
   checked only by the top-level snoop-bound monitor.

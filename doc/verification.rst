@@ -116,8 +116,13 @@ Unit testbenches
    * - ``test-order``
      - stream and pair lists, relaxed writes, reads, fences, burst records and
        per-ID B order, B held for the burst's last W beat, also after a link
-       reset, the catch-up rate after a stall, and clears of every fence at
-       once while marked entries stand on several fenced streams
+       reset, the catch-up rate after a stall, clears of every fence at
+       once while marked entries stand on several fenced streams, and a grant
+       one cycle after the ready bit that it answers, with the unlisted pulse
+       one cycle after a read release and two after a commit grant
+       (test_order_grant_timing). The tracker model takes each grant one
+       cycle after its pick and lowers a ready bit one cycle before it loses
+       its line or fails, as rim_trk promises
    * - ``test-lbuf``
      - row writes and fills, every read kind, ECC errors injected into the
        array, poison rules, the WritePtl data of a poisoned partial write,
@@ -3428,7 +3433,9 @@ of its file and proves the module with and without it equivalent with eqy. A
 proved row carries the proof as its waiver, and the table waives at most two
 rows. Both proofs were run on the Small build, and both were run again after
 the named AWATOP fields and window widths changed rim_atom_pkg and
-rim_order_streams. The Large build has not been proved.
+rim_order_streams. The M16 proof was run again on the rim_order_streams of
+7ff63f1, which takes the lead stream's heads from its window registers. The
+Large build has not been proved.
 
 .. code-block:: sh
 
@@ -3571,16 +3578,18 @@ Results
        is committed, released or failed twice, and only listed trackers are
        granted
      - ``abc pdr``, proved
-     - 48 s
+     - 140 s
    * - ``order_trackers4``
      - ``rim_order``, 4 trackers
      - the same properties
      - ``smtbmc bitwuzla`` on the memories mapped to flops, bounded, no
-       failure within 9 cycles of reset
-     - 177 s
+       failure within 10 cycles of reset
+     - 40 s
 
 The times were measured with ``make formal`` on a shared machine and vary with
-its load. The whole target took 197 s with two proofs at a time, on a machine
+its load. The two rim_order rows were measured again with
+``dv/formal/run_formal.py`` on those two proofs alone, after rim_order took
+its grant register. The whole target took 197 s with two proofs at a time, on a machine
 loaded about three and a half times over its eight cores.
 
 The snoop bound counts, as the coherent port chapter does, every cycle after
