@@ -7,6 +7,7 @@ module rim_formal_fifo #(
 ) (
     input logic                 clk,
     input logic                 rst_n,
+    input logic                 clear_in,
     input logic                 push_valid_in,
     input logic [DataWidth-1:0] push_data_in,
     input logic                 pop_ready_in
@@ -26,6 +27,7 @@ module rim_formal_fifo #(
   ) u_fifo (
       .clk           (clk),
       .rst_n         (rst_n),
+      .clear_in      (clear_in),
       .push_valid_in (push_valid_in),
       .push_ready_out(push_ready_out),
       .push_data_in  (push_data_in),
@@ -54,6 +56,8 @@ module rim_formal_fifo #(
   // The tag is an unreset flop that only holds itself, so the solver picks
   // its value once. The environment pushes the tag value at most once
   // between resets, which makes the one item carrying it the tracked item.
+  // A clear drops the tracked item with everything else, and a push in its
+  // cycle is lost.
   data_t  tag_data;
   logic   push_fire;
   logic   pop_fire;
@@ -69,7 +73,7 @@ module rim_formal_fifo #(
 
   assign push_fire = push_valid_in && push_ready_out;
   assign pop_fire  = pop_valid_out && pop_ready_in;
-  assign tag_push  = push_fire && (push_data_in == tag_data);
+  assign tag_push  = push_fire && !clear_in && (push_data_in == tag_data);
   assign tag_pop   = pop_fire && inside_q && (ahead_q == '0);
 
   always_comb begin
@@ -84,6 +88,8 @@ module rim_formal_fifo #(
       pushed_q <= 1'b0;
       inside_q <= 1'b0;
       ahead_q  <= '0;
+    end else if (clear_in) begin
+      inside_q <= 1'b0;
     end else if (tag_push) begin
       pushed_q <= 1'b1;
       inside_q <= 1'b1;
@@ -103,5 +109,18 @@ module rim_formal_fifo #(
   // Nothing duplicated or reordered
   assert property (@(posedge clk) disable iff (!rst_n)
       !(pop_fire && (pop_data_out == tag_data)) || tag_pop);
+
+  // Nothing left after a clear
+  logic cleared_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cleared_q <= 1'b0;
+    end else begin
+      cleared_q <= clear_in;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) !cleared_q || (count_out == '0));
 
 endmodule

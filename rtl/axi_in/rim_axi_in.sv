@@ -236,6 +236,7 @@ module rim_axi_in
   ) u_burst_queue (
       .clk           (clk),
       .rst_n         (rst_n),
+      .clear_in      (1'b0),
       .push_valid_in (aw_fire),
       .push_ready_out(queue_push_ready),
       .push_data_in  (aw_entry),

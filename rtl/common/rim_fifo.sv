@@ -7,6 +7,7 @@ module rim_fifo #(
 ) (
     input  logic                  clk,
     input  logic                  rst_n,
+    input  logic                  clear_in,
     input  logic                  push_valid_in,
     output logic                  push_ready_out,
     input  T                      push_data_in,
@@ -46,8 +47,12 @@ module rim_fifo #(
   assign pop_data_out = storage_q[read_pointer_q];
 
   // Write pointer
+  // A clear empties the FIFO for the next cycle. A push in the same cycle is
+  // lost, while a pop in that cycle still takes the head entry.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      write_pointer_q <= '0;
+    end else if (clear_in) begin
       write_pointer_q <= '0;
     end else if (push_fire) begin
       write_pointer_q <= (write_pointer_q == LastPointer) ? '0 : write_pointer_q + 1'b1;
@@ -58,6 +63,8 @@ module rim_fifo #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_pointer_q <= '0;
+    end else if (clear_in) begin
+      read_pointer_q <= '0;
     end else if (pop_fire) begin
       read_pointer_q <= (read_pointer_q == LastPointer) ? '0 : read_pointer_q + 1'b1;
     end
@@ -66,6 +73,8 @@ module rim_fifo #(
   // Occupancy
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      count_q <= '0;
+    end else if (clear_in) begin
       count_q <= '0;
     end else if (push_fire != pop_fire) begin
       count_q <= push_fire ? count_q + 1'b1 : count_q - 1'b1;

@@ -7,6 +7,7 @@ module rim_fifo_checker #(
 ) (
     input logic                  clk,
     input logic                  rst_n,
+    input logic                  clear_in,
     input logic                  push_valid_in,
     input logic                  push_ready_out,
     input logic [ DataWidth-1:0] push_data_in,
@@ -44,7 +45,7 @@ module rim_fifo_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) push_ready_out == (count_out != FullCount))
   else $error("rim_fifo: push_ready_out disagrees with count");
 
-  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> count_out == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) !clear_in |=> count_out == $past(
       count_out
   ) + CountWidth'($past(
       push_fire
@@ -53,15 +54,20 @@ module rim_fifo_checker #(
   )))
   else $error("rim_fifo: count does not follow pushes and pops");
 
+  // Clear
+  assert property (@(posedge clk) disable iff (!rst_n) clear_in |=> count_out == '0)
+  else $error("rim_fifo: entries left after a clear");
+
   // Output handshake
   assert property (@(posedge clk) disable iff (!rst_n)
-      pop_valid_out && !pop_ready_in |=> pop_valid_out && $stable(
+      pop_valid_out && !pop_ready_in && !clear_in |=> pop_valid_out && $stable(
       pop_data_out
   ))
   else $error("rim_fifo: head entry dropped or changed while stalled");
 
   // Nothing lost or duplicated
-  // A shadow queue of the pushed data gives the item each pop must return.
+  // A shadow queue of the pushed data gives the item each pop must return. A
+  // clear empties it as it empties the FIFO.
   localparam int unsigned ShadowPointerWidth = (Depth > 1) ? $clog2(Depth) : 1;
 
   typedef logic [ShadowPointerWidth-1:0] shadow_pointer_t;
@@ -78,6 +84,9 @@ module rim_fifo_checker #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      shadow_write_q <= '0;
+      shadow_read_q  <= '0;
+    end else if (clear_in) begin
       shadow_write_q <= '0;
       shadow_read_q  <= '0;
     end else begin
@@ -97,6 +106,9 @@ module rim_fifo_checker #(
   // Full-rate case
   cover property (@(posedge clk) disable iff (!rst_n) push_fire && pop_fire);
 
+  // Clear of a filled FIFO
+  cover property (@(posedge clk) disable iff (!rst_n) clear_in && pop_valid_out);
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
@@ -107,6 +119,7 @@ bind rim_fifo rim_fifo_checker #(
 ) u_rim_fifo_checker (
     .clk(clk),
     .rst_n(rst_n),
+    .clear_in(clear_in),
     .push_valid_in(push_valid_in),
     .push_ready_out(push_ready_out),
     .push_data_in(push_data_in),

@@ -555,6 +555,7 @@ module rim_lbuf
     ) u_uncorrectable_queue (
         .clk           (clk),
         .rst_n         (rst_n),
+        .clear_in      (1'b0),
         .push_valid_in (bank_ecc[bank].uncorrectable),
         .push_ready_out(uncorrectable_push_ready[bank]),
         .push_data_in  (bank_ecc[bank].idx),

@@ -246,6 +246,7 @@ module rim_rd_beats
   ) u_visit_queue (
       .clk           (clk),
       .rst_n         (rst_n),
+      .clear_in      (1'b0),
       .push_valid_in (land_valid_q),
       .push_ready_out(fifo_push_ready),
       .push_data_in  (land_entry),

@@ -18,6 +18,7 @@ module tb_rim_fifo;
   localparam int unsigned NumSegments = 5;
   localparam int unsigned SegmentPushPercent[NumSegments] = '{90, 10, 50, 100, 70};
   localparam int unsigned SegmentPopPercent[NumSegments] = '{10, 90, 50, 30, 100};
+  localparam int unsigned ClearPercent = 2;
 
   logic                  clk;
   logic [NumConfigs-1:0] done;
@@ -33,6 +34,7 @@ module tb_rim_fifo;
     localparam int unsigned CountWidth = $clog2(Depth + 1);
 
     logic                         rst_n;
+    logic                         clear;
     logic                         push_valid;
     logic                         push_ready;
     entry_t                       push_data;
@@ -43,6 +45,7 @@ module tb_rim_fifo;
     entry_t                       model      [$];
     int unsigned                  pops;
     int unsigned                  push_count;
+    int unsigned                  clears;
 
     rim_fifo #(
         .T(entry_t),
@@ -50,6 +53,7 @@ module tb_rim_fifo;
     ) u_fifo (
         .clk(clk),
         .rst_n(rst_n),
+        .clear_in(clear),
         .push_valid_in(push_valid),
         .push_ready_out(push_ready),
         .push_data_in(push_data),
@@ -61,6 +65,7 @@ module tb_rim_fifo;
 
     // Scoreboard
     // A push is accepted exactly when the model holds fewer than Depth entries.
+    // A clear empties the model after the pop of its cycle and loses the push.
     always @(posedge clk) begin
       if (!rst_n) begin
         rim_check::check(count == '0 && !pop_valid, $sformatf(
@@ -78,7 +83,10 @@ module tb_rim_fifo;
           void'(model.pop_front());
           pops++;
         end
-        if (push_valid && push_ready) begin
+        if (clear) begin
+          model.delete();
+          clears++;
+        end else if (push_valid && push_ready) begin
           model.push_back(push_data);
           push_count++;
         end
@@ -98,24 +106,49 @@ module tb_rim_fifo;
       rst_n = 1'b1;
       #1;
       rst_n = 1'b0;
+      clear = 1'b0;
       push_valid = 1'b0;
       push_data = '0;
       pop_ready = 1'b0;
       pops = 0;
       push_count = 0;
+      clears = 0;
       repeat (3) @(negedge clk);
       rst_n = 1'b1;
 
-      // Random traffic with backpressure
+      // Random traffic with backpressure and clears
       for (int unsigned segment = 0; segment < NumSegments; segment++) begin
         repeat (SegmentCycles) begin
           push_valid = random.chance(SegmentPushPercent[segment]);
           push_data  = entry_t'(random.next64());
           pop_ready  = random.chance(SegmentPopPercent[segment]);
+          clear      = random.chance(ClearPercent);
           @(negedge clk);
         end
       end
-      $display("[fifo depth %0d] random traffic: %0d pushes, %0d pops", Depth, push_count, pops);
+      clear = 1'b0;
+      rim_check::check(clears != 0, $sformatf("depth %0d: no clear in the random traffic", Depth));
+      $display("[fifo depth %0d] random traffic: %0d pushes, %0d pops, %0d clears", Depth,
+               push_count, pops, clears);
+
+      // Clear a full FIFO with a push and a pop in the same cycle
+      pop_ready  = 1'b0;
+      push_valid = 1'b1;
+      repeat (Depth + 1) begin
+        push_data = entry_t'(random.next64());
+        @(negedge clk);
+      end
+      rim_check::check(model.size() == Depth, $sformatf("depth %0d: not full before clear", Depth));
+      pop_ready = 1'b1;
+      clear = 1'b1;
+      @(negedge clk);
+      clear = 1'b0;
+      push_valid = 1'b0;
+      pop_ready = 1'b0;
+      rim_check::check(count == '0 && !pop_valid, $sformatf(
+                       "depth %0d: count %0d after a clear", Depth, count));
+      @(negedge clk);
+      $display("[fifo depth %0d] clear of a full FIFO checked", Depth);
 
       // Stream at full rate
       // With push_ready from the count only, Depth 1 carries one entry every two cycles.
