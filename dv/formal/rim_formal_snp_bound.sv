@@ -184,9 +184,10 @@ module rim_formal_snp_bound
   // The tagged snoop sits in exactly one place of the pipeline while it is
   // open. Its age, plus the cycles it needs to reach stage 2, plus the
   // snoops ahead of it that may still take the SnpResp queue first, never
-  // grows, and the SNP credits add up. These read the snoop queue, the two
-  // stages, the SnpResp queue and the credit return of rim_snp, the only
-  // internal names this harness uses.
+  // grows, and the SNP credits add up. These read the storage and pointers
+  // of the rim_fifo instances of the snoop and SnpResp queues, the two stages
+  // and the credit return of rim_snp, the only internal names this harness
+  // uses.
   localparam int unsigned PlaceWidth = 4;
   localparam int unsigned CostWidth = 5;
 
@@ -212,11 +213,11 @@ module rim_formal_snp_bound
     queue_offset = '0;
     resp_offset = '0;
     for (int unsigned offset = 0; offset < SnoopQueueDepth; offset++) begin
-      in_queue[offset] = (credit_t'(offset) < u_snp.queue_count_q) &&
-          (u_snp.queue_entry_q[(u_snp.queue_read_pointer_q + offset) % SnoopQueueDepth].txn_id ==
+      in_queue[offset] = (credit_t'(offset) < u_snp.queue_count) &&
+          (u_snp.u_snoop_queue.storage_q[(u_snp.u_snoop_queue.read_pointer_q + offset) % SnoopQueueDepth].txn_id ==
            tag_txn_id);
-      in_resp[offset] = (credit_t'(offset) < u_snp.resp_count_q) &&
-          (u_snp.resp_entry_q[(u_snp.resp_read_pointer_q + offset) % SnoopQueueDepth].txn_id ==
+      in_resp[offset] = (credit_t'(offset) < u_snp.resp_count) &&
+          (u_snp.u_resp_queue.storage_q[(u_snp.u_resp_queue.read_pointer_q + offset) % SnoopQueueDepth].txn_id ==
            tag_txn_id);
       places = places + place_t'(in_queue[offset]) + place_t'(in_resp[offset]);
       if (in_queue[offset]) begin
@@ -229,20 +230,20 @@ module rim_formal_snp_bound
     if (in_queue != '0) begin
       stage_cost = queue_offset + cost_t'(2);
       ahead_cost = queue_offset + cost_t'(u_snp.snoop_valid_s1_q) +
-          cost_t'(u_snp.snoop_valid_s2_q) + cost_t'(u_snp.resp_count_q);
+          cost_t'(u_snp.snoop_valid_s2_q) + cost_t'(u_snp.resp_count);
     end else if (in_stage1) begin
       stage_cost = cost_t'(1);
-      ahead_cost = cost_t'(u_snp.snoop_valid_s2_q) + cost_t'(u_snp.resp_count_q);
+      ahead_cost = cost_t'(u_snp.snoop_valid_s2_q) + cost_t'(u_snp.resp_count);
     end else if (in_stage2) begin
       stage_cost = '0;
-      ahead_cost = cost_t'(u_snp.resp_count_q);
+      ahead_cost = cost_t'(u_snp.resp_count);
     end else begin
       stage_cost = '0;
       ahead_cost = resp_offset;
     end
-    credits_found = cost_t'(credits_q) + cost_t'(u_snp.queue_count_q) +
+    credits_found = cost_t'(credits_q) + cost_t'(u_snp.queue_count) +
         cost_t'(u_snp.snoop_valid_s1_q) + cost_t'(u_snp.snoop_valid_s2_q) +
-        cost_t'(u_snp.resp_count_q) + cost_t'(u_snp.credit_pending_q) +
+        cost_t'(u_snp.resp_count) + cost_t'(u_snp.credit_pending_q) +
         cost_t'(snp_link_snoop_credit) + cost_t'(supplies_q);
   end
 
@@ -253,13 +254,13 @@ module rim_formal_snp_bound
       assert (credits_found == cost_t'(SnoopQueueDepth));
       assert (credits_q <= credit_t'(SnoopQueueDepth));
       assert (supplies_q <= credit_t'(SnoopQueueDepth));
-      assert (u_snp.queue_count_q <= credit_t'(SnoopQueueDepth));
-      assert (u_snp.resp_count_q <= credit_t'(SnoopQueueDepth));
+      assert (u_snp.queue_count <= credit_t'(SnoopQueueDepth));
+      assert (u_snp.resp_count <= credit_t'(SnoopQueueDepth));
       assert (u_snp.credit_pending_q <= credit_t'(SnoopQueueDepth));
-      assert (u_snp.queue_write_pointer_q ==
-              u_snp.queue_read_pointer_q + pointer_t'(u_snp.queue_count_q));
-      assert (u_snp.resp_write_pointer_q ==
-              u_snp.resp_read_pointer_q + pointer_t'(u_snp.resp_count_q));
+      assert (u_snp.u_snoop_queue.write_pointer_q ==
+              u_snp.u_snoop_queue.read_pointer_q + pointer_t'(u_snp.queue_count));
+      assert (u_snp.u_resp_queue.write_pointer_q ==
+              u_snp.u_resp_queue.read_pointer_q + pointer_t'(u_snp.resp_count));
     end
   end
 

@@ -43,15 +43,10 @@ module rim_snp
     input  logic link_reset
 );
 
-  localparam int unsigned QueuePointerWidth = $clog2(SnoopQueueDepth);
   localparam int unsigned QueueCountWidth = $clog2(SnoopQueueDepth + 1);
   localparam int unsigned LossCountWidth = $clog2(LossEscalateCount);
-  localparam logic [QueuePointerWidth-1:0] QueueLastPointer =
-      QueuePointerWidth'(SnoopQueueDepth - 1);
-  localparam logic [QueueCountWidth-1:0] QueueFullCount = QueueCountWidth'(SnoopQueueDepth);
   localparam logic [LossCountWidth-1:0] LossLastCount = LossCountWidth'(LossEscalateCount - 1);
 
-  typedef logic [QueuePointerWidth-1:0] queue_pointer_t;
   typedef logic [QueueCountWidth-1:0] queue_count_t;
   typedef logic [LossCountWidth-1:0] loss_count_t;
 
@@ -144,19 +139,11 @@ module rim_snp
 
   // Snoop queue
 
-  snoop_entry_t   queue_entry_q         [SnoopQueueDepth];
-  queue_pointer_t queue_write_pointer_q;
-  queue_pointer_t queue_read_pointer_q;
-  queue_count_t   queue_count_q;
-  logic           queue_push;
-  logic           queue_pop;
-  snoop_entry_t   queue_push_entry;
-  snoop_entry_t   queue_head;
-
-  // The mesh holds one SNP credit per entry, so a push always finds room.
-  assign queue_push = link_snp_snoop.valid & (queue_count_q != QueueFullCount);
-  assign queue_pop = (queue_count_q != '0);
-  assign queue_head = queue_entry_q[queue_read_pointer_q];
+  snoop_entry_t queue_push_entry;
+  snoop_entry_t queue_head;
+  logic         queue_push_ready;
+  logic         queue_pop;
+  queue_count_t queue_count;
 
   assign queue_push_entry = '{
           home: link_snp_snoop.home,
@@ -164,35 +151,23 @@ module rim_snp
           line_addr: link_snp_snoop.line_addr
       };
 
-  always_ff @(posedge clk) begin
-    if (queue_push) begin
-      queue_entry_q[queue_write_pointer_q] <= queue_push_entry;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      queue_write_pointer_q <= '0;
-      queue_read_pointer_q  <= '0;
-      queue_count_q         <= '0;
-    end else if (link_reset) begin
-      queue_write_pointer_q <= '0;
-      queue_read_pointer_q  <= '0;
-      queue_count_q         <= '0;
-    end else begin
-      if (queue_push) begin
-        queue_write_pointer_q <= (queue_write_pointer_q == QueueLastPointer) ? '0 :
-            queue_write_pointer_q + 1'b1;
-      end
-      if (queue_pop) begin
-        queue_read_pointer_q <= (queue_read_pointer_q == QueueLastPointer) ? '0 :
-            queue_read_pointer_q + 1'b1;
-      end
-      if (queue_push != queue_pop) begin
-        queue_count_q <= queue_push ? queue_count_q + 1'b1 : queue_count_q - 1'b1;
-      end
-    end
-  end
+  // Take every snoop and pop the head at once
+  // The mesh holds one SNP credit per entry, so a push always finds room.
+  rim_fifo #(
+      .T    (snoop_entry_t),
+      .Depth(SnoopQueueDepth)
+  ) u_snoop_queue (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear_in      (link_reset),
+      .push_valid_in (link_snp_snoop.valid),
+      .push_ready_out(queue_push_ready),
+      .push_data_in  (queue_push_entry),
+      .pop_valid_out (queue_pop),
+      .pop_ready_in  (1'b1),
+      .pop_data_out  (queue_head),
+      .count_out     (queue_count)
+  );
 
   // Stage 1, snoop lookup
 
@@ -306,73 +281,65 @@ module rim_snp
   // that reaches the home ahead of that data. Snoop lines leave the line buffer
   // in the order of their row reads, and each holds its SNP credit until the
   // link takes it, so a queue as deep as the snoop queue never overflows.
-  trk_idx_t       supply_entry_q         [SnoopQueueDepth];
-  queue_pointer_t supply_write_pointer_q;
-  queue_pointer_t supply_read_pointer_q;
-  queue_count_t   supply_count_q;
-  logic           supply_push;
-  logic           supply_pop;
-  logic           snoop_data_sent;
+  trk_idx_t     supply_head;
+  logic         supply_push_ready;
+  logic         supply_valid;
+  logic         supply_pop;
+  queue_count_t supply_count;
+  logic         snoop_data_sent;
+  logic         supply_done_valid_q;
+  trk_idx_t     supply_done_idx_q;
 
   assign snoop_data_sent = lbuf_link_snp_valid && link_lbuf_snp_ready;
-  assign supply_push = answer_supply;
-  assign supply_pop = snoop_data_sent && (supply_count_q != '0);
+  assign supply_pop = snoop_data_sent && supply_valid;
 
-  always_ff @(posedge clk) begin
-    if (supply_push) begin
-      supply_entry_q[supply_write_pointer_q] <= snoop_idx_s2_q;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      supply_write_pointer_q <= '0;
-      supply_read_pointer_q  <= '0;
-      supply_count_q         <= '0;
-    end else if (link_reset) begin
-      supply_write_pointer_q <= '0;
-      supply_read_pointer_q  <= '0;
-      supply_count_q         <= '0;
-    end else begin
-      if (supply_push) begin
-        supply_write_pointer_q <= (supply_write_pointer_q == QueueLastPointer) ? '0 :
-            supply_write_pointer_q + 1'b1;
-      end
-      if (supply_pop) begin
-        supply_read_pointer_q <= (supply_read_pointer_q == QueueLastPointer) ? '0 :
-            supply_read_pointer_q + 1'b1;
-      end
-      if (supply_push != supply_pop) begin
-        supply_count_q <= supply_push ? supply_count_q + 1'b1 : supply_count_q - 1'b1;
-      end
-    end
-  end
+  rim_fifo #(
+      .T    (trk_idx_t),
+      .Depth(SnoopQueueDepth)
+  ) u_supply_queue (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear_in      (link_reset),
+      .push_valid_in (answer_supply),
+      .push_ready_out(supply_push_ready),
+      .push_data_in  (snoop_idx_s2_q),
+      .pop_valid_out (supply_valid),
+      .pop_ready_in  (snoop_data_sent),
+      .pop_data_out  (supply_head),
+      .count_out     (supply_count)
+  );
 
   // Report the supply a cycle after the link takes the line
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      snp_trk_supply_done <= '0;
+      supply_done_valid_q <= 1'b0;
     end else if (link_reset) begin
-      snp_trk_supply_done <= '0;
+      supply_done_valid_q <= 1'b0;
     end else begin
-      snp_trk_supply_done <= '{valid: supply_pop, idx: supply_entry_q[supply_read_pointer_q]};
+      supply_done_valid_q <= supply_pop;
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (supply_pop) begin
+      supply_done_idx_q <= supply_head;
+    end
+  end
+
+  assign snp_trk_supply_done = '{valid: supply_done_valid_q, idx: supply_done_idx_q};
 
   // SnpResp queue
 
   // Each entry belongs to a snoop whose SNP credit is still held, so a queue
   // as deep as the snoop queue never overflows and stage 2 never stalls.
-  rsp_msg_t       resp_entry_q         [SnoopQueueDepth];
-  queue_pointer_t resp_write_pointer_q;
-  queue_pointer_t resp_read_pointer_q;
-  queue_count_t   resp_count_q;
-  logic           resp_push;
-  logic           resp_pop;
-  rsp_msg_t       resp_push_entry;
+  rsp_msg_t     resp_push_entry;
+  rsp_msg_t     resp_head;
+  logic         resp_push_ready;
+  logic         resp_valid;
+  logic         resp_pop;
+  queue_count_t resp_count;
 
-  assign resp_push = answer_resp & (resp_count_q != QueueFullCount);
-  assign resp_pop = (resp_count_q != '0) & link_snp_resp_ready;
+  assign resp_pop = resp_valid & link_snp_resp_ready;
 
   assign resp_push_entry = '{
           valid: 1'b1,
@@ -382,46 +349,32 @@ module rim_snp
           txn_id: snoop_txn_id_s2_q
       };
 
-  always_ff @(posedge clk) begin
-    if (resp_push) begin
-      resp_entry_q[resp_write_pointer_q] <= resp_push_entry;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      resp_write_pointer_q <= '0;
-      resp_read_pointer_q  <= '0;
-      resp_count_q         <= '0;
-    end else if (link_reset) begin
-      resp_write_pointer_q <= '0;
-      resp_read_pointer_q  <= '0;
-      resp_count_q         <= '0;
-    end else begin
-      if (resp_push) begin
-        resp_write_pointer_q <= (resp_write_pointer_q == QueueLastPointer) ? '0 :
-            resp_write_pointer_q + 1'b1;
-      end
-      if (resp_pop) begin
-        resp_read_pointer_q <= (resp_read_pointer_q == QueueLastPointer) ? '0 :
-            resp_read_pointer_q + 1'b1;
-      end
-      if (resp_push != resp_pop) begin
-        resp_count_q <= resp_push ? resp_count_q + 1'b1 : resp_count_q - 1'b1;
-      end
-    end
-  end
+  rim_fifo #(
+      .T    (rsp_msg_t),
+      .Depth(SnoopQueueDepth)
+  ) u_resp_queue (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear_in      (link_reset),
+      .push_valid_in (answer_resp),
+      .push_ready_out(resp_push_ready),
+      .push_data_in  (resp_push_entry),
+      .pop_valid_out (resp_valid),
+      .pop_ready_in  (link_snp_resp_ready),
+      .pop_data_out  (resp_head),
+      .count_out     (resp_count)
+  );
 
   always_comb begin
-    snp_link_resp = resp_entry_q[resp_read_pointer_q];
-    snp_link_resp.valid = (resp_count_q != '0);
+    snp_link_resp = resp_head;
+    snp_link_resp.valid = resp_valid;
   end
 
   // Snoops still to answer
   // A snoop counts from its input register until its SnpResp or SnpRespData
   // line is taken by the link, so the drain never ends with it unanswered.
-  assign snp_link_idle = !link_snp_snoop.valid && (queue_count_q == '0) && !snoop_valid_s1_q &&
-      !snoop_valid_s2_q && (resp_count_q == '0) && (supply_count_q == '0);
+  assign snp_link_idle = !link_snp_snoop.valid && !queue_pop && !snoop_valid_s1_q &&
+      !snoop_valid_s2_q && !resp_valid && !supply_valid;
 
   // SNP credit return
 
@@ -489,5 +442,20 @@ module rim_snp
   end
 
   assign snp_trk_escalate = escalate_q;
+
+  // Queue state for the checker
+  // The SNP credits leave room for every push, so the push readies and counts
+  // of the three queues are read only by the checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_queue_state;
+  assign unused_queue_state = ^{
+          queue_push_ready,
+          queue_count,
+          supply_push_ready,
+          supply_count,
+          resp_push_ready,
+          resp_count
+      };
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

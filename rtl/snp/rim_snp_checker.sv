@@ -34,7 +34,8 @@ module rim_snp_checker
     input line_addr_t                            cam_line_q           [NumTrackers],
     input trk_vec_t                              alloc_match,
     input trk_vec_t                              snoop_match,
-    input logic            [QueueCountWidth-1:0] queue_count_q,
+    input logic                                  queue_push_ready,
+    input logic            [QueueCountWidth-1:0] queue_count,
     input logic                                  queue_pop,
     input logic                                  snoop_valid_s1_q,
     input logic                                  snoop_valid_s2_q,
@@ -43,10 +44,11 @@ module rim_snp_checker
     input logic                                  answer_resp,
     input logic                                  answer_supply,
     input logic                                  snoop_data_sent,
-    input logic            [QueueCountWidth-1:0] resp_count_q,
-    input logic                                  resp_push,
+    input logic                                  resp_push_ready,
+    input logic            [QueueCountWidth-1:0] resp_count,
     input logic                                  resp_pop,
-    input logic            [QueueCountWidth-1:0] supply_count_q,
+    input logic                                  supply_push_ready,
+    input logic            [QueueCountWidth-1:0] supply_count,
     input logic            [QueueCountWidth-1:0] credit_pending_q
 );
 
@@ -124,9 +126,9 @@ module rim_snp_checker
     end
   end
 
-  assign outstanding_found = (QueueCountWidth + 1)'(queue_count_q) +
+  assign outstanding_found = (QueueCountWidth + 1)'(queue_count) +
       (QueueCountWidth + 1)'(snoop_valid_s1_q) + (QueueCountWidth + 1)'(snoop_valid_s2_q) +
-      (QueueCountWidth + 1)'(resp_count_q) + (QueueCountWidth + 1)'(credit_pending_q) +
+      (QueueCountWidth + 1)'(resp_count) + (QueueCountWidth + 1)'(credit_pending_q) +
       (QueueCountWidth + 1)'(snp_link_snoop_credit) + data_in_flight_q;
 
   // Arrival stamps in answer order
@@ -196,8 +198,7 @@ module rim_snp_checker
   /* verilator lint_off SYNCASYNCNET */
 
   // SNP credits
-  assert property (@(posedge clk) disable iff (!rst_n)
-      link_snp_snoop_valid |-> queue_count_q != QueueFullCount)
+  assert property (@(posedge clk) disable iff (!rst_n) link_snp_snoop_valid |-> queue_push_ready)
   else $error("rim_snp: snoop arrived with the snoop queue full");
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -211,8 +212,7 @@ module rim_snp_checker
     );
 
   // SnpResp queue and handshake
-  assert property (@(posedge clk) disable iff (!rst_n)
-      answer_resp |-> resp_count_q != QueueFullCount)
+  assert property (@(posedge clk) disable iff (!rst_n) answer_resp |-> resp_push_ready)
   else $error("rim_snp: SnpResp queue overflow");
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -235,6 +235,10 @@ module rim_snp_checker
 
   // Check the answer where it is queued, not where it is sorted, so that a
   // SnpResp lost to a full queue also counts as no answer.
+  logic resp_push;
+
+  assign resp_push = answer_resp && resp_push_ready;
+
   assert property (@(posedge clk) disable iff (!rst_n)
       snoop_valid_s2_q == (resp_push || snp_lbuf_read.valid) && !(resp_push && snp_lbuf_read.valid))
   else $error("rim_snp: snoop answered twice or not at all");
@@ -380,12 +384,11 @@ module rim_snp_checker
   assert property (@(posedge clk) disable iff (!rst_n) snoop_data_sent |-> data_in_flight_q != '0)
   else $error("rim_snp: SnpRespData taken by the link without a supplied snoop");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      answer_supply |-> supply_count_q != QueueFullCount)
+  assert property (@(posedge clk) disable iff (!rst_n) answer_supply |-> supply_push_ready)
   else $error("rim_snp: supply queue overflow");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      supply_count_q == data_in_flight_q[QueueCountWidth-1:0] &&
+      supply_count == data_in_flight_q[QueueCountWidth-1:0] &&
       !data_in_flight_q[QueueCountWidth])
   else $error("rim_snp: supply queue disagrees with the SnpRespData lines in flight");
 
@@ -468,7 +471,7 @@ module rim_snp_checker
   // Interesting cases
   cover property (@(posedge clk) disable iff (!rst_n) snp_lbuf_read.valid);
   cover property (@(posedge clk) disable iff (!rst_n) snp_link_resp.valid && !link_snp_resp_ready);
-  cover property (@(posedge clk) disable iff (!rst_n) queue_count_q == QueueFullCount);
+  cover property (@(posedge clk) disable iff (!rst_n) queue_count == QueueFullCount);
   cover property (@(posedge clk) disable iff (!rst_n) resp_pop && answer_supply);
   cover property (@(posedge clk) disable iff (!rst_n) (snp_trk_escalate & ~$past(
       snp_trk_escalate
@@ -509,7 +512,8 @@ bind rim_snp rim_snp_checker u_rim_snp_checker (
     .cam_line_q(cam_line_q),
     .alloc_match(alloc_match),
     .snoop_match(snoop_match),
-    .queue_count_q(queue_count_q),
+    .queue_push_ready(queue_push_ready),
+    .queue_count(queue_count),
     .queue_pop(queue_pop),
     .snoop_valid_s1_q(snoop_valid_s1_q),
     .snoop_valid_s2_q(snoop_valid_s2_q),
@@ -518,9 +522,10 @@ bind rim_snp rim_snp_checker u_rim_snp_checker (
     .answer_resp(answer_resp),
     .answer_supply(answer_supply),
     .snoop_data_sent(snoop_data_sent),
-    .resp_count_q(resp_count_q),
-    .resp_push(resp_push),
+    .resp_push_ready(resp_push_ready),
+    .resp_count(resp_count),
     .resp_pop(resp_pop),
-    .supply_count_q(supply_count_q),
+    .supply_push_ready(supply_push_ready),
+    .supply_count(supply_count),
     .credit_pending_q(credit_pending_q)
 );

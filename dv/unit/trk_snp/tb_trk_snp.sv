@@ -3017,8 +3017,8 @@ module tb_trk_snp;
         write_ptl_failed);
     $display(
         "[%0d] snoop credits %0d, voided by the link reset %0d, queued %0d, snoop unit queue %0d responses %0d pending %0d",
-        cycle, snoop_credits, snoop_credits_voided, snoop_out.size(), u_snp.queue_count_q,
-        u_snp.resp_count_q, u_snp.credit_pending_q);
+        cycle, snoop_credits, snoop_credits_voided, snoop_out.size(), u_snp.queue_count,
+        u_snp.resp_count, u_snp.credit_pending_q);
     $display("[%0d] grants %0d CompAcks %0d late %0d fails %0d most parked %0d, longest snoop %0d",
              cycle, grants_sent, comp_acks, late_seen, fails_seen, parked_max, snoop_latency_max);
     $display("[%0d] parked count checked %0d times with a tracker parked", cycle, parked_compared);
