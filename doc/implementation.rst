@@ -1465,9 +1465,10 @@ repair buffer cells and leaves out the filler cells. rim_link is laid out at
 22% core utilization, so that its 3,402 pins fit on the die edge, and every
 other unit at 40%. The utilization in the table is what the flow reports
 after placement. rim_snp was unchanged from 6a6ec9e until it gained the
-snoop lock output, one gate per tracker behind the CAM compare, and it has
-not been laid out since. Later commits split rim_link into its transmit and receive
-sides, which a Yosys equivalence check proved to be the same logic, gave
+snoop lock output, one gate per tracker behind the CAM compare. Its three
+queues later moved onto ``rim_fifo`` with the same behaviour cycle for
+cycle, and it has not been laid out since. Later commits split rim_link
+into its transmit and receive sides, which a Yosys equivalence check proved to be the same logic, gave
 named widths and codes to rim_axi_in, rim_ras and rim_req without a change
 of logic, and changed the row read pick of rim_atom, and none of these units
 has been laid out again. The rim_lbuf_bank layout

@@ -321,17 +321,6 @@ Design gaps
   and the protocol error take the OR of every tracker's answer, which ends
   the unit's worst paths, so they get no hold multiplexer and only their
   indexes have enables. The link idle flag samples its level in every cycle.
-* rim_snp keeps three ring queues of its own, for snoops, supplies waiting
-  for the link and SnpResp messages, each emptied by the link reset. They
-  repeat ``rim_fifo``, which has no synchronous clear. A clear input on
-  ``rim_fifo`` would let all three use it, but the snoop-bound proofs read
-  the queue registers of rim_snp by name, so the change waits until those
-  harnesses can follow it. The snoop and SnpResp queues take every push
-  on the strength of the SNP credits, and the checker asserts that no push
-  meets a full queue.
-* The index of ``snp_trk_supply_done`` in rim_snp is loaded in every cycle
-  without an enable. It is read only under its valid bit, so the cost is
-  clock power alone.
 * The rim_lbuf checker asserts that an accepted write-back is later
   offered to the link with an unbounded delay (``##[0:$]``). Simulation
   never fails such a property, and any older line at the queue head would
@@ -426,9 +415,12 @@ Formal proofs
 * The snoop bound proof covers the 5 cycles that ``rim_snp`` takes of the 16.
   The link register, the row read and the DAT flits of a SnpRespData are
   checked only by the top-level snoop-bound monitor.
-* The proofs of ``rim_snp`` read internal registers for their
-  induction invariants. A change to those registers breaks the harness, which
-  then fails ``make formal`` until it is brought up to date.
+* The proofs of ``rim_snp`` read internal registers for their induction
+  invariants. ``snp_bound`` reads the storage and pointers inside the
+  ``rim_fifo`` instances of the snoop and SnpResp queues as well, so a change
+  to those registers, to the instance names or to the inside of ``rim_fifo``
+  breaks the harness, which then fails ``make formal`` until it is brought up
+  to date.
 * Every proof runs at two or four trackers and two streams, not at a build's
   size.
 

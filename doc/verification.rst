@@ -71,9 +71,9 @@ Unit testbenches
      - Contents
    * - ``test-common``
      - SECDED against an independent encoder (every single-bit error, all
-       double-bit errors of a sample), FIFO, both arbiters, the reset
-       synchronizer and the RAM wrapper in both modes with every macro it
-       maps
+       double-bit errors of a sample), FIFO with random clears, both
+       arbiters, the reset synchronizer and the RAM wrapper in both modes
+       with every macro it maps
    * - ``test-axi_in``
      - burst splitting, strobe merge, protocol checks, held reads, and write,
        read and atomic bursts cut by a link reset, against a model of AXI
@@ -3529,8 +3529,8 @@ Results
      - Time
    * - ``fifo_depth3``, ``fifo_depth4``
      - ``rim_fifo``, depth 3 and 4
-     - the tagged item leaves at its turn with its data, and no pop returns the
-       tag value at another turn
+     - the tagged item leaves at its turn with its data, no pop returns the
+       tag value at another turn, and a clear leaves the FIFO empty
      - ``abc pdr``, proved
      - 2 s, 4 s
    * - ``lbuf_queue_depth2``, ``4``, ``8``
@@ -3601,7 +3601,7 @@ Assumptions
    * - Proof
      - Assumptions on the inputs
    * - ``fifo_*``
-     - none beyond the tag rule
+     - none beyond the tag rule. Clears are free
    * - ``lbuf_queue_*``
      - a push into a full queue comes only in a cycle that pops it, as the line
        buffer guarantees
@@ -3664,11 +3664,11 @@ change with it.
      - ``link_snp_snoop``, ``snp_link_snoop_credit``, ``snp_link_resp``,
        ``link_snp_resp_ready``, ``snp_lbuf_read``, ``lbuf_link_snp_valid``,
        ``link_lbuf_snp_ready``, ``link_reset``, the rest driven freely
-     - ``queue_entry_q``, ``queue_read_pointer_q``, ``queue_write_pointer_q``,
-       ``queue_count_q``, ``snoop_valid_s1_q``, ``snoop_txn_id_s1_q``,
-       ``snoop_valid_s2_q``, ``snoop_txn_id_s2_q``, ``resp_entry_q``,
-       ``resp_read_pointer_q``, ``resp_write_pointer_q``, ``resp_count_q``,
-       ``credit_pending_q``
+     - ``queue_count``, ``snoop_valid_s1_q``, ``snoop_txn_id_s1_q``,
+       ``snoop_valid_s2_q``, ``snoop_txn_id_s2_q``, ``resp_count``,
+       ``credit_pending_q``, and ``storage_q``, ``read_pointer_q`` and
+       ``write_pointer_q`` of the ``rim_fifo`` instances ``u_snoop_queue``
+       and ``u_resp_queue``
    * - ``order_*``
      - ``trk_alloc_valid``, ``trk_alloc``, ``trk_order_commit_ready``,
        ``trk_order_start_ready``, ``order_trk_grant``, ``trk_order_done``,
