@@ -195,16 +195,18 @@ module rim_formal_snp_bound
   typedef logic [CostWidth-1:0] cost_t;
   typedef logic [$clog2(SnoopQueueDepth)-1:0] pointer_t;
 
-  logic   [SnoopQueueDepth-1:0] in_queue;
-  logic   [SnoopQueueDepth-1:0] in_resp;
-  logic                         in_stage1;
-  logic                         in_stage2;
-  place_t                       places;
-  cost_t                        queue_offset;
-  cost_t                        resp_offset;
-  cost_t                        stage_cost;
-  cost_t                        ahead_cost;
-  cost_t                        credits_found;
+  pointer_t                       queue_slot;
+  pointer_t                       resp_slot;
+  logic     [SnoopQueueDepth-1:0] in_queue;
+  logic     [SnoopQueueDepth-1:0] in_resp;
+  logic                           in_stage1;
+  logic                           in_stage2;
+  place_t                         places;
+  cost_t                          queue_offset;
+  cost_t                          resp_offset;
+  cost_t                          stage_cost;
+  cost_t                          ahead_cost;
+  cost_t                          credits_found;
 
   always_comb begin
     in_stage1 = u_snp.snoop_valid_s1_q && (u_snp.snoop_txn_id_s1_q == tag_txn_id);
@@ -213,12 +215,12 @@ module rim_formal_snp_bound
     queue_offset = '0;
     resp_offset = '0;
     for (int unsigned offset = 0; offset < SnoopQueueDepth; offset++) begin
+      queue_slot = pointer_t'((u_snp.u_snoop_queue.read_pointer_q + offset) % SnoopQueueDepth);
+      resp_slot = pointer_t'((u_snp.u_resp_queue.read_pointer_q + offset) % SnoopQueueDepth);
       in_queue[offset] = (credit_t'(offset) < u_snp.queue_count) &&
-          (u_snp.u_snoop_queue.storage_q[(u_snp.u_snoop_queue.read_pointer_q + offset) % SnoopQueueDepth].txn_id ==
-           tag_txn_id);
+          (u_snp.u_snoop_queue.storage_q[queue_slot].txn_id == tag_txn_id);
       in_resp[offset] = (credit_t'(offset) < u_snp.resp_count) &&
-          (u_snp.u_resp_queue.storage_q[(u_snp.u_resp_queue.read_pointer_q + offset) % SnoopQueueDepth].txn_id ==
-           tag_txn_id);
+          (u_snp.u_resp_queue.storage_q[resp_slot].txn_id == tag_txn_id);
       places = places + place_t'(in_queue[offset]) + place_t'(in_resp[offset]);
       if (in_queue[offset]) begin
         queue_offset = cost_t'(offset);
