@@ -377,6 +377,13 @@ neither unit's worst path ends at or starts from the lock.
      - 1,983.2
      - ``trk_snp_lookup_line`` to ``snp_trk_lookup_hit``
 
+rim_snp was synthesized again on 726548f, after its three queues moved onto
+``rim_fifo``, with ``make synth-unit RIM_BUILD=small RIM_UNIT=snp``. It keeps
+its 3,378 flops, but the changed structure maps to 33,138 cells and
+4,241 µm², 2.6% more cells than the run in the table, whose figures the same
+command gives again on 163148b. The worst setup path is the same, with
+1,083.7 ps of slack at WC, and the hold slack at BC does not change.
+
 The worst setup path of rim_order runs from the ready input
 ``trk_order_start_ready`` to the grant output ``order_trk_grant`` against
 the port delays, where its run of 924e87f met with 310.0 ps. The change of
