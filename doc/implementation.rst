@@ -377,6 +377,13 @@ neither unit's worst path ends at or starts from the lock.
      - 1,983.2
      - ``trk_snp_lookup_line`` to ``snp_trk_lookup_hit``
 
+rim_snp was synthesized again on 726548f, after its three queues moved onto
+``rim_fifo``, with ``make synth-unit RIM_BUILD=small RIM_UNIT=snp``. It keeps
+its 3,378 flops, but the changed structure maps to 33,138 cells and
+4,241 µm², 2.6% more cells than the run in the table, whose figures the same
+command gives again on 163148b. The worst setup path is the same, with
+1,083.7 ps of slack at WC, and the hold slack at BC does not change.
+
 The worst setup path of rim_order runs from the ready input
 ``trk_order_start_ready`` to the grant output ``order_trk_grant`` against
 the port delays, where its run of 924e87f met with 310.0 ps. The change of
@@ -1617,9 +1624,10 @@ repair buffer cells and leaves out the filler cells. rim_link is laid out at
 22% core utilization, so that its 3,402 pins fit on the die edge, and every
 other unit at 40%. The utilization in the table is what the flow reports
 after placement. rim_snp was unchanged from 6a6ec9e until it gained the
-snoop lock output, one gate per tracker behind the CAM compare, and it has
-not been laid out since. Later commits split rim_link into its transmit and receive
-sides, which a Yosys equivalence check proved to be the same logic, gave
+snoop lock output, one gate per tracker behind the CAM compare. Its three
+queues later moved onto ``rim_fifo`` with the same behaviour cycle for
+cycle, and it has not been laid out since. Later commits split rim_link
+into its transmit and receive sides, which a Yosys equivalence check proved to be the same logic, gave
 named widths and codes to rim_axi_in, rim_ras and rim_req without a change
 of logic, and changed the row read pick of rim_atom, and none of these units
 has been laid out again. The rim_lbuf_bank layout
