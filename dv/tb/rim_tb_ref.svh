@@ -736,9 +736,10 @@ class rim_tb_ref;
       end
     end
 
-    // Move q ahead of a later read of its own ARID that waits for its request
+    // Move q ahead of a later read of its own ARID or stream that waits for its request
     // The bridge requests the line for the reads of one ARID in their order,
-    // so the held read comes before such a read listed ahead of p's place.
+    // and a held read keeps its place among the held reads of its stream, so
+    // the held read comes before such a read listed ahead of p's place.
     place = -1;
     foreach (ln.pieces[k]) begin
       if (ln.pieces[k] == q) begin
@@ -746,7 +747,8 @@ class rim_tb_ref;
       end
     end
     for (int k = 0; k < place; k++) begin
-      if (!ln.pieces[k].bound && ln.pieces[k].txn.id == q.txn.id && ln.pieces[k].seq > q.seq) begin
+      if (!ln.pieces[k].bound && ln.pieces[k].seq > q.seq &&
+          (ln.pieces[k].txn.id == q.txn.id || ln.pieces[k].stream == q.stream)) begin
         ln.pieces.delete(place);
         ln.pieces.insert(k, q);
         break;
