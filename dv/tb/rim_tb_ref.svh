@@ -688,14 +688,21 @@ class rim_tb_ref;
     rim_tb_piece q;
     ln = lines[p.line_addr];
 
-    // Drop lines that are claimed or whose reads are answered
+    // Drop lines that are claimed or whose reads completed
+    // Keep the line of a failed read. A held read that a drain fails before
+    // its ReadOnce is answered with SLVERR, but the line taken for it was the
+    // passing read's, which can still return it.
     for (int k = ln.served.size() - 1; k >= 0; k--) begin
       q = ln.served[k];
-      if (q.read_claimed || q.failed || q.txn.answered) begin
+      if (q.read_claimed || (q.txn.answered && !q.failed)) begin
         ln.served.delete(k);
       end
     end
-    if (p.read_data_valid || p.failed || p.done) begin
+
+    // Look even for a piece that a link reset marked failed
+    // The reset fails only the reads that had not sent their ReadOnce, and
+    // the beat is OKAY, so the passing read's ReadOnce was sent.
+    if (p.read_data_valid) begin
       return null;
     end
 
