@@ -56,6 +56,24 @@ was found, and every failure was a testbench fault, now fixed.
   during a drain already in progress, which brings none. It passes with the
   fix.
 
+On cb01c0e, test_random_stress ran Large seeds 7 to 30 and Small seeds 55 to
+120 with ``+FLIP2_FILLS=1 +FLIP2_RATE=40`` at 500 bursts, Small seeds 721 to
+900 at 60 bursts and Large seeds 341 to 380 at 120 bursts. The other random
+tests of the lists (test_random_writes, test_random_mixed,
+test_reset_midtraffic, test_reset_atomics, test_link_parity and
+test_random_stress_short) ran at Small seeds 1021 to 1060 and Large seeds
+1016 to 1030, as :doc:`verification` gives under Sweeps on cb01c0e. No
+design fault was found, and both failures were testbench faults, now fixed.
+
+* Small test_random_stress seed 851 at 60 bursts reported R beats of a held
+  read as data that its home had not sent, because the reference model put
+  the held read behind a later held read of its stream after a third read
+  passed both. It passes with the fix.
+* Small test_link_parity seed 1051 reported the OKAY R beats of a read that
+  had passed a held read as data that its home had not sent, because the
+  reference model dropped the lines served for the held read when a link
+  drain failed it. It passes with the fix.
+
 Earlier sweeps of test_random_stress_short, on Small seeds 1 to 200 and 401
 to 500 and Large seeds 201 to 240 and 301 to 460, found one more design
 fault, now fixed, and testbench faults, all fixed.
@@ -464,12 +482,22 @@ Testbench weaknesses
   ARIDs and see the same version of the line, and the predecessor check of
   the passing read is then made at that R beat. Either way the held read
   stays ahead of any later read of its own ARID that has not made its
-  request. Because the two reads return the same line, the model cannot
-  check which of them requested first. test_held_read_same_id_passed and
-  test_held_read_behind_write_passed check it instead through the end of the
+  request, and after a move also ahead of such a read of its own stream,
+  because held reads keep their order. A line served for a held read that
+  then fails, as a drain fails a held read that sent no ReadOnce, stays
+  available to a passing read, and a piece that a link reset marked failed
+  may take it at an OKAY beat. An OKAY beat for a read that the drain should
+  have failed is therefore not caught when a failed read of another ARID had
+  the same version of the line served. Because the two reads return the same
+  line, the model cannot check which of them requested first.
+  test_held_read_same_id_passed and test_held_read_behind_write_passed
+  check it instead through the end of the
   hold and the request of a second line, and Large seed 6 of
   test_random_stress with ``+FLIP2_FILLS=1 +FLIP2_RATE=40`` reaches the case
-  and passes on 1d3ad17 and on 2c047cf.
+  and passes on 1d3ad17 and on 2c047cf. Small seed 851 of test_random_stress
+  at 60 bursts reaches the move behind a held read of another ARID of the
+  stream, and Small seed 1051 of test_link_parity the held read failed by a
+  drain.
 * A write of another stream whose request reaches a line ahead of reads that
   have not requested it is moved ahead of them by the reference model, and
   those reads must then return the line with the write's bytes.
@@ -506,9 +534,9 @@ Testbench weaknesses
   forced refusal that took the CreditGrant of an earlier one and a held read
   placed behind a later read of its own ARID. Both are now fixed. With both
   fixes, Small seeds 1 to 36, 43 and 54 pass, and Large seed 6 passes on
-  1d3ad17 and 2c047cf. No other Large seed has run with both fixes. Seeds 7, 8, 9
-  and 13, which had reached the 600 s wall-clock limit of ``dv/run_top.sh``
-  on a loaded machine, pass without the limit in 28,821 to 32,271 cycles.
+  1d3ad17 and 2c047cf. Large seeds 7 to 30 and Small seeds 55 to 120 pass
+  on cb01c0e. Small seeds 7, 8, 9 and 13, which had reached the 600 s
+  wall-clock limit of ``dv/run_top.sh`` on a loaded machine, pass without the limit in 28,821 to 32,271 cycles.
   They were slow, not hung, as :doc:`verification` gives under two-bit flips
   in partial writes. Small seed 16 used to fail on an eight-byte AtomicSwap
   of a poisoned word, whose WriteBack data correctly drops the poison, and

@@ -2566,7 +2566,8 @@ uncorrectable errors, and reached the case of the second fault on eight lines,
 where a read of ARID 1 took the line served for a held read of ARID 6. It
 passed in 40 s of wall time. It passed again in the same cycles on 2c047cf,
 whose testbench adds the held read tests and their reference model rules.
-No other Large seed has run with both fixes. A Small
+Large seeds 7 to 30 ran later with both fixes, as given under
+`Sweeps on cb01c0e`_. A Small
 seed placed 53 to 83 two-bit flips and a Large seed 48 to 72, 93% of the
 Small flips and 85% of the Large flips in partial writes. At the end of each
 seed in which a flipped word had left the bridge since the last reset, the
@@ -2798,6 +2799,165 @@ and 0.423 in 5. In the Large build test_throughput_ordered measured 0.995 to
 0.999 lines per cycle against its target of 0.90, and
 test_throughput_snooped 0.944 to 0.958 against 0.70, with 138 to 174 snoops
 per run.
+
+Sweeps on cb01c0e
+^^^^^^^^^^^^^^^^^
+
+These sweeps ran on cb01c0e of the main branch. Each build's testbench was built once without
+coverage and reused, and every seed ran through ``dv/run_top.sh`` with one
+``test:seed`` argument and the script's 600 s wall-clock limit, one Large and
+one Small simulation at a time. Once the Large runs had ended, a second Small
+simulation at a time was started with the arguments that the script gives
+the simulation binary. No seed reached the wall-clock limit. The longest
+Large seed took 81 s and the longest Small seed 60 s.
+
+.. code-block:: sh
+
+   RIM_COVERAGE=0 RIM_TOP_SKIP_BUILD=1 RIM_TOP_JOBS=1 \
+     RIM_TOP_PLUSARGS="+FLIP2_FILLS=1 +FLIP2_RATE=40 +STRESS_TXNS=500" \
+     dv/run_top.sh large test_random_stress:7
+   RIM_COVERAGE=0 RIM_TOP_SKIP_BUILD=1 RIM_TOP_JOBS=1 \
+     dv/run_top.sh small test_link_parity:1021
+
+The seeds of test_random_stress carry on from the earlier sweeps. The
+two-bit flip seeds use the plusargs and the 500 bursts of the runs under
+`Two-bit flips in partial writes`_.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 12 25 28 9 17
+
+   * - Build
+     - Seeds
+     - Plusargs
+     - Cycles
+     - Passed
+     - Failed
+   * - Large
+     - 7 to 30
+     - ``+FLIP2_FILLS=1 +FLIP2_RATE=40 +STRESS_TXNS=500``
+     - 503,641, 17,440 to 24,394 a seed
+     - 24
+     - none
+   * - Small
+     - 55 to 120
+     - ``+FLIP2_FILLS=1 +FLIP2_RATE=40 +STRESS_TXNS=500``
+     - 2,047,879, 26,942 to 35,319 a seed
+     - 66
+     - none
+   * - Large
+     - 341 to 380
+     - ``+STRESS_TXNS=120``
+     - 284,359, a mean of 7,108
+     - 40
+     - none
+   * - Small
+     - 721 to 900
+     - ``+STRESS_TXNS=60``
+     - 947,989 in the 179 seeds that passed, a mean of 5,296
+     - 179
+     - seed 851, a testbench fault, now fixed
+
+The Large two-bit flip seeds placed 46 to 77 two-bit flips each, 1,475 in
+all, 1,244 of them in partial writes and 1,330 found by a read that left the
+bridge. They also held 33 link errors, 4 hardware resets, 61 NDERR, 370
+request and write-back timeouts and 770 atomics, 220 of them raced. The Small
+two-bit flip seeds placed 53 to 82 each, 4,375 in all, 4,069 in partial
+writes and 3,889 found by a read that left the bridge, with 97 link errors,
+13 hardware resets, 200 NDERR, 1,539 timeouts and 1,996 atomics, 520 of them
+raced. Every seed in which a flipped word had left the bridge since the last
+reset found ``RegEccUncorrected`` above zero. Only 2 of the 40 Large seeds
+at 120 bursts drew a hardware reset.
+
+The other random tests of the lists ran with their own settings. The Large
+runs and the first 21 Small runs used the testbench of cb01c0e, and the
+other Small runs the testbench with the first fix below. In those Small runs
+test_link_parity seed 1051 failed on the second fault below, and the other
+239 passed. With both fixes every Small run was made again, and the table
+gives those runs. Each seed that had passed before took the same cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Test
+     - Small seeds 1021 to 1060
+     - Small cycles
+     - Large seeds 1016 to 1030
+     - Large cycles
+   * - test_random_writes
+     - 40 pass
+     - 374,362
+     - 15 pass
+     - 169,627
+   * - test_random_mixed
+     - 40 pass
+     - 340,388
+     - 15 pass
+     - 134,401
+   * - test_reset_midtraffic
+     - 40 pass
+     - 157,001
+     - 15 pass
+     - 53,044
+   * - test_reset_atomics
+     - 40 pass
+     - 158,489
+     - 15 pass
+     - 52,172
+   * - test_link_parity
+     - 40 pass
+     - 373,258
+     - 15 pass
+     - 101,647
+   * - test_random_stress_short
+     - 40 pass
+     - 223,003
+     - 15 pass
+     - 73,320
+
+No design fault was found. The runs found two testbench faults, both in the
+way the reference model follows a read that passes a held read, and both are
+fixed.
+
+* Small seed 851 of test_random_stress at 60 bursts failed with ``R beat 0
+  of read 49 (id 0, stream 7, addr 0x2470011f7, len 7, size 2, INCR,
+  ORDER_ORDERED) carries line 0x2470011c0 (home 1) before its home sent the
+  line``. Read 49 was held aside behind a write of its stream, and a read of
+  ARID 2 accepted after it waited as well. A later read of ARID 4 passed both
+  on lines 0x2470011c0 and 0x247001200 and took the first ReadOnce of each.
+  At that read's R beat the reference model put read 49 in the passing
+  read's place, behind the read of ARID 2, and moved it ahead only of later
+  reads of its own ARID. A held read keeps its place among the held reads of
+  its stream, so the bridge requested each line for read 49 next, and the
+  home model took that ReadOnce as the ARID 2 read's. The reference model
+  now moves the held read ahead of every later read of its own ARID or its
+  own stream that has not made its request. Seed 851 passes in the same
+  4,787 cycles.
+* Small seed 1051 of test_link_parity failed with ``R beat 0 of read 51 (id
+  0, stream 2, addr 0x4200244b, len 47, size 4, INCR, ORDER_ORDERED) carries
+  line 0x42002440 (home 2) before its home sent the line``. Read 46 (ARID 1)
+  was held aside, and read 51 passed it and sent one ReadOnce for each of
+  its 12 lines, six of which read 46 also touches. The home model took those
+  six as read 46's. The parity error then started a drain, which failed read
+  46 because it had sent no ReadOnce, and read 51 completed with OKAY, as
+  the errors chapter gives under link drain and reset. The reference model
+  had dropped the lines served for read 46 when that read failed, and the
+  link reset had marked the pieces of read 51 failed, so no OKAY beat of
+  read 51 found its line. The reference model now keeps the line served for
+  a failed read until a read claims it, and looks for it for any piece
+  without data at an OKAY beat. Seed 1051 passes in 9,700 cycles, with each
+  of the six lines moved to read 51 and its data matching.
+
+With both fixes the Small list of 122 tests passed, and so did Small seeds
+96 (with the two-bit flip plusargs) and 828 of test_random_stress, the other
+stress seeds of these sweeps in which a read took the line of a held read.
+In the table, Small seed 1045 of test_random_mixed and seed 1057 of
+test_reset_midtraffic also reach that case. The Large testbench was then
+built again with both fixes, and on it the Large list of 158 tests passed,
+as did Large seed 1020 of test_random_mixed, the one Large run of these
+sweeps in which a read took the line of a held read. The other Large seeds
+of these sweeps were not run again with the fixes.
 
 Mutants
 -------
