@@ -2956,8 +2956,10 @@ In the table, Small seed 1045 of test_random_mixed and seed 1057 of
 test_reset_midtraffic also reach that case. The Large testbench was then
 built again with both fixes, and on it the Large list of 158 tests passed,
 as did Large seed 1020 of test_random_mixed, the one Large run of these
-sweeps in which a read took the line of a held read. The other Large seeds
-of these sweeps were not run again with the fixes.
+sweeps in which a read took the line of a held read. ``dv/regress.sh`` then
+ran Large seeds 7 to 30 again on it with the two-bit flip plusargs, and all
+24 passed in the same cycles as before. The Large seeds 341 to 380 and the
+other Large runs of the table were not run again with the fixes.
 
 Mutants
 -------
