@@ -81,6 +81,24 @@ was found, and every failure was a testbench fault, now fixed.
   during a drain already in progress, which brings none. It passes with the
   fix.
 
+On cb01c0e, test_random_stress ran Large seeds 7 to 30 and Small seeds 55 to
+120 with ``+FLIP2_FILLS=1 +FLIP2_RATE=40`` at 500 bursts, Small seeds 721 to
+900 at 60 bursts and Large seeds 341 to 380 at 120 bursts. The other random
+tests of the lists (test_random_writes, test_random_mixed,
+test_reset_midtraffic, test_reset_atomics, test_link_parity and
+test_random_stress_short) ran at Small seeds 1021 to 1060 and Large seeds
+1016 to 1030, as :doc:`verification` gives under Sweeps on cb01c0e. No
+design fault was found, and both failures were testbench faults, now fixed.
+
+* Small test_random_stress seed 851 at 60 bursts reported R beats of a held
+  read as data that its home had not sent, because the reference model put
+  the held read behind a later held read of its stream after a third read
+  passed both. It passes with the fix.
+* Small test_link_parity seed 1051 reported the OKAY R beats of a read that
+  had passed a held read as data that its home had not sent, because the
+  reference model dropped the lines served for the held read when a link
+  drain failed it. It passes with the fix.
+
 Earlier sweeps of test_random_stress_short, on Small seeds 1 to 200 and 401
 to 500 and Large seeds 201 to 240 and 301 to 460, found one more design
 fault, now fixed, and testbench faults, all fixed.
@@ -579,9 +597,9 @@ Testbench weaknesses
   forced refusal that took the CreditGrant of an earlier one and a held read
   placed behind a later read of its own ARID. Both are now fixed. With both
   fixes, Small seeds 1 to 36, 43 and 54 pass, and Large seed 6 passes on
-  1d3ad17 and 2c047cf. No other Large seed has run with both fixes. Seeds 7, 8, 9
-  and 13, which had reached the 600 s wall-clock limit of ``dv/run_top.sh``
-  on a loaded machine, pass without the limit in 28,821 to 32,271 cycles.
+  1d3ad17 and 2c047cf. Large seeds 7 to 30 and Small seeds 55 to 120 pass
+  on cb01c0e. Small seeds 7, 8, 9 and 13, which had reached the 600 s
+  wall-clock limit of ``dv/run_top.sh`` on a loaded machine, pass without the limit in 28,821 to 32,271 cycles.
   They were slow, not hung, as :doc:`verification` gives under two-bit flips
   in partial writes. Small seed 16 used to fail on an eight-byte AtomicSwap
   of a poisoned word, whose WriteBack data correctly drops the poison, and
