@@ -93,11 +93,11 @@ design fault was found, and both failures were testbench faults, now fixed.
 * Small test_random_stress seed 851 at 60 bursts reported R beats of a held
   read as data that its home had not sent, because the reference model put
   the held read behind a later held read of its stream after a third read
-  passed both. It passes with the fix.
+  passed both. It passes on the shared-line reference model.
 * Small test_link_parity seed 1051 reported the OKAY R beats of a read that
   had passed a held read as data that its home had not sent, because the
   reference model dropped the lines served for the held read when a link
-  drain failed it. It passes with the fix.
+  drain failed it. It passes on the shared-line reference model.
 
 Earlier sweeps of test_random_stress_short, on Small seeds 1 to 200 and 401
 to 500 and Large seeds 201 to 240 and 301 to 460, found one more design

@@ -3469,8 +3469,7 @@ fixed.
   read's place, behind the read of ARID 2, and moved it ahead only of later
   reads of its own ARID. A held read keeps its place among the held reads of
   its stream, so the bridge requested each line for read 49 next, and the
-  home model took that ReadOnce as the ARID 2 read's. The reference model
-  now moves the held read ahead of every later read of its own ARID or its
+  home model took that ReadOnce as the ARID 2 read's. The fix moved the held read ahead of every later read of its own ARID or its
   own stream that has not made its request. Seed 851 passes in the same
   4,787 cycles.
 * Small seed 1051 of test_link_parity failed with ``R beat 0 of read 51 (id
@@ -3483,10 +3482,15 @@ fixed.
   the errors chapter gives under link drain and reset. The reference model
   had dropped the lines served for read 46 when that read failed, and the
   link reset had marked the pieces of read 51 failed, so no OKAY beat of
-  read 51 found its line. The reference model now keeps the line served for
-  a failed read until a read claims it, and looks for it for any piece
-  without data at an OKAY beat. Seed 1051 passes in 9,700 cycles, with each
+  read 51 found its line. The fix kept the line served for a failed read
+  until a read claims it, and looked for it for any piece without data at
+  an OKAY beat. Seed 1051 passes in 9,700 cycles, with each
   of the six lines moved to read 51 and its data matching.
+
+Both fixes were made on the reference model of cb01c0e. The shared-line
+reference model, which rewrote the same part of the model, was kept where
+the two met, and on it both seeds pass again (Small test_random_stress seed
+851 at 60 bursts and test_link_parity seed 1051).
 
 With both fixes the Small list of 122 tests passed, and so did Small seeds
 96 (with the two-bit flip plusargs) and 828 of test_random_stress, the other
