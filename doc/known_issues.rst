@@ -194,7 +194,11 @@ the RAM wrapper's array. These cases are not covered at the top level:
   tested only on a word that its byte mask sends whole. The WritePtl tests
   run with ``RegTimeoutBase`` at zero, which a set-up with all the WritePtls
   in one stream needed, and whether the final set-up would time out without
-  it was not checked.
+  it was not checked. Each test starts the named read 0 to 3 cycles after
+  the first read of the other bank, one delay per trial, and a timing change
+  that leaves the other bank idle at all four delays fails the test until
+  its range is moved. A trial that misses is checked only for its answers,
+  its lines at their homes and error registers that stay at zero.
 * The atomic ECC tests flip the poison word under an eight-byte AtomicSwap
   and a four-byte AtomicLoad only, and a corrected error there only in a
   line poison bit. They flip the byte mask word under an eight-byte

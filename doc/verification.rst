@@ -2077,7 +2077,9 @@ The other bank's rows are set up as follows.
        trackers. The homes snoop each write after every CompAck until it
        has lost its line four times and escalated. The heads are then let
        go, every write sends its WritePtl, and the homes hold each
-       CompDBIDResp. The test lets the other bank's CompDBIDResp go one per
+       CompDBIDResp. The test waits until every head has also reached its
+       home, so that no WriteBack data read of a head shares the other bank.
+       The test lets the other bank's CompDBIDResp go one per
        cycle. It writes zero to ``RegTimeoutBase`` first, so that no wait
        of the set-up times out.
    * - R data
@@ -2088,8 +2090,38 @@ The other bank's rows are set up as follows.
        bank go, and R then reads those rows one per cycle.
 
 Once the named row holds its line, the test starts those reads of the other
-bank. At the first of them it starts the named read with a CPU load that
-snoops the line, the head's grant or the first read's data.
+bank. A set number of cycles after the first of them, the delay, it starts
+the named read with a CPU load that snoops the line, the head's grant or the
+first read's data. The reads of the other bank need not come in every cycle,
+so whether the named read meets one depends on the exact latency of the
+bridge. The test therefore runs up to four trials, with a delay of 0, 1, 2
+and 3 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Trial outcome
+     - What the test does
+   * - The named read meets a read of the other bank
+     - Runs the checks below on this trial and ends.
+   * - The named read finds the other bank idle
+     - The hook flips nothing. The test lets every hold go and waits until
+       every transaction is answered. It checks that each was answered with
+       OKAY and ended as below, that every write reached its home without
+       poison and that the registers show no error. It then resets the
+       bridge and sets up the next trial.
+   * - The last trial finds the other bank idle
+     - Fails.
+
+Every trial uses lines of its own, four pages further on in each stream, so
+the counts that the homes keep per line start from zero. The bridge
+allocates trackers in the same order after every reset, so the named row of
+each trial lands in the same bank. The log gives the trial that met and the
+cycles from the first read of the other bank to the meeting. A later change
+of the bridge's timing by a cycle or two therefore moves the meeting to
+another trial instead of breaking the test, while a change that leaves the
+other bank idle at every delay still fails it.
 
 ``rim_tb_top`` looks at the read ports of both banks before every edge. At
 the first read of the named row, if the other bank reads at the same edge,

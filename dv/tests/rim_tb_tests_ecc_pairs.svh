@@ -15,18 +15,21 @@ typedef enum int {
 // full-line writes of stream 1 whose CompDBIDResp is held (WriteBack data),
 // escalated partial writes of streams 8 and up, one per stream, whose
 // CompDBIDResp is held (WritePtl data), or line reads of stream 2 of two IDs
-// behind two held reads (R data). Once the named read's row holds its line, the test lets the other
-// bank's transactions go one per cycle, or lets the held read of the ID
-// whose rows are all in the other bank go, and when the first of those rows
-// is read the test starts the named read. The testbench hook flips the named
-// row and the other bank's row only at an edge where both banks read, one
-// of them with one bit and the other with two. The test fails unless that
-// edge came and the banks reported a corrected error and an uncorrectable
-// one in the same cycle. The expected counts, log, poison and data come from
-// the hook's record of the two reads, never from the design. A filler
-// transaction placed before the named read's own moves its tracker to the
-// bank that the test asks for, and the test fails if the row lands in the
-// other one.
+// behind two held reads (R data). Once the named read's row holds its line,
+// the test lets the other bank's transactions go one per cycle, or lets the
+// held read of the ID whose rows are all in the other bank go, and starts the
+// named read a trial's delay after the first of those rows is read. The
+// testbench hook flips the named row and the other bank's row only at an edge
+// where both banks read, one of them with one bit and the other with two. The
+// test fails unless that edge came and the banks reported a corrected error
+// and an uncorrectable one in the same cycle. The expected counts, log,
+// poison and data come from the hook's record of the two reads, never from
+// the design. A filler transaction placed before the named read's own moves
+// its tracker to the bank that the test asks for, and the test fails if the
+// row lands in the other one. A trial whose named read meets no read of the
+// other bank is drained and checked, and the test resets the bridge and runs
+// the next trial on fresh lines with a delay one cycle longer. The test fails
+// unless one of the trials meets.
 class rim_tb_ecc_pairs_test extends rim_tb_error_test;
   localparam int unsigned Partials = IsLarge ? 80 : 24;
   localparam int unsigned PartialLatency = 10;
@@ -45,6 +48,9 @@ class rim_tb_ecc_pairs_test extends rim_tb_error_test;
   localparam int unsigned FillerStream = 3;
   localparam int unsigned ReadIds[2] = '{6, 7};
   localparam int unsigned FirstPtlStream = 8;
+  localparam int unsigned Trials = 4;
+  localparam int unsigned TrialPages = 4;
+  localparam int unsigned ResetCycles = 6;
 
   rim_tb_ecc_path_e path;
   rim_tb_pair_other_e other;
@@ -94,6 +100,14 @@ class rim_tb_ecc_pairs_test extends rim_tb_error_test;
   int unsigned reports;
   bit watching;
 
+  // Trials and the counts they start from
+  int unsigned trial;
+  bit restarting;
+  bit read_started;
+  int unsigned write_backs_before;
+  int unsigned data_snoops_before;
+  int unsigned misses_before;
+
   cycle_t mark;
 
   function new(rim_tb_env env, rim_tb_ecc_path_e path, rim_tb_pair_other_e other,
@@ -127,10 +141,24 @@ class rim_tb_ecc_pairs_test extends rim_tb_error_test;
   // line's CompDBIDResp is held instead, and the snoop finds the line
   // waiting for it.
   virtual function void built();
+    hold_request_credits();
+  endfunction
+
+  function void hold_request_credits();
     if (path == ECC_AT_SNOOP && other == PAIR_FILL) begin
       env.link.credit_hold[ChReq]  = 1'b1;
       env.link.credit_allow[ChReq] = Partials + 2 + filler_count;
     end
+  endfunction
+
+  // First page of the trial's lines in each stream
+  function int unsigned trial_page();
+    return trial * TrialPages;
+  endfunction
+
+  // Cycles from the first read of the other bank to the start of the named read
+  function int unsigned start_delay();
+    return trial;
   endfunction
 
   // Words 0 and 1 whole and the low half of word 2
@@ -146,7 +174,7 @@ class rim_tb_ecc_pairs_test extends rim_tb_error_test;
     line_addr_t  filler_line;
     rim_tb_hline held;
     for (int unsigned i = 0; i < filler_count; i++) begin
-      filler_line = line_on_home(FillerStream, 0, 2, i);
+      filler_line = line_on_home(FillerStream, trial_page(), 2, i);
       held = env.home.get_line(filler_line);
       if (reads) begin
         held.hold_read = 1'b1;
@@ -164,8 +192,8 @@ class rim_tb_ecc_pairs_test extends rim_tb_error_test;
   function void start_subject();
     bit [255:0] operand;
     rim_tb_hline slow;
-    line = line_on_home(0, 0, 4, 0);
-    ahead_line = line_on_home(0, 0, 1, 0);
+    line = line_on_home(0, trial_page(), 4, 0);
+    ahead_line = line_on_home(0, trial_page(), 1, 0);
     case (path)
       ECC_AT_SNOOP: begin
         set_latency(line, SnoopLatency);
@@ -208,7 +236,7 @@ class rim_tb_ecc_pairs_test extends rim_tb_error_test;
   // Line of the other transactions
   function line_addr_t other_line(int unsigned stream, int unsigned i);
     addr_t base;
-    base = env.axi.page_addr(stream, 1 + i / PagePieces);
+    base = env.axi.page_addr(stream, trial_page() + 1 + i / PagePieces);
     return base[AddrWidth-1:LineOffsetWidth] + line_addr_t'(i % PagePieces);
   endfunction
 
@@ -216,7 +244,7 @@ class rim_tb_ecc_pairs_test extends rim_tb_error_test;
   function void push_head(int unsigned stream);
     line_addr_t  head_line;
     rim_tb_hline held;
-    head_line = line_on_home(stream, 0, 2, 0);
+    head_line = line_on_home(stream, trial_page(), 2, 0);
     held = env.home.get_line(head_line);
     held.hold_grant = 1'b1;
     heads.push_back(line_write(stream, 1, head_line, 0, '1));
@@ -282,7 +310,7 @@ class rim_tb_ecc_pairs_test extends rim_tb_error_test;
     line_addr_t  read_line;
     rim_tb_hline held;
     for (int unsigned k = 0; k < 2; k++) begin
-      read_line = line_on_home(ReadStream, 0, 1 + k, 0);
+      read_line = line_on_home(ReadStream, trial_page(), 1 + k, 0);
       held = env.home.get_line(read_line);
       held.hold_read = 1'b1;
       read_heads[k] = line_read(ReadStream, ReadIds[k], read_line);
@@ -300,6 +328,17 @@ class rim_tb_ecc_pairs_test extends rim_tb_error_test;
       env.finish();
       return;
     end
+
+    // Count from the start of the trial
+    write_backs_before = env.home.write_backs;
+    data_snoops_before = env.home.data_snoops;
+    misses_before = rim_tb_lbuf_inject::pair_misses;
+    rim_tb_log::info($sformatf(
+                     "trial %0d of %0d, named read %0d cycles after the first read of the other bank",
+                     trial + 1,
+                     Trials,
+                     start_delay()
+                     ));
 
     // Let the reads take their trackers before any write, so that nothing splits their run
     if (other == PAIR_READ_DATA) begin
@@ -445,8 +484,15 @@ class rim_tb_ecc_pairs_test extends rim_tb_error_test;
   endfunction
 
   // Whether every row of the other transactions is complete and waits for its read
+  // The heads of the escalated writes must have reached their homes too,
+  // since their WriteBack data reads would otherwise share the other bank.
   function bit others_ready();
     rim_tb_hline ln;
+    if (other == PAIR_WRITE_PTL) begin
+      foreach (heads[i]) begin
+        if (!heads[i].pieces[0].data_seen) return 1'b0;
+      end
+    end
     foreach (others[i]) begin
       ln = env.home.get_line(others[i].pieces[0].line_addr);
       case (other)
@@ -664,8 +710,10 @@ class rim_tb_ecc_pairs_test extends rim_tb_error_test;
                     piece.data_seen
                     ));
         if (other == PAIR_FILL) begin
-          expect_true(env.home.write_backs == 0, $sformatf(
-                      "%0d write-backs when the row was read, expected 0", env.home.write_backs));
+          expect_true(env.home.write_backs == write_backs_before, $sformatf(
+                      "%0d write-backs of the trial when the row was read, expected 0",
+                      env.home.write_backs - write_backs_before
+                      ));
         end else begin
           expect_true(ln.write_back_held && ln.hold_write_back,
                       "the snooped line's CompDBIDResp was not held when the row was read");
@@ -921,14 +969,16 @@ class rim_tb_ecc_pairs_test extends rim_tb_error_test;
       6:
       if (partner_reading()) begin
         fill_seen_at = env.now;
-        start_read();
+        read_started = 1'b0;
         next_phase($sformatf(
-                   "%s reads in bank %0d after %0d released, %s read started",
+                   "%s reads in bank %0d after %0d released, %s read to start in %0d cycles",
                    other.name(),
                    NumBanks - 1 - target_bank,
                    released,
-                   path.name()
+                   path.name(),
+                   start_delay()
                    ));
+        start_when_due();
       end else if (env.now > phase_cycle + FillLimit) begin
         rim_tb_log::error("test", $sformatf(
                           "no %s read of bank %0d within %0d cycles of the first release",
@@ -938,30 +988,47 @@ class rim_tb_ecc_pairs_test extends rim_tb_error_test;
                           ));
         env.finish();
       end
-      7:
-      if (rim_tb_lbuf_inject::pair_reads.size() != 0) begin
-        note_pair();
-        release_all();
-        next_phase(
-            $sformatf(
-            "pair read %0d cycles after the first %s read", met_at - fill_seen_at, other.name()));
-      end else if (rim_tb_lbuf_inject::pair_misses != 0) begin
-        rim_tb_log::error(
-            "test", $sformatf(
-            "the %s read of row %0d met no read of the other bank", path.name(), tracker));
-        release_all();
-        next_phase("named read missed the other bank");
-      end else if (env.now > phase_cycle + MeetLimit) begin
-        rim_tb_log::error("test", $sformatf(
-                          "row %0d was not read within %0d cycles of the first %s read",
-                          tracker,
-                          MeetLimit,
-                          other.name()
-                          ));
-        env.finish();
+      7: begin
+        if (rim_tb_lbuf_inject::pair_reads.size() != 0) begin
+          note_pair();
+          release_all();
+          next_phase(
+              $sformatf(
+              "pair read %0d cycles after the first %s read", met_at - fill_seen_at, other.name()));
+        end else if (rim_tb_lbuf_inject::pair_misses != misses_before) begin
+          if (trial + 1 < Trials) begin
+            rim_tb_log::info($sformatf(
+                             "trial %0d: the %s read of row %0d met no read of the other bank",
+                             trial + 1,
+                             path.name(),
+                             tracker
+                             ));
+          end else begin
+            rim_tb_log::error("test", $sformatf(
+                              "the %s read of row %0d met no read of the other bank in any of %0d trials",
+                              path.name(),
+                              tracker,
+                              Trials
+                              ));
+          end
+          release_all();
+          next_phase("named read missed the other bank");
+        end else begin
+          start_when_due();
+        end
+        if (phase == 7 && env.now > phase_cycle + MeetLimit) begin
+          rim_tb_log::error("test", $sformatf(
+                            "row %0d was not read within %0d cycles of the first %s read",
+                            tracker,
+                            MeetLimit,
+                            other.name()
+                            ));
+          env.finish();
+        end
       end
       8: begin
-        if (path == ECC_AT_SNOOP && env.home.data_snoops == 1 && env.link.credit_hold[ChReq]) begin
+        if (path == ECC_AT_SNOOP && env.home.data_snoops == data_snoops_before + 1 &&
+            env.link.credit_hold[ChReq]) begin
           env.link.credit_hold[ChReq] = 1'b0;
           rim_tb_log::info("snoop answered, REQ credits released");
         end
@@ -976,20 +1043,109 @@ class rim_tb_ecc_pairs_test extends rim_tb_error_test;
         ras.check(env.apb, "after the pair read");
         next_phase("registers read");
       end
+      10:
+      if (met || trial + 1 >= Trials) begin
+        super.advance();
+      end else if (env.drain_done()) begin
+        check_trial();
+        next_trial();
+      end
+      11: begin
+      end
       default: super.advance();
     endcase
+  endfunction
+
+  // Start the named read once the trial's delay has passed
+  function void start_when_due();
+    if (!read_started && env.now >= fill_seen_at + start_delay()) begin
+      start_read();
+      read_started = 1'b1;
+      rim_tb_log::info($sformatf(
+                       "%s read started %0d cycles after the first %s read",
+                       path.name(),
+                       env.now - fill_seen_at,
+                       other.name()
+                       ));
+    end
+  endfunction
+
+  // Reset the bridge and set up the next trial on fresh lines
+  // The bridge allocates its trackers in the same order after every reset,
+  // so the named row lands in the bank that the fillers chose.
+  function void next_trial();
+    trial++;
+    subject = null;
+    ahead   = null;
+    piece   = null;
+    fillers.delete();
+    heads.delete();
+    read_heads = '{null, null};
+    others.delete();
+    partners.delete();
+    by_tracker.delete();
+    released = 0;
+    head_released = 1'b0;
+    target_read = null;
+    other_read = null;
+    other_piece = null;
+    other_txn = null;
+    expected_poison.delete();
+    read_backs.delete();
+    restarting = 1'b1;
+    env.hardware_reset(ResetCycles);
+    next_phase(
+        $sformatf(
+        "trial %0d missed, resetting the bridge for trial %0d of %0d", trial, trial + 1, Trials));
+  endfunction
+
+  // Start the next trial once the reset ends
+  virtual function void during_reset();
+    if (restarting) begin
+      hold_request_credits();
+      started = 1'b0;
+      phase = 0;
+      restarting = 1'b0;
+    end
   endfunction
 
   virtual function void check_end();
     string correctable_name;
     string uncorrectable_name;
+    correctable_name   = "a correctable";
+    uncorrectable_name = "an uncorrectable";
+    expect_true(met, $sformatf(
+                "the %s read did not meet a read of the other bank in any of %0d trials",
+                path.name(),
+                Trials
+                ));
+    check_trial();
+    rim_tb_log::info($sformatf(
+                     {
+                       "ECC pair: the %s read found %s error in row %0d (bank %0d) and the ",
+                       "other bank's %s read found %s error in row %0d in cycle %0d, %0d cycles ",
+                       "with both kinds reported, trial %0d of %0d"
+                     },
+                     path.name(),
+                     target_uncorrectable ? uncorrectable_name : correctable_name,
+                     tracker,
+                     target_bank,
+                     other.name(),
+                     target_uncorrectable ? correctable_name : uncorrectable_name,
+                     met ? other_read.tracker : -1,
+                     met_at,
+                     mixed_cycles,
+                     trial + 1,
+                     Trials
+                     ));
+  endfunction
+
+  // Checks of one trial, once it has drained
+  function void check_trial();
     rim_tb_hline ln;
     int unsigned corrected_bank;
     int unsigned uncorrectable_bank;
-    line_addr_t a;
-    correctable_name   = "a correctable";
-    uncorrectable_name = "an uncorrectable";
-    expect_true(met, $sformatf("the %s read did not meet a read of the other bank", path.name()));
+    line_addr_t  a;
     expect_resp(subject, AXI_RESP_OKAY, "ECC pair named read");
     foreach (heads[i]) begin
       expect_resp(heads[i], AXI_RESP_OKAY, $sformatf("ECC pair stream head %0d", i));
@@ -1147,22 +1303,6 @@ class rim_tb_ecc_pairs_test extends rim_tb_error_test;
                   mixed_cycles
                   ));
     end
-    rim_tb_log::info($sformatf(
-                     {
-                       "ECC pair: the %s read found %s error in row %0d (bank %0d) and the ",
-                       "other bank's %s read found %s error in row %0d in cycle %0d, %0d cycles ",
-                       "with both kinds reported"
-                     },
-                     path.name(),
-                     target_uncorrectable ? uncorrectable_name : correctable_name,
-                     tracker,
-                     target_bank,
-                     other.name(),
-                     target_uncorrectable ? correctable_name : uncorrectable_name,
-                     met ? other_read.tracker : -1,
-                     met_at,
-                     mixed_cycles
-                     ));
   endfunction
 endclass
 
