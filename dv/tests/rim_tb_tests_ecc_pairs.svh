@@ -102,6 +102,7 @@ class rim_tb_ecc_pairs_test extends rim_tb_error_test;
 
   // Trials and the counts they start from
   int unsigned trial;
+  int unsigned first_delay;
   bit restarting;
   bit read_started;
   int unsigned write_backs_before;
@@ -132,6 +133,11 @@ class rim_tb_ecc_pairs_test extends rim_tb_error_test;
     cfg.max_outstanding_reads = 256;
     cfg.max_cycles = 30000;
     ras.check_ecc_counts = 1'b1;
+
+    // Read the first trial's delay, which a check of the trials moves
+    if (!$value$plusargs("ECC_PAIR_FIRST_DELAY=%d", first_delay)) begin
+      first_delay = 0;
+    end
   endfunction
 
   // Give the bridge only the REQ credits of its requests
@@ -158,7 +164,7 @@ class rim_tb_ecc_pairs_test extends rim_tb_error_test;
 
   // Cycles from the first read of the other bank to the start of the named read
   function int unsigned start_delay();
-    return trial;
+    return first_delay + trial;
   endfunction
 
   // Words 0 and 1 whole and the low half of word 2
