@@ -198,7 +198,11 @@ the RAM wrapper's array. These cases are not covered at the top level:
   the first read of the other bank, one delay per trial, and a timing change
   that leaves the other bank idle at all four delays fails the test until
   its range is moved. A trial that misses is checked only for its answers,
-  its lines at their homes and error registers that stay at zero.
+  its lines at their homes and error registers that stay at zero. The reads
+  of the other bank came in one unbroken run in the runs made with
+  ``ECC_PAIR_FIRST_DELAY``, so no run has yet met in a later trial after a
+  miss. That path is reached only in part, by runs in which every trial
+  missed and the test failed as it should.
 * The atomic ECC tests flip the poison word under an eight-byte AtomicSwap
   and a four-byte AtomicLoad only, and a corrected error there only in a
   line poison bit. They flip the byte mask word under an eight-byte

@@ -2096,8 +2096,8 @@ first read's data. The reads of the other bank need not come in every cycle,
 so whether the named read meets one depends on the exact latency of the
 bridge. The test therefore runs up to four trials, with a delay of 0, 1, 2
 and 3 cycles. The plusarg ``ECC_PAIR_FIRST_DELAY`` adds a number of cycles
-to every delay, so that you can make the first trials miss and check the
-trials themselves.
+to every delay, so that you can make trials miss and check how the test
+retries and fails.
 
 .. list-table::
    :header-rows: 1
