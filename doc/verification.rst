@@ -2708,8 +2708,8 @@ share of the seeds, at a random point of the run.
        CompDBIDResp, and with a hardware reset in mid-traffic
    * - ``CPU_LOAD_PCT``, ``CPU_STORE_PCT``
      - 2, 1
-     - CPU producer-consumer loads and stores per CPU and cycle. 5% of held
-       lines are snooped.
+     - CPU producer-consumer loads and stores per CPU and cycle, until the
+       last burst is generated. 5% of held lines are snooped.
    * - ``STRICT_KEPT_GRANT``
      - 1
      - zero accepts a credited WriteBackFull or Evict, which the coherent-port

@@ -1153,6 +1153,11 @@ class test_random_stress extends rim_tb_test;
     if (finish_started == 0) begin
       finish_started = env.now;
       next_phase("every transaction generated, waiting for the traffic to end");
+
+      // Start no new CPU accesses, since at high CPU rates the agents are
+      // never all idle in one cycle and the run could not end
+      cfg.cpu_load_pct = 0;
+      cfg.cpu_store_pct = 0;
     end
 
     // Stop a run that does not settle, since CPU traffic hides it from the stall watchdog
