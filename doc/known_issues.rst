@@ -110,6 +110,26 @@ fault, now fixed, and testbench faults, all fixed.
   order reports off in that cycle. The current testbench ends the starvation
   on time and the seed passes, so no test in the lists reaches that cycle.
 
+On a merge of e1800b1, which adds the grant register of rim_order, with
+b86cc1a, which adds the ready promise of rim_trk, Large test_random_stress seeds 1 to 40 ran at 120 bursts and Small
+seeds 1 to 100 at 60 bursts, with the other random tests and knob sweeps
+given under Sweeps on the grant register in :doc:`verification`. No design fault was
+found. One Large seed and one knob setting showed testbench faults, now
+fixed.
+
+* Large test_random_stress seed 1 at ``+STRESS_TXNS=120`` stopped at cycle
+  3,690 on the home model's check that a tag is not reused while its home
+  still holds it. A snoop had taken the line of a piece that had failed at a
+  fence, and the bridge answered SnpResp and sent nothing more for it, as the
+  tracker chapter allows. The home model finished such a tag only once the
+  reference knew of the failure. It now fails and finishes the piece when its
+  tag comes back on another line, and the seed passes.
+* At ``CPU_SNOOP_PCT=100``, ``CPU_LOAD_PCT=10`` and ``CPU_STORE_PCT=5``, 6
+  of 40 Small seeds ran into the test's 20,000-cycle limit after the last
+  burst, with every transaction answered, because the CPU agents were never
+  all idle in one cycle. test_random_stress now starts no new CPU access
+  once the last burst is generated, and the six seeds pass.
+
 Failures on the synthesized netlist
 -----------------------------------
 
@@ -228,6 +248,12 @@ the RAM wrapper's array. These cases are not covered at the top level:
 Missed or unmeasured targets
 ----------------------------
 
+* test_throughput_snooped meets its target of 0.70 lines per cycle on Large
+  seeds 3001 to 3010 of that merge, but seed 3007 measures 0.755 with 91
+  grants more than lines and seed 3001 measures 0.885 with 32, against
+  0.947 to 0.959 in the eight seeds that lost no line to a snoop. Whether the
+  grant register makes a snoop take a waiting line more often was not
+  measured.
 * The loop between rim_trk and rim_order that missed 360 MHz in both builds
   is cut. rim_order now registers ``order_trk_grant``, and rim_trk and
   rim_snp keep the ready promise that such a grant needs (see ready bits in

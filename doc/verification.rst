@@ -3538,6 +3538,194 @@ ran Large seeds 7 to 30 again on it with the two-bit flip plusargs, and all
 24 passed in the same cycles as before. The Large seeds 341 to 380 and the
 other Large runs of the table were not run again with the fixes.
 
+Sweeps on the grant register
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+These sweeps ran on a merge of the grant register of rim_order (e1800b1)
+with the ready promise of rim_trk (b86cc1a), in which a snooped tracker's ready
+bits drop one cycle before its snoop is decided and the drain eviction of a
+ready tracker waits one cycle (see ready bits in :doc:`spec_trackers`). They
+aim at the places where that timing can break: snoops that meet commits,
+drains and link resets that meet grants, fences, lost lines, the start grants
+of atomics, relaxed and ID-ordered grants and tracker reuse.
+
+Each build's testbench was built once without coverage and reused, and two
+simulations ran at a time on the shared machine. The Large runs went through
+``dv/run_top.sh`` with ``RIM_TOP_SKIP_BUILD=1``. The Small runs started the
+simulation binary once per seed with the arguments that ``dv/run_top.sh``
+passes, and each was judged by its ``RESULT PASS`` line.
+
+.. code-block:: sh
+
+   RIM_COVERAGE=0 RIM_TOP_SKIP_BUILD=1 RIM_TOP_PLUSARGS=+STRESS_TXNS=120 \
+     dv/run_top.sh large test_random_stress:1 test_random_stress:2 ...
+   build/tb_small/obj/Vrim_tb_top +TEST=test_random_stress +SEED=<seed> \
+     +verilator+seed+<seed> +verilator+rand+reset+2 +STRESS_TXNS=60
+
+The first runs used the testbench of that merge.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 26 14 28 8 16
+
+   * - Build
+     - Test and plusargs
+     - Seeds
+     - Cycles
+     - Passed
+     - Failed
+   * - Large
+     - test_random_stress, ``+STRESS_TXNS=120``
+     - 1 to 40
+     - 250,910 in the 39 seeds that passed, a mean of 6,434 and at most 8,274
+     - 39
+     - seed 1, a testbench fault, now fixed
+   * - Small
+     - test_random_stress, ``+STRESS_TXNS=60``
+     - 1 to 100
+     - 545,968, a mean of 5,460 and at most 10,542
+     - 100
+     - none
+   * - Large
+     - test_throughput_snooped
+     - 3001 to 3010
+     - 35,217
+     - 10
+     - none
+   * - Large
+     - test_fence_target
+     - 3001 to 3010
+     - 59,359
+     - 10
+     - none
+   * - Large
+     - test_random_stress_short, test_reset_midtraffic, test_link_parity
+     - 3001 to 3010 each
+     - 43,511, 34,235 and 69,869
+     - 30
+     - none
+   * - Small
+     - test_random_stress_short, test_reset_midtraffic, test_link_parity
+     - 3001 to 3020 each
+     - 108,069, 76,141 and 190,991
+     - 60
+     - none
+
+test_throughput_snooped measured 0.947 to 0.959 lines per cycle in eight
+seeds, against its target of 0.70. Seed 3001 measured 0.885 with 32 grants
+more than lines, and seed 3007 measured 0.755 with 91 grants more than lines,
+so each line that a snoop took from a waiting write cost the stream eight to
+nine cycles there. The sweeps on 6a6ec9e measured no rate below 0.944 for
+this test, and this sweep did not run the same seeds on the RTL before the
+merge. test_fence_target set the fence at most 6 cycles after the NDERR,
+against its bound of 32, and reached 0.998 to 1.005 of the rate without a
+fence after the clear.
+
+Large seed 1 stopped at cycle 3,690 on the home model's check "REQ_READ_UNIQUE
+tag 0x2fc for line 0x43003200 while the tag is busy with line 0x460006c0". An
+NDERR at cycle 2,534 had fenced stream 6. The first piece of an ordered write
+of stream 6 behind it got line 0x460006c0 with tag 0x2fc at cycle 3,013 and
+sent CompAck. It failed at the fence while the mesh gave no REQ credits,
+like the burst's other pieces, whose Evicts left once the credits came back
+at cycle 3,107. A CPU load snooped the line at
+cycle 3,062, and the bridge answered SnpResp at cycle 3,070 and sent nothing
+more for the piece, as the tracker chapter gives for a snoop of a failed
+piece under commit. The home model finished such a tag only if the reference
+already knew of the failure, which came here with the burst's SLVERR at cycle
+4,018, so it still held the tag when the tracker used it again for another
+line. This was a testbench fault. The home model now fails and finishes a
+piece whose line a snoop released once its tag comes back on another line,
+and the burst must still answer SLVERR. A copy of the testbench of that merge
+with that fix and notes on every grant, snoop and CompAck showed this
+sequence, and seed 1 passed on it in 4,661 cycles.
+
+Both builds then ran again on the testbench with this fix and the fix of the
+CPU accesses given below. Large seeds 1 to 40 at 120 bursts all passed, in
+230,977 cycles, a mean of 5,774 and at most 7,936, seed 1 in 4,593. Small
+seeds 1 to 100 at 60 bursts all passed in 447,415 cycles, the same cycles as
+with the CPU fix alone, and Small seeds 101 to 300 at 60 bursts, run with the
+CPU fix alone, all passed in 919,289 cycles, a mean of 4,596 and at most
+6,916.
+
+The Small knob sweeps ran test_random_stress at 60 bursts with the knobs of
+the table. ``CPU_SNOOP_PCT`` overrides the 5% of held lines that the test
+snoops. The default Small seeds 1 to 100 got 69 snoops a seed, the seeds at
+60% got 197 and the seeds at 100% with ``CPU_LOAD_PCT=10`` and
+``CPU_STORE_PCT=5`` got 418.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 14 22 8 12
+
+   * - Plusargs besides ``+STRESS_TXNS=60``
+     - Seeds
+     - Cycles
+     - Passed
+     - Failed
+   * - ``+CPU_SNOOP_PCT=60``
+     - 4001 to 4060
+     - 336,072
+     - 60
+     - none
+   * - ``+CPU_SNOOP_PCT=100 +CPU_LOAD_PCT=10 +CPU_STORE_PCT=5``
+     - 4101 to 4140
+     - 311,998 in the 34 seeds that passed
+     - 34
+     - 6, a testbench fault, now fixed
+   * - ``+PCT_RELAXED=40 +PCT_ID_ORDERED=40``
+     - 5001 to 5040
+     - 206,004
+     - 40
+     - none
+   * - ``+PCT_ATOMIC=30 +PCT_ATOMIC_RACE=70``
+     - 6001 to 6040
+     - 177,371
+     - 40
+     - none
+   * - ``+PCT_PARITY=80 +PCT_DBID_ERROR=50 +PCT_RESET=50 +NDERR_RATE=20``
+     - 7001 to 7040
+     - 250,383
+     - 40
+     - none
+   * - ``+OWN_SPREAD=200``
+     - 8001 to 8040
+     - 235,957
+     - 40
+     - none
+   * - ``+OWN_LATENCY=5 +OWN_SPREAD=10``
+     - 8101 to 8140
+     - 214,835
+     - 40
+     - none
+   * - ``+CPU_SNOOP_PCT=80 +PCT_RELAXED=30 +PCT_ID_ORDERED=30 +PCT_ATOMIC=15``
+     - 9001 to 9040
+     - 227,029
+     - 40
+     - none
+
+Seeds 4105, 4106, 4118, 4124, 4130 and 4139 answered every transaction and
+then stopped on the test's own limit of 20,000 cycles after the last burst
+was generated. The test ends only in a cycle in which every CPU agent is
+idle, and at these CPU rates the agents started new loads faster than they
+finished them. test_random_stress now starts no new CPU access once the last
+burst is generated. On the testbench with that fix, the six seeds pass in
+32,055 cycles, Small seeds 1 to 100 pass again in 447,415 cycles, a mean of
+4,474, and seeds 4141 to 4200 at the same CPU rates pass in 299,495.
+
+The Small build also ran 20 directed tests on seeds 3101 to 3110, and all 200
+runs passed. They were test_snoop_uncommitted_waiting,
+test_grant_after_realloc, test_relaxed_reuse, test_retry_grant_oldest,
+test_grant_before_retry, test_snoop_after_compdbidresp,
+test_partial_snoop_after_compack, test_atomic_escalated_contended,
+test_escalated_write_order, test_drain_fences_stream, test_fence_target,
+test_atomics, test_reset_atomics, test_random_writes, test_random_mixed,
+test_nderr_slow_head, test_small_four_data_snoops,
+test_snoop_at_writeback_issue, test_small_snoop_at_first_writeback_flit and
+test_timeout_generations. The seed changes little in most of them. The run
+lengths of a test's ten seeds differ by less than 3%, except in
+test_reset_atomics, test_random_writes and test_random_mixed, so these runs
+add little to the runs of the lists.
+
 Mutants
 -------
 
