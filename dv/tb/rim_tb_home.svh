@@ -1015,6 +1015,19 @@ class rim_tb_home;
           forget_refused(tag);
         end
 
+        // Fail and finish a piece whose line a snoop took once it had failed
+        // Such a tracker sends neither a new request nor an Evict (Trackers,
+        // Commit), and its burst may answer much later, so its tag on another
+        // line is the first sign at the home that the piece failed.
+        if (tags.exists(
+                tag
+            ) && tags[tag].active && !tags[tag].refused && !tags[tag].grant_sent &&
+                tags[tag].piece != null && tags[tag].piece.losses != 0 &&
+                tags[tag].line_addr != m.line_addr && !tag_waits(tag)) begin
+          refm.fail_unperformed(tags[tag].piece, "line taken by a snoop after the piece failed");
+          finish_tag(tag);
+        end
+
         // Finish the failed pieces of the request's line
         // A failed piece's tracker is freed once the piece is answered, so
         // another piece of the line may request it before the last beat of a
@@ -1828,6 +1841,18 @@ class rim_tb_home;
     if (p == a) return b;
     if (p == b) return a;
     return p;
+  endfunction
+
+  // Whether an operation of a tag still waits at the line of the tag
+  local function bit tag_waits(int unsigned tag);
+    rim_tb_hline ln;
+    ln = get_line(tags[tag].line_addr);
+    foreach (ln.ops[k]) begin
+      if (ln.ops[k].from_bridge() && ln.ops[k].tag == tag) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   // A piece failed on AXI while its tag waits for nothing at the homes
