@@ -238,8 +238,9 @@ Small build
 Each unit row comes from ``make synth SYNTH_BUILDS=small
 SYNTH_UNITS=<unit>``, and the rim_trk row adds ``SYNTH_HIERARCHICAL=1``,
 which maps each group of eight trackers on its own. Every unit row of both
-builds reads 03889ba, so each build has all ten units synthesized on one
-commit. The ``rim_top`` row comes from ``make synth SYNTH_BUILDS=small
+builds reads a3c7595, the first commit with the grant register of rim_order
+and the ready promise of rim_trk, so each build has all ten units
+synthesized on one commit. The ``rim_top`` row comes from ``make synth SYNTH_BUILDS=small
 SYNTH_UNITS=top SYNTH_HIERARCHICAL=1`` on 924e87f, and the whole bridge has
 not been synthesized in one run since. `Paths between units`_ times
 ``rim_top`` of both builds from the unit netlists instead.
@@ -263,70 +264,70 @@ not been synthesized in one run since. `Paths between units`_ times
      - 2.6
      - 2.6, 0 buffers
    * - rim_order
-     - 03889ba
-     - 72,669
-     - 8,973
-     - 70.4
-     - 36.9
-     - 36.9, 0 buffers
+     - a3c7595
+     - 75,059
+     - 9,306
+     - 942.6
+     - 32.6
+     - 32.6, 0 buffers
    * - rim_trk, hierarchical
-     - 03889ba
-     - 108,249
-     - 12,310
-     - 736.7
-     - 11.8
-     - 11.8, 0 buffers
+     - a3c7595
+     - 101,353
+     - 11,626
+     - 757.6
+     - 9.6
+     - 9.6, 0 buffers
    * - rim_req
-     - 03889ba
+     - a3c7595
      - 28,323
      - 3,252
      - 706.7
      - 38.4
      - 38.4, 0 buffers
    * - rim_rd
-     - 03889ba
-     - 86,590
-     - 11,899
-     - 1,187.1
+     - a3c7595
+     - 86,091
+     - 11,885
+     - 1,199.6
      - 4.5
      - 4.5, 0 buffers
    * - rim_snp
-     - 03889ba
-     - 32,922
-     - 4,225
-     - 1,083.5
+     - a3c7595
+     - 32,307
+     - 4,174
+     - 1,041.0
      - 40.4
      - 40.4, 0 buffers
    * - rim_lbuf
-     - 03889ba
-     - 67,933
-     - 12,356
-     - 1,037.2
-     - 20.9
-     - 20.9, 0 buffers
+     - a3c7595
+     - 66,712
+     - 12,279
+     - 1,005.6
+     - 26.6
+     - 26.6, 0 buffers
    * - rim_atom
-     - 03889ba
-     - 30,669
-     - 5,399
-     - 1,566.1
+     - a3c7595
+     - 30,985
+     - 5,436
+     - 1,566.0
      - 5.6
      - 5.6, 0 buffers
    * - rim_axi_in
-     - 03889ba
-     - 22,993
-     - 3,319
-     - 815.6
+     - a3c7595
+     - 22,511
+     - 3,282
+     - 874.4
      - 35.2
      - 35.2, 0 buffers
    * - rim_link
-     - 03889ba
+     - a3c7595
      - 11,862
      - 1,696
      - 1,201.1
      - 35.3
      - 35.3, 0 buffers
    * - rim_ras
-     - 03889ba
+     - a3c7595
      - 2,013
      - 274
      - 1,228.1
@@ -336,12 +337,14 @@ not been synthesized in one run since. `Paths between units`_ times
 ``python3 syn/report.py build/synth small -- order trk req rd snp lbuf atom
 axi_in link ras`` prints the table from the reports.
 
-The landed RTL differs from 03889ba in rim_trk, whose tracker entry
-registers 03889ba loaded only in cycles with an event. That cost the Small
-rim_trk 7% more cells than the 100,918 of c04b639 and was taken out again
-(see :doc:`known_issues`). The other units of the landed RTL differ from
-03889ba in names and types only. `Paths between units`_ gives the Small
-build of the landed RTL.
+The landed RTL differs from a3c7595 in rim_snp, whose three queues moved
+onto ``rim_fifo`` with its new synchronous clear, and in the instances of
+``rim_fifo`` in rim_rd, rim_axi_in and rim_lbuf, which tie that clear off.
+The Small rim_snp of 726548f, with its queues on ``rim_fifo``, has 33,138
+cells and 1,083.7 ps of setup slack. On 03889ba the Small rim_order met
+with 70.4 ps and rim_trk, whose tracker entries then loaded only in cycles
+with an event, had 108,249 cells (see :doc:`known_issues`).
+`Paths between units`_ gives both builds of a3c7595.
 
 The snoop lock of the ready bits (see ready bits in :doc:`spec_trackers`)
 adds a path from the CAM compare of rim_snp through ``snp_trk_snoop_lock`` to
@@ -407,7 +410,7 @@ Large build
 Each unit row comes from ``make synth SYNTH_BUILDS=large
 SYNTH_UNITS=<unit>``, and the rim_trk, rim_order, rim_req and rim_rd rows add
 ``SYNTH_HIERARCHICAL=1``, which maps each kept module of the unit on its
-own. Every row reads 03889ba, as the Small rows do.
+own. Every row reads a3c7595, as the Small rows do.
 
 .. list-table::
    :header-rows: 1
@@ -421,70 +424,70 @@ own. Every row reads 03889ba, as the Small rows do.
      - Worst hold slack at BC (ps)
      - Hold slack after hold repair (ps)
    * - rim_trk, hierarchical
-     - 03889ba
-     - 436,590
-     - 49,166
-     - 531.2
+     - a3c7595
+     - 409,304
+     - 46,166
+     - 515.7
      - 21.1
      - 21.1, 0 buffers
    * - rim_order, hierarchical
-     - 03889ba
-     - 389,838
-     - 47,127
-     - -1,162.5
-     - 36.9
-     - 36.9, 0 buffers
+     - a3c7595
+     - 400,802
+     - 48,148
+     - 170.4
+     - 32.6
+     - 32.6, 0 buffers
    * - rim_rd, hierarchical
-     - 03889ba
-     - 311,646
-     - 41,741
-     - 601.2
+     - a3c7595
+     - 313,629
+     - 41,795
+     - 573.9
      - 13.9
      - 13.9, 0 buffers
    * - rim_snp
-     - 03889ba
-     - 124,675
-     - 15,928
-     - 911.8
+     - a3c7595
+     - 123,780
+     - 15,873
+     - 877.7
      - 40.4
      - 40.4, 0 buffers
    * - rim_req, hierarchical
-     - 03889ba
+     - a3c7595
      - 116,448
      - 13,353
      - 434.2
      - 36.9
      - 36.9, 0 buffers
    * - rim_lbuf
-     - 03889ba
-     - 110,225
-     - 21,830
-     - 868.6
-     - 22.4
-     - 22.4, 0 buffers
+     - a3c7595
+     - 110,251
+     - 21,819
+     - 917.0
+     - 22.5
+     - 22.5, 0 buffers
    * - rim_atom
-     - 03889ba
-     - 36,029
-     - 7,622
-     - 1,458.1
+     - a3c7595
+     - 36,219
+     - 7,648
+     - 1,274.9
      - 5.6
      - 5.6, 0 buffers
    * - rim_axi_in
-     - 03889ba
-     - 27,825
-     - 3,986
-     - 783.0
-     - 35.8
-     - 35.8, 0 buffers
+     - a3c7595
+     - 27,959
+     - 3,991
+     - 762.8
+     - 35.2
+     - 35.2, 0 buffers
    * - rim_link
-     - 03889ba
+     - a3c7595
      - 13,821
      - 2,164
      - 1,341.6
      - 35.0
      - 35.0, 0 buffers
    * - rim_ras
-     - 03889ba
+     - a3c7595
      - 2,468
      - 338
      - 1,168.5
@@ -492,32 +495,29 @@ own. Every row reads 03889ba, as the Small rows do.
      - 37.2, 0 buffers
 
 ``python3 syn/report.py build/synth large -- order trk req rd snp lbuf atom
-axi_in link ras`` prints the table from the reports. Nine units meet both
+axi_in link ras`` prints the table from the reports. All ten units meet both
 corners. The flat rim_rd had stopped in ABC in earlier runs, and the
 hierarchical run, which maps its trackers, records and beat logic apart,
-finished in 13 minutes. The landed rim_trk loads its tracker entries in every
-cycle, as c04b639 did, whose Large rim_trk had 412,026 cells, 565.7 ps of
-setup slack and 14.1 ps of hold slack. Commits after 03889ba also split
-rim_link into its transmit and receive sides, which a Yosys equivalence check
-proved to be the same logic in the Small and the Large build, and gave named
-widths and codes to other units without a change of logic.
+finished in 13 minutes. On 03889ba, before the grant register, the Large
+rim_trk had 436,590 cells with its entries loaded only in cycles with an
+event, and 412,026 on c04b639 without.
 
-The worst setup path of rim_trk runs from the ``link_reset`` input into a
-retry response register, and its worst path from register to register has
-767.2 ps of slack. The worst path of rim_req still runs from a tracker
-request input (``trk_req_want``) into a previous-node link register of
-``rim_req_retry_list``, and its worst path from register to register has
-501.1 ps of slack. rim_atom picks its next row read from registers only
-since 03889ba, and its worst setup slack rose from 777.5 ps on c04b639,
-where it ran from the cancel input ``trk_atom_cancel`` into the read address
-of an operand macro, to 1,458.1 ps.
+The worst setup path of rim_trk runs from the snoop input ``snp_trk_snoop``
+to the atomic start output ``trk_atom_start``, and its worst path from
+register to register has 733.4 ps of slack. The worst path of rim_req still
+runs from a tracker request input (``trk_req_want``) into a previous-node
+link register of ``rim_req_retry_list``, and its worst path from register to
+register has 501.1 ps of slack. rim_atom picks its next row read from
+registers only since 03889ba.
 
-rim_order misses setup at WC by 1,162.5 ps, from the ready input
-``trk_order_start_ready`` to the grant output ``order_trk_grant``, which has
-the port budgets of the constraints at both ends, and by 590.7 ps from
-register to register over 63 cells, from a tracker's ``resolved_q`` to
-another's ``permitted_q`` in ``rim_order_trackers``. The Small rim_order, at
-a quarter of the trackers and streams, meets with 70.4 ps.
+rim_order meets with 170.4 ps of setup slack at WC, on a path over 43 cells
+from the ready input ``trk_order_start_ready`` into a mask register of the
+vector pick, and its worst path from register to register has 272.9 ps. On
+03889ba it missed by 1,162.5 ps from the ready input to the grant output,
+which then was combinational and had the port budgets of the constraints at
+both ends, and by 590.7 ps from register to register, from a tracker's
+``resolved_q`` to another's ``permitted_q``. `Grant register of rim_order`_
+gives the change.
 
 The run of 6a6ec9e, before c04b639, missed by 1,854.2 ps from the
 ``link_reset`` input into a per-stream open count of the tracker table
@@ -532,7 +532,7 @@ reset, subtracts the registered closes. The holds of a stream's heads while
 it is being marked are registered from the fence events a cycle ahead, so the
 stream pick starts from registers. A link reset no longer reaches the pick's
 requests, and discards the head actions after the pick instead. The change
-costs 3% more cells. :doc:`known_issues` lists the miss.
+costs 3% more cells.
 
 Retry list rework
 ~~~~~~~~~~~~~~~~~
@@ -910,8 +910,8 @@ Paths between units
 ``make sta-bottom-up`` times ``rim_top`` of a build from the ten unit
 netlists of one commit and the glue netlist of the same commit, which holds
 5 cells (the two flip-flops of the reset synchronizer, two inverters and a
-tie cell). Add ``BOTTOM_UP_BUILD=large`` for the Large build. The run of the
-landed RTL reads fc2543c, whose RTL is that of the landed commit.
+tie cell). Add ``BOTTOM_UP_BUILD=large`` for the Large build. The runs of
+a3c7595 read the first commit with the grant register of rim_order.
 
 .. list-table::
    :header-rows: 1
@@ -962,8 +962,21 @@ landed RTL reads fc2543c, whose RTL is that of the landed commit.
      - ``u_order/u_trackers/resolved_q[243]`` to
        ``u_trk/u_rsp/trk_req_retry[17]``
      - fails
+   * - Small
+     - a3c7595
+     - 504.8
+     - 4.5
+     - ``u_link/link_ras_state[1]`` to ``u_trk/u_rsp/trk_req_retry[13]``
+     - passes
+   * - Large
+     - a3c7595
+     - -51.9
+     - 13.9
+     - ``u_link/link_reset`` to ``u_trk/u_rsp/trk_req_retry[8]``
+     - fails
 
-Every path that fails runs around one loop between rim_trk and rim_order.
+Up to 03889ba, every path that fails runs around one loop between rim_trk
+and rim_order.
 A tracker entry of rim_trk drives its ``trk_order_start_ready`` bit,
 rim_order picks the stream heads and forms ``order_trk_grant`` in the same
 cycle, and rim_trk decides with that grant the RetryAck answer that it
@@ -971,13 +984,23 @@ registers in ``u_rsp/trk_req_retry``. The loop crosses the unit boundaries
 twice within one cycle, so the unit runs, which give each crossing a fifth
 of the cycle, do not see it whole. In the Large build the half of the loop
 from a tracker entry into a rim_order register (``permitted_q``) misses as
-well, by 559.0 ps on 03889ba. :doc:`known_issues` lists the miss.
+well, by 559.0 ps on 03889ba.
 
-From 1b82d70 on, rim_order drives ``order_trk_grant`` from a register (see
-`Grant register of rim_order`_), so a grant reaches rim_trk one cycle after
-its pick and the loop no longer closes within one cycle. rim_trk must keep
-its ready promise for that. No row above reads RTL with the grant register,
-and ``make sta-bottom-up`` has not been run on it.
+From 1b82d70 on, rim_order drives ``order_trk_grant`` from a register (see `Grant register of
+rim_order`_), so a grant reaches rim_trk one cycle after its pick, and rim_trk
+keeps its ready promise for that. On a3c7595 the loop is gone. The worst
+path between rim_trk and rim_order, from a tracker entry into a mask
+register of the vector pick of rim_order, has 590.9 ps of slack in the
+Large build. The Small build passes with 504.8 ps.
+
+The Large build of a3c7595 still misses by 51.9 ps, on a path from the
+``link_reset`` register of rim_link through the link reset flush of every
+rim_trk tracker entry into the RetryAck answer register. The answer asks
+whether the tracker's next state is the retry wait, and in the link reset
+cycle the flush decides that state, although the answer is then always
+empty. Taking the answer from the state before the flush and clearing the
+register with the link reset would end the path in one gate, but that change
+was not made or measured. :doc:`known_issues` lists the miss.
 
 The Small rim_order of fc2543c and that of 03889ba differ in names and types
 only, and a Yosys equivalence check proved them the same logic, yet their

@@ -254,15 +254,20 @@ Missed or unmeasured targets
   0.947 to 0.959 in the eight seeds that lost no line to a snoop. Whether the
   grant register makes a snoop take a waiting line more often was not
   measured.
-* The loop between rim_trk and rim_order that missed 360 MHz in both builds
-  is cut. rim_order now registers ``order_trk_grant``, and rim_trk and
-  rim_snp keep the ready promise that such a grant needs (see ready bits in
-  :doc:`spec_trackers`). Before the change, timed bottom-up
-  (``make sta-bottom-up``), the Small build missed setup at WC by 154.8 ps
-  and the Large build of 03889ba by 1,597.1 ps on that loop, and the Large
-  rim_order unit run missed by 1,162.5 ps. The Large rim_order of 3b574f7
-  meets in its unit run with 170.4 ps. :doc:`implementation` gives the
-  bottom-up figures of the new RTL.
+* The Large build misses 360 MHz across its units after synthesis by
+  51.9 ps. Timed bottom-up (``make sta-bottom-up``) on a3c7595, its worst
+  path runs from the ``link_reset`` register of rim_link through the link
+  reset flush of the rim_trk tracker entries into the RetryAck answer
+  register ``u_trk/u_rsp/trk_req_retry``. The Small build passes with
+  504.8 ps of setup slack. :doc:`implementation` gives the change that would
+  end the path in one gate, which was not made or measured. Both builds
+  missed before a3c7595 on the loop between rim_trk and rim_order, by
+  154.8 ps (Small) and 1,597.1 ps (Large of 03889ba). That loop is cut:
+  rim_order registers ``order_trk_grant``, and rim_trk and rim_snp keep the
+  ready promise that such a grant needs (see ready bits in
+  :doc:`spec_trackers`). The worst path between rim_trk and rim_order now has
+  590.9 ps of slack in the Large build, and every unit run of both builds
+  meets on its own.
 * One line of rim_order still grows with trackers times streams, each
   tracker's selection of its stream's fence clear bit (16,384 of the
   426,311 weighted bits of the Large rim_order in ``make synth-stat``). A

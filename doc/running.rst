@@ -72,6 +72,14 @@ data files that they leave.
    * - Run
      - Time
      - Conditions
+   * - ``.ci/run`` from a clean clone of 4f90deb
+     - 1,448 s
+     - eight cores shared with up to six synthesis runs and other
+       simulation runs, three make jobs. The Large top-level list of 180
+       tests took 1,139 s with its build. The 30 mutant copies are removed
+       once their tests have run, and each testbench build drops its
+       precompiled headers and objects, because a run that kept them
+       filled the disk of a CI machine.
    * - ``.ci/run`` from a clean clone of e3919f5
      - 1,037 s
      - eight cores shared with a layout run, bottom-up timing runs and

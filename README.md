@@ -85,32 +85,32 @@ simulation models of the ASAP7 register-file macros.
   are timed across their units from the unit netlists
   (`make sta-bottom-up`).
 
-The bridge is not yet at release. Neither build meets 360 MHz across its
-units, on a loop between rim_trk and rim_order, the reduced rim_trk and
-rim_rd are not laid out, and every failing test and missed target is in the
-known-issues list (`doc/known_issues.rst`).
+The bridge is not yet at release. The Large build misses 360 MHz across its
+units by 51.9 ps on one path from the link reset into rim_trk, the reduced
+rim_trk and rim_rd are not laid out, and every failing test and missed
+target is in the known-issues list (`doc/known_issues.rst`).
 
 ## Measured results
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| Large, one stream of 4 KB ordered full-line writes | 0.9 lines per cycle | 0.998 | `make test-top-large` (test_throughput_ordered) |
-| Large, the same with 5% of held lines snooped | 0.7 lines per cycle | 0.950, no ordering violation | `make test-top-large` (test_throughput_snooped) |
+| Large, one stream of 4 KB ordered full-line writes | 0.9 lines per cycle | 0.997 | `make test-top-large` (test_throughput_ordered) |
+| Large, the same with 5% of held lines snooped | 0.7 lines per cycle | 0.946, no ordering violation | `make test-top-large` (test_throughput_snooped) |
 | Large, unloaded AR to REQ flit | 4 cycles | 4 | `make test-top-large` (test_read_latency) |
 | Large, unloaded DAT flit to first R beat | 4 cycles | 4 | `make test-top-large` (test_read_latency) |
-| Large, AR to REQ flit under full write load | none | 8 | `make test-top-large` (test_read_latency_loaded) |
-| Large, NDERR to the stream's fence, polled over APB | 32 cycles | at most 6 | `make test-top-large` (test_fence_target) |
+| Large, AR to REQ flit under full write load | none | 10 | `make test-top-large` (test_read_latency_loaded) |
+| Large, NDERR to the stream's fence, polled over APB | 32 cycles | at most 5 | `make test-top-large` (test_fence_target) |
 | Small, NDERR to the stream's fence, polled over APB | 32 cycles | at most 6 | `make test-top-small` (test_fence_target) |
 | Large, rate 1,000 to 2,000 cycles after a fence clear | 0.9 lines per cycle | 0.998 | `make test-top-large` (test_fence_target) |
-| Small, rate 1,000 to 2,000 cycles after a fence clear, as a share of the same traffic's rate without a fence | 0.9 | 1.005 (0.391 against 0.389 lines per cycle) | `make test-top-small` (test_fence_target) |
-| Small, one stream of 4 KB ordered full-line writes | none | 0.424 lines per cycle | `make test-top-small` (test_throughput_ordered) |
+| Small, rate 1,000 to 2,000 cycles after a fence clear, as a share of the same traffic's rate without a fence | 0.9 | 1.003 (0.392 against 0.391 lines per cycle) | `make test-top-small` (test_fence_target) |
+| Small, one stream of 4 KB ordered full-line writes | none | 0.422 lines per cycle | `make test-top-small` (test_throughput_ordered) |
 | Small, unloaded AR to REQ flit | 4 cycles | 4 | `make test-top-small` (test_read_latency) |
 | Small, unloaded DAT flit to first R beat | 4 cycles | 4 | `make test-top-small` (test_read_latency) |
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| lines of the design | 90% | 99.9% (3,683 of 3,687) | `make coverage` |
-| branches of the design | 90% | 99.6% (1,344 of 1,349) | `make coverage` |
+| lines of the design | 90% | 99.9% (3,747 of 3,749) | `make coverage` |
+| branches of the design | 90% | 99.6% (1,318 of 1,323) | `make coverage` |
 | cover points of the test plan | all | 168 of 168 | `make coverage` |
 
 Synthesis on ASAP7 at 360 MHz, before placement, setup at the slow corner
@@ -119,11 +119,11 @@ ten unit runs (`make sta-bottom-up`):
 
 | build | RTL commit | `rim_top` cells | area (µm²) | worst setup slack (ps) | worst hold slack (ps) | worst unit run, setup slack (ps) |
 |---|---|---|---|---|---|---|
-| Small | fc2543c | 456,549 | 62,933 | -154.8, missed | 4.5 | rim_order, -36.8, missed |
-| Large | 03889ba | 1,569,570 | 203,257 | -1,597.1, missed | 13.9 | rim_order, -1,162.5, missed |
+| Small | a3c7595 | 457,221 | 63,211 | 504.8 | 4.5 | rim_req, 706.7 |
+| Large | a3c7595 | 1,554,686 | 201,297 | -51.9, missed | 13.9 | rim_order, 170.4 |
 
-Both misses lie on the loop from a rim_trk tracker entry through the stream
-pick of rim_order and back into rim_trk within one cycle. The cells and area
+The Large miss runs from the link reset register of rim_link into the
+RetryAck answer register of rim_trk. The cells and area
 are the sums of the unit runs (`make synth`) and the glue, and
 `doc/implementation.rst` gives every synthesis and layout run.
 
