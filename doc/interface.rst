@@ -197,7 +197,7 @@ Coherent port
      - a DAT flit is sent
    * - ``rim_mesh_dat_flit``
      - out
-     - 640 / 384
+     - 650 / 390
      - ``dat_flit_t``
    * - ``mesh_rim_dat_credit``
      - in
@@ -233,7 +233,7 @@ Coherent port
      - a DAT flit arrives
    * - ``mesh_rim_dat_flit``
      - in
-     - 640 / 384
+     - 650 / 390
      - ``dat_flit_t``
    * - ``rim_mesh_dat_credit``
      - out

@@ -175,7 +175,7 @@ the lowest bits of the payload, and the parity bits sit above the payload.
      - 64
      - even parity of payload bits 63:0
 
-.. list-table:: DAT flit (``dat_flit_t``, 640 bits in the Large build, 384 in the Small build)
+.. list-table:: DAT flit (``dat_flit_t``, 650 bits in the Large build, 390 in the Small build)
    :header-rows: 1
    :widths: 30 20 50
 
