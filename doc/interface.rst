@@ -657,10 +657,10 @@ cycle.
      - The write is performed if its permission came before the fence was
        set, and fails otherwise. Heading its pair list without owning its
        line is not permission. Later entries of the failing piece's own
-       stream list or pair list fail, except relaxed ones, which go on.
-   * - A fence clear and a permission
-     - As given under fences in :doc:`spec_errors`. A permission in the cycle
-       after the APB write may see the fence either way.
+       stream list or pair list fail as given under fences in
+       :doc:`spec_errors`, and relaxed ones go on.
+   * - A fence clear and an entry reaching its head
+     - As given under fences in :doc:`spec_errors`.
    * - A fence set and a fence clear of one stream in one cycle
      - The fence stays set.
    * - An AW accepted in the cycle in which a drain starts

@@ -137,24 +137,27 @@ read timeout does not fence.
   decided before the fence is set is performed normally. Heading the pair list
   is not permission, so a later ID-ordered write that heads its pair list but
   does not yet own its line when the fence is set fails (see
-  :doc:`spec_ordering`).
+  :doc:`spec_ordering`). A failing read has already left its list, so later
+  entries of its stream that got permission before its error arrived are
+  performed normally.
 * Entries earlier than the failing one complete normally.
 * Every later entry of the stream that is not relaxed (ordered and ID-ordered
-  writes, atomics and reads) fails at the moment it would get permission, at
-  its stream head or its pair head (see :doc:`spec_ordering`).
+  writes, atomics and reads) and has not yet got permission fails, as given
+  below.
 * Relaxed writes and atomics of the stream, and every other stream, go on.
 * Owned lines of failed entries are released with Evict.
 
-An entry that is not relaxed and reaches its permission while its stream is
-fenced fails. Whether it requests ownership before that is free, but any line
+An entry that is not relaxed fails as soon as it heads its stream list, or for
+an ID-ordered entry its pair list, while its stream is fenced, whether or not it
+owns its line. Whether it requests ownership before that is free, but any line
 it owns when it fails is released with Evict.
 
 The fence stays until software writes a one to the stream's bit in
-``RegFenceClearLow`` or ``RegFenceClearHigh``. Permissions decided two or more
-cycles after the access phase of that APB write see the fence cleared, and a
-permission decided in the cycle between may see it either way. An error that
-sets the fence in the cycle in which the clear reaches rim_order leaves it
-set.
+``RegFenceClearLow`` or ``RegFenceClearHigh``. Entries that reach their head
+two or more cycles after the access phase of that APB write see the fence
+cleared, and one that reaches it in the cycle between may see it either way.
+An error that sets the fence in the cycle in which the clear reaches rim_order
+leaves it set.
 
 After the clear, the stream must return to full throughput within the bound
 given under performance targets in :doc:`overview`. In the Large build full

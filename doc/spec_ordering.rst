@@ -216,11 +216,11 @@ accepted after the reset are taken only after those of every earlier AW.
 Fences and permission
 ---------------------
 
-A stream fence is checked whenever an entry that is not relaxed would get
-permission, at the head of its stream list (ordered writes, atomics and reads,
-including a read on the fast path) or at the head of its pair list (ID-ordered
-writes and atomics). If the fence of its stream is set at that moment by a
-piece that arrived before it, the entry fails instead, and it pops. Entries
+A stream fence is checked while an entry that is not relaxed heads its stream
+list (ordered writes, atomics and reads, including a read on the fast path) or
+its pair list (ID-ordered writes and atomics), whether or not it owns its line.
+If the fence of its stream is set then by a piece that arrived before it, the
+entry fails at once, and it pops. Entries
 that arrived before the failing piece complete normally. Relaxed writes and
 atomics never check the fence. The events that set a fence and the way software clears it are given in
 :doc:`spec_errors`.

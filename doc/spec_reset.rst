@@ -115,4 +115,5 @@ reset.
 
 The first access after the link is up again starts with fresh tags and no
 generation marks. If its stream is still fenced and the access is not relaxed,
-it fails at its permission as described under fences in :doc:`spec_errors`.
+it fails at the head of its list as described under fences in
+:doc:`spec_errors`.

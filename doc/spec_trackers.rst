@@ -270,10 +270,10 @@ the ALU, commits and only then sends CompAck, so it cannot be lost again.
 Failed piece
 ~~~~~~~~~~~~
 
-A piece fails when rim_order finds its stream fenced at its permission, when
-one of its requests gets a non-data error or times out, or when a link drain
-fails it (see :doc:`spec_errors`). What the tracker does depends on how far the
-piece has gone.
+A piece fails when rim_order finds its stream fenced at the head of its list,
+when one of its requests gets a non-data error or times out, or when a link
+drain fails it (see :doc:`spec_errors`). What the tracker does depends on how
+far the piece has gone.
 
 .. list-table::
    :header-rows: 1
