@@ -232,8 +232,9 @@ the lowest bits of the payload, and the parity bits sit above the payload.
 In the Small build a line takes two DAT flits, beat 0 with line bytes 0 to 31
 and beat 1 with bytes 32 to 63. Both flits carry the same header fields apart
 from ``beat`` and ``poison``, and each carries the poison and byte mask of its
-own half line. The two flits of one message are sent back to back in beat
-order, with no other DAT flit between them, by the bridge and by the mesh.
+own half line. The two flits of one message are sent in beat order. The
+bridge sends them in consecutive cycles. The mesh may leave idle cycles
+between them but sends no other DAT flit between them.
 
 ``byte_mask`` has meaning only in WritePtl data. In every other DAT message the
 sender sets it to all ones and the receiver ignores it. The bridge sends
@@ -485,8 +486,9 @@ The link is brought up and taken down by the pair ``rim_mesh_link_req`` and
      - The request is high and the bridge waits for the acknowledge.
    * - ``LINK_UP``
      - Request and acknowledge are high. In the first cycles of this state
-       the bridge gives its credits, one pulse per cycle per channel, and the
-       mesh gives its own. Normal operation. A link error, a drain request or
+       the bridge gives its credits, one pulse per cycle per channel. The
+       mesh may give its credits from the cycle in which it raises the
+       acknowledge. Normal operation. A link error, a drain request or
        ``hold_down`` moves the link to ``LINK_DRAIN``.
    * - ``LINK_DRAIN``
      - The link is still up while the bridge drains (see :doc:`spec_errors`).
@@ -615,6 +617,8 @@ model and the testbench home model check.
   releases without data therefore loses no CPU store.
 * The home sends no snoop for a line to the bridge between its grant and the
   bridge's CompAck.
+* A request of the bridge can reach the home before the SnpResp that released
+  its line. The home holds it until that SnpResp has arrived.
 * The home sends no response error on CompDBIDResp, RetryAck or CreditGrant.
   The bridge treats one on CompDBIDResp or CreditGrant as a link protocol
   violation and ignores the ``err`` field of a RetryAck.
@@ -731,11 +735,11 @@ credits for all of its flits.
 
 Every snoop whose SNP flit arrives while the link is in ``LINK_UP`` or
 ``LINK_DRAIN`` is answered, and the answer leaves the bridge no later than
-the cycle in which ``rim_mesh_link_req`` falls. The end of a link drain waits
-for it, as given in :doc:`spec_errors`. Only the drain timeout can take the
-link down with a snoop unanswered. A SNP flit with a parity error is dropped
-like any other flit (see `Parity`_), so its snoop has not arrived and is never
-answered.
+the last cycle in which ``rim_mesh_link_req`` is high. The end of a link
+drain waits for it, as given in :doc:`spec_errors`. Only the drain timeout
+can take the link down with a snoop unanswered. A SNP flit with a parity error
+is dropped like any other flit (see `Parity`_), so its snoop has not arrived
+and is never answered.
 
 Snoops that cross a write-back
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -103,9 +103,10 @@ loses.
    * - APB
      - Runs throughout.
    * - Coherent port
-     - Nothing is sent after ``rim_mesh_link_req`` falls, and nothing queued
-       before the reset is sent afterwards. After the link is up again, the
-       credits are given anew.
+     - No flit is sent and no credit is given in a cycle in which
+       ``rim_mesh_link_req`` is low, and nothing queued before the reset is
+       sent afterwards. After the link is up again, the credits are given
+       anew.
 
 A burst that is still open at the link reset is finished by it. Its B is
 SLVERR and waits only for the burst's last W beat, its remaining W beats are
