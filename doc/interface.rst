@@ -524,7 +524,9 @@ Every other event is logged. It fills the first-error log (``RegFirstError``
 and its address registers) if the log is not valid, and otherwise sets
 ``RegErrorOverflow``. Fields that do not apply to an event, such as the
 tracker of an AXI protocol violation, the stream and address of a line buffer
-error or every field of ``ERR_PARKED``, are logged as zero. When several
+error or every field of ``ERR_PARKED``, are logged as zero. An AXI protocol
+violation logs the stream of AxUSER and the line of AxADDR, or for a WLAST
+violation the line of the piece that holds the offending beat. When several
 events arrive in one cycle, the log takes the first of them in the order
 rim_link parity, rim_link protocol, rim_trk, rim_lbuf, rim_axi_in, the parked
 count, and ``RegErrorOverflow`` is set. An event of code ``ERR_NONE`` or of a

@@ -210,11 +210,14 @@ The test suite measures these targets.
      - Target
    * - Large build, one stream of 4 KB ordered full-line writes, no conflicts
      - at least 0.9 lines per cycle
-   * - The same traffic with 5% of held lines snooped by CPU models
+   * - The same traffic with held lines snooped by CPU models. Each line
+       granted to the bridge is snooped, with a probability of 5%, by a CPU
+       access 0 to 20 cycles after its CompAck.
      - at least 0.7 lines per cycle, no ordering violation
    * - Unloaded read, AR accepted to ReadOnce on REQ
      - at most 4 cycles
-   * - Unloaded read, CompData flit received to first R beat
+   * - Unloaded read, first CompData flit received to first R beat, with the
+       second flit of the Small build in the next cycle
      - at most 4 cycles
    * - Stream fenced after a fabric error on that stream
      - within 32 cycles
