@@ -576,8 +576,9 @@ cycle.
        strobes and any order classes
      - Performed in arrival order through the collision chain. The line ends
        with the later write's bytes over the earlier's, and no agent sees the
-       later write's bytes before the earlier's. A write that fails leaves no
-       bytes.
+       later write's bytes before the earlier's. A failed piece leaves no
+       bytes. For a burst that a link reset answers, see bursts at the link
+       reset in :doc:`spec_ordering`.
    * - Two writes of one stream to different lines
      - Visible in arrival order when the later one is ordered. A relaxed write
        may become visible before earlier writes. An ID-ordered write is

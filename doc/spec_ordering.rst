@@ -144,11 +144,13 @@ write. Reads with one ARID are always split in arrival order.
 Burst records and B
 -------------------
 
-A write burst record is taken when an AW is accepted and is kept until its B is
-sent. AW is not accepted while every one of the ``NumWriteBursts`` records is
-in use. The record counts the pieces of the burst that are not yet visible or
-failed, and collects their errors. The burst-record table is separate from the
-trackers, so a stalled B channel holds records but not trackers.
+A write burst record is taken when an AW is accepted, and AW is not accepted
+while every one of the ``NumWriteBursts`` records is in use. A record is freed
+when its B is loaded into the B output register, so with BREADY low the bridge
+accepts ``NumWriteBursts`` + 1 AWs. The record counts the pieces of the burst
+that are not yet visible or failed, and collects their errors. The
+burst-record table is separate from the trackers, so a stalled B channel holds
+records but not trackers.
 
 B is sent once every piece of the burst is visible or failed and the burst's
 last W beat has been taken. The second condition matters only when pieces are
@@ -175,8 +177,11 @@ order in which their ARs were accepted, across all streams. Beats of different
 IDs may be interleaved, and their order is free.
 
 Each R beat carries the response of the piece it comes from. RRESP is SLVERR
-for a beat of a failed piece and OKAY otherwise. RUSER carries the poison bits
-of the beat's 64-bit words.
+for a beat of a failed piece and OKAY otherwise. The data and RUSER of an
+SLVERR beat are free, except for the beats whose data :doc:`spec_errors`,
+:doc:`spec_atomics` and `Bursts at the link reset`_ give. RUSER carries the
+poison bits of the beat's 64-bit words. Bits of words with no active byte lane
+are free.
 
 Bursts at the link reset
 ------------------------
@@ -188,7 +193,7 @@ above.
 
 The link reset answers every write burst whose B has not been sent, and BRESP
 is SLVERR. Such a burst is finished at the reset, even when some of its pieces
-have not yet been split.
+have not yet been split, and it may have been performed in whole or in part.
 
 * Its W beats that are still to come are taken and discarded.
 * None of its pieces that were not handed to a tracker before the reset takes a
