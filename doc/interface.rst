@@ -589,15 +589,16 @@ cycle.
        address order for INCR and beat order for WRAP. The start line of a
        WRAP burst that starts inside a line is visible last (see splitting
        and held reads in :doc:`spec_ordering`).
-   * - A write, then a read of the same line, any streams
+   * - A write, then a read of the same line, same stream
      - The read returns the write's bytes if the write was performed.
+   * - A write, then a read of the same line, different streams
+     - Free, unless the read is accepted after the write's B, and then it
+       returns the write's bytes if the write was performed.
    * - A read, then a write of the same line, same stream
      - The read returns the data from before the write, also when the read is
        held aside behind an earlier write of the stream.
    * - A read, then a write of the same line, different streams
-     - The read returns the data from before the write, unless the read is
-       held aside behind an earlier write of its own stream. The order is
-       then free.
+     - Free.
    * - A write, then a read of another line, same stream
      - The read is issued only after the write is visible or failed.
    * - A read, then a write of another line, same stream

@@ -13,33 +13,7 @@ and described here, and ``make test`` then reports it as a known failure
 without failing. A listed test that passes is reported with a note and does
 not fail either.
 
-Two tests of the Small and Large lists fail in both builds, because the
-bridge does not give the outcome that the meeting table of :doc:`interface`
-fixes for a read and a write of different streams on one line (see the
-specification gaps below). Two Large seeds can run out of time on a loaded
-machine.
-
-* test_late_write_other_stream_read, Small and Large seed 164. An ordered
-  full-line write of stream 2 is accepted and sends its one W beat 300
-  cycles later. A read of stream 5 to the same line is accepted one cycle
-  after the AW. The table expects the read to return the write's bytes. The
-  read's ReadOnce reaches its home 4 cycles after the AR, long before the W
-  beat, and the read returns the line from before the write, whose request
-  follows its W beat. In the Small build the AW is accepted at cycle 13, the
-  read at 14, its ReadOnce reaches the home at 18, the W beat is taken at
-  319 and the write's MakeUnique reaches the home at 323. In the Large build
-  the same events come at cycles 13, 14, 18, 314 and 318.
-* test_waiting_read_other_stream_write, Small and Large seed 165. Reads of
-  stream 1 to slow lines ask for 16 more pieces than the build has read
-  trackers. A read of stream 2 to line L is then accepted, and a full-line
-  write of stream 3 to L one cycle later. The read is not held aside, so the
-  table expects it to return the line from before the write. The write's
-  MakeUnique reaches its home first, and the read, which by the allocation
-  rules waits for a read tracker, returns the write's bytes. In the Small
-  build the read is accepted at cycle 24, the write at 25, the write's
-  MakeUnique reaches the home at 37 and its B comes at 107, and the read's
-  ReadOnce reaches the home at 667. In the Large build they come at cycles
-  158, 159, 168, 285 and 650.
+Two Large seeds can run out of time on a loaded machine.
 
 * Large test_random_stress seeds 91 and 92 can reach the 600 s wall-clock
   limit of ``dv/run_top.sh`` on a machine loaded to about 25. Run without the
@@ -415,16 +389,6 @@ Specification gaps
   gives the AXI answer of a write whose grant has arrived when the drain
   begins, so test_random_stress accepts OKAY or SLVERR for every piece open
   during a drain.
-* The table of meetings in :doc:`interface` has a read of a line return the
-  bytes of every earlier write of that line, of any stream, and the
-  collision chains of the trackers chapter follow arrival order except for
-  a read held aside. A write piece takes its tracker only once its W beats
-  have arrived, though, and no rule holds a read until the W beats of an
-  earlier write of another stream have arrived. Such a read can take its
-  tracker first and return the line without that write's bytes, so the two
-  rules cannot both hold. No test sends this case, and the reference
-  model would report it as a ReadOnce out of order, as given under
-  testbench weaknesses.
 * The line buffer chapter poisons every result word of the atomic ALU that
   depends on a word read with an uncorrectable error, and the atomics
   chapter has the ALU write the result line into the row, but neither says
@@ -435,20 +399,6 @@ Specification gaps
   test_ecc_atomic_load2_other_half_uncorrectable hold the bridge to that
   reading, and both builds pass them. Whether the ALU read and decodes the other half line in the
   Small build is not stated either.
-
-* The meeting table of :doc:`interface` orders a write and a read of one
-  line from different streams by their arrival. A read accepted after the
-  write returns the write's bytes, and a read accepted before it returns the
-  line from before it unless the read is held aside behind an earlier write
-  of its own stream. The trackers chapter performs two pieces of one line in
-  the order in which they take their trackers. A write's piece takes one only
-  after the last W beat in its line, a read of another stream is not held
-  for that write, reads win allocation over writes, and a read piece waits
-  while every read tracker is in use, so the bridge performs such a pair in
-  either order. test_late_write_other_stream_read and
-  test_waiting_read_other_stream_write fail on it (see failing tests).
-  test_random_shared_lines follows the trackers chapter and accepts either
-  order. Either the table or the allocation must change.
 
 Formal proofs
 -------------

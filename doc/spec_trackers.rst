@@ -330,11 +330,12 @@ At most one tracker per line may request or hold the line. A piece whose
 allocation search finds a tracker in use on the same line is chained behind the
 chain tail in ``TRK_CHAINED``. It sends nothing on the mesh until the tracker
 ahead of it is freed, and therefore not before that tracker's data for the line
-has left the bridge (see `Freeing`_). Chains follow allocation order, so two
-pieces on one line are performed in the order in which they took their
-trackers, whatever their streams or kinds. This is their arrival order, except
-that a read held aside in rim_axi_in can be passed by later pieces, as given
-under splitting and held reads in :doc:`spec_ordering`. A write piece's data
+has left the bridge (see `Freeing`_). Chains follow allocation order, so
+pieces of one line are performed in the order in which they take their
+trackers, whatever their streams or kinds. This can differ from arrival order
+for pieces of different streams, and a read held aside in rim_axi_in can be
+passed by later pieces, as given under splitting and held reads in
+:doc:`spec_ordering`. A write piece's data
 is still written to its own row while it is chained. A read chained behind a
 read waits as well, which is allowed to be slow.
 

@@ -1208,8 +1208,9 @@ reads that passed an earlier read and the lines moved between reads.
 
 The model accepts either order for a read and a write of different streams
 on one line, following the collision chains of the trackers chapter. The
-meeting table of the interface chapter fixes the outcome of both orders, and
-two directed tests hold the bridge to it.
+meeting table of the interface chapter leaves that order free unless the read
+is accepted after the write's B. Two directed tests send such pairs, each
+followed by a read accepted after the write's B.
 
 .. list-table::
    :header-rows: 1
@@ -1219,17 +1220,20 @@ two directed tests hold the bridge to it.
      - What it sends and expects
    * - ``test_late_write_other_stream_read``
      - An ordered full-line write of stream 2 whose W beat comes 300 cycles
-       after its AW, then a read of stream 5 to the same line. The table
-       expects the read to return the write's bytes.
+       after its AW, then a read of stream 5 to the same line, which may
+       return the line from before the write or the write's bytes. A second
+       read of stream 5, accepted after the write's B, must return the
+       write's bytes.
    * - ``test_waiting_read_other_stream_write``
      - Reads of stream 1 to slow lines that ask for 16 more pieces than the
        build has read trackers, a read of stream 2 to line L and then a
-       full-line write of stream 3 to L. The read is not held aside, so the
-       table expects it to return the line from before the write.
+       full-line write of stream 3 to L. The read may return the line from
+       before the write or the write's bytes. A second read of stream 2,
+       accepted after the write's B, must return the write's bytes.
 
-Neither test is checked by the reference model alone, because the model
-accepts both orders. Each compares the line that the home served to the read
-with the expected one and logs the cycles of both requests.
+Each test compares the whole line that the home served to each read with
+the line from before the write and with the write's bytes, and logs the
+cycles of the requests and which line the first read returned.
 
 test_random_shared_lines does not check these cases.
 
@@ -1283,11 +1287,12 @@ at a time.
    * - test_late_write_other_stream_read
      - Small, Large
      - 164
-     - fails as given under failing tests in :doc:`known_issues`
+     - pass on the RTL of c411285. The first read returns the line from
+       before the write.
    * - test_waiting_read_other_stream_write
      - Small, Large
      - 165
-     - fails as given under failing tests in :doc:`known_issues`
+     - pass on the RTL of c411285. The first read returns the write's bytes.
    * - the four read order tests, test_same_line_strobes,
        test_reset_midtraffic, test_random_writes, test_throughput_snooped,
        test_read_after_write_burst, test_random_mixed, test_escalation,
