@@ -197,7 +197,7 @@ Coherent port
      - a DAT flit is sent
    * - ``rim_mesh_dat_flit``
      - out
-     - 640 / 384
+     - 650 / 390
      - ``dat_flit_t``
    * - ``mesh_rim_dat_credit``
      - in
@@ -233,7 +233,7 @@ Coherent port
      - a DAT flit arrives
    * - ``mesh_rim_dat_flit``
      - in
-     - 640 / 384
+     - 650 / 390
      - ``dat_flit_t``
    * - ``rim_mesh_dat_credit``
      - out
@@ -524,7 +524,9 @@ Every other event is logged. It fills the first-error log (``RegFirstError``
 and its address registers) if the log is not valid, and otherwise sets
 ``RegErrorOverflow``. Fields that do not apply to an event, such as the
 tracker of an AXI protocol violation, the stream and address of a line buffer
-error or every field of ``ERR_PARKED``, are logged as zero. When several
+error or every field of ``ERR_PARKED``, are logged as zero. An AXI protocol
+violation logs the stream of AxUSER and the line of AxADDR, or for a WLAST
+violation the line of the piece that holds the offending beat. When several
 events arrive in one cycle, the log takes the first of them in the order
 rim_link parity, rim_link protocol, rim_trk, rim_lbuf, rim_axi_in, the parked
 count, and ``RegErrorOverflow`` is set. An event of code ``ERR_NONE`` or of a
@@ -574,8 +576,9 @@ cycle.
        strobes and any order classes
      - Performed in arrival order through the collision chain. The line ends
        with the later write's bytes over the earlier's, and no agent sees the
-       later write's bytes before the earlier's. A write that fails leaves no
-       bytes.
+       later write's bytes before the earlier's. A failed piece leaves no
+       bytes. For a burst that a link reset answers, see bursts at the link
+       reset in :doc:`spec_ordering`.
    * - Two writes of one stream to different lines
      - Visible in arrival order when the later one is ordered. A relaxed write
        may become visible before earlier writes. An ID-ordered write is
@@ -586,15 +589,16 @@ cycle.
        address order for INCR and beat order for WRAP. The start line of a
        WRAP burst that starts inside a line is visible last (see splitting
        and held reads in :doc:`spec_ordering`).
-   * - A write, then a read of the same line, any streams
+   * - A write, then a read of the same line, same stream
      - The read returns the write's bytes if the write was performed.
+   * - A write, then a read of the same line, different streams
+     - Free, unless the read is accepted after the write's B, and then it
+       returns the write's bytes if the write was performed.
    * - A read, then a write of the same line, same stream
      - The read returns the data from before the write, also when the read is
        held aside behind an earlier write of the stream.
    * - A read, then a write of the same line, different streams
-     - The read returns the data from before the write, unless the read is
-       held aside behind an earlier write of its own stream. The order is
-       then free.
+     - Free.
    * - A write, then a read of another line, same stream
      - The read is issued only after the write is visible or failed.
    * - A read, then a write of another line, same stream
@@ -657,10 +661,10 @@ cycle.
      - The write is performed if its permission came before the fence was
        set, and fails otherwise. Heading its pair list without owning its
        line is not permission. Later entries of the failing piece's own
-       stream list or pair list fail, except relaxed ones, which go on.
-   * - A fence clear and a permission
-     - As given under fences in :doc:`spec_errors`. A permission in the cycle
-       after the APB write may see the fence either way.
+       stream list or pair list fail as given under fences in
+       :doc:`spec_errors`, and relaxed ones go on.
+   * - A fence clear and an entry reaching its head
+     - As given under fences in :doc:`spec_errors`.
    * - A fence set and a fence clear of one stream in one cycle
      - The fence stays set.
    * - An AW accepted in the cycle in which a drain starts
