@@ -730,8 +730,8 @@ response has flits are not counted, because a DAT message starts only with
 credits for all of its flits.
 
 Every snoop whose SNP flit arrives while the link is in ``LINK_UP`` or
-``LINK_DRAIN`` is answered, and the answer leaves the bridge no later than
-the cycle in which ``rim_mesh_link_req`` falls. The end of a link drain waits
+``LINK_DRAIN`` is answered, and the answer leaves the bridge before
+``rim_mesh_link_req`` falls. The end of a link drain waits
 for it, as given in :doc:`spec_errors`. Only the drain timeout can take the
 link down with a snoop unanswered. A SNP flit with a parity error is dropped
 like any other flit (see `Parity`_), so its snoop has not arrived and is never

@@ -282,10 +282,13 @@ since it began.
   of rim_link, and while a snoop is in the snoop queue, in the snoop pipeline
   or in the SnpResp queue, or has its SnpRespData still to be taken by the
   link.
+* No flit is handed to the link's output registers in that cycle, so the last
+  flit is on the wire while the request is still high.
 
 A mesh that keeps sending snoops keeps the drain going until the drain
 timeout ends it. The timeout is ``drain_timeout`` in ``RegLinkControl`` times
-256 cycles, and zero waits without a timeout. The bridge then drops
+256 cycles, and zero waits without a timeout. In the last drain cycle at the
+timeout the bridge starts no flit. The bridge then drops
 ``rim_mesh_link_req`` and waits in ``LINK_DEACTIVATE`` for the acknowledge to
 fall, and the link reset in ``LINK_RESET`` follows.
 

@@ -100,6 +100,8 @@ module rim_link
   drain_prescale_t drain_prescale_q;
   logic            link_up;
   logic            link_open;
+  logic            link_tx_open;
+  logic            tx_send;
   logic            link_closed;
   logic            link_came_up;
   logic            dat_busy_q;
@@ -111,6 +113,12 @@ module rim_link
 
   assign link_up = (link_state_q == LINK_UP);
   assign link_open = (link_state_q == LINK_UP) || (link_state_q == LINK_DRAIN);
+
+  // Send only while the request stays high in the next cycle
+  // A flit handed over in one cycle is on the wire in the next. The drain
+  // therefore ends only in a cycle with nothing handed over, and at the
+  // timeout nothing is handed over in the last drain cycle.
+  assign link_tx_open = link_open && !drain_timeout_hit;
 
   // Link reset, down or not yet acknowledged
   // Nothing offered in these states belongs to a live transaction, so a
@@ -144,8 +152,8 @@ module rim_link
       end
       LINK_DRAIN: begin
         // End with every accepted line on the wire and every snoop answered, or at the timeout
-        if ((trk_link_idle && !lbuf_link_dat_pending && !dat_busy_q && snoops_answered) ||
-            drain_timeout_hit) begin
+        if ((trk_link_idle && !lbuf_link_dat_pending && !dat_busy_q && snoops_answered &&
+             !tx_send) || drain_timeout_hit) begin
           link_state_d = LINK_DEACTIVATE;
         end
       end
@@ -215,7 +223,7 @@ module rim_link
   rim_link_tx u_tx (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .link_open              (link_open),
+      .link_open              (link_tx_open),
       .link_closed            (link_closed),
       .link_reset             (link_reset),
       .rim_mesh_req_valid     (rim_mesh_req_valid),
@@ -240,7 +248,8 @@ module rim_link
       .lbuf_link_wb_valid     (lbuf_link_wb_valid),
       .lbuf_link_wb_dat       (lbuf_link_wb_dat),
       .link_lbuf_wb_ready     (link_lbuf_wb_ready),
-      .dat_busy_q             (dat_busy_q)
+      .dat_busy_q             (dat_busy_q),
+      .tx_send                (tx_send)
   );
 
   // Receive side

@@ -40,6 +40,9 @@ module rim_link_checker
     input logic                              rim_mesh_req_valid,
     input logic                              rim_mesh_rsp_valid,
     input logic                              rim_mesh_dat_valid,
+    input logic                              rim_mesh_link_req,
+    input logic                              rim_mesh_rsp_credit,
+    input logic                              rim_mesh_dat_credit,
     input logic                              trk_link_idle,
     input logic                              trk_link_lost_pending,
     input logic                              lbuf_link_dat_pending,
@@ -163,6 +166,13 @@ module rim_link_checker
   a_closed_silent :
   assert property (link_state_q inside {LINK_DEACTIVATE, LINK_RESET, LINK_DOWN} |=>
                    !rim_mesh_req_valid && !rim_mesh_rsp_valid && !rim_mesh_dat_valid);
+
+  // No flit and no credit while the link request is low
+  a_request_low_silent :
+  assert property (!rim_mesh_link_req |->
+                   !rim_mesh_req_valid && !rim_mesh_rsp_valid && !rim_mesh_dat_valid &&
+                   !rim_mesh_rsp_credit && !rim_mesh_snp_credit && !rim_mesh_dat_credit);
+
   // Received messages
   // A message that passes its checks in a flit with good parity is delivered,
   // whatever the other slot holds. A grant that overtook its RetryAck is
@@ -266,6 +276,9 @@ bind rim_link rim_link_checker u_rim_link_checker (
     .rim_mesh_req_valid(rim_mesh_req_valid),
     .rim_mesh_rsp_valid(rim_mesh_rsp_valid),
     .rim_mesh_dat_valid(rim_mesh_dat_valid),
+    .rim_mesh_link_req(rim_mesh_link_req),
+    .rim_mesh_rsp_credit(rim_mesh_rsp_credit),
+    .rim_mesh_dat_credit(rim_mesh_dat_credit),
     .trk_link_idle(trk_link_idle),
     .trk_link_lost_pending(trk_link_lost_pending),
     .lbuf_link_dat_pending(lbuf_link_dat_pending),

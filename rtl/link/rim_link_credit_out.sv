@@ -6,6 +6,7 @@ module rim_link_credit_out #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic open_in,
     input logic grant_in,
     input logic clear_in,
     input logic [ReturnWidth-1:0] return_count_in,
@@ -20,8 +21,14 @@ module rim_link_credit_out #(
   count_t pending_d;
 
   // Owe the whole buffer at activation, then one credit per freed entry
+  // Entries freed while the link is not open belong to no activation, so
+  // their credits are dropped and the next activation starts from the full
+  // buffer.
   always_comb begin
-    pending_d = pending_q + count_t'(return_count_in);
+    pending_d = pending_q;
+    if (open_in) begin
+      pending_d = pending_d + count_t'(return_count_in);
+    end
     if (grant_in) begin
       pending_d = pending_d + count_t'(InitialCredits);
     end
@@ -30,7 +37,8 @@ module rim_link_credit_out #(
     end
   end
 
-  assign credit_out = (pending_q != '0);
+  // Give credits only while the link is open
+  assign credit_out = open_in && (pending_q != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

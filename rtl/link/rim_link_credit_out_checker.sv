@@ -7,6 +7,7 @@ module rim_link_credit_out_checker #(
 ) (
     input logic                   clk,
     input logic                   rst_n,
+    input logic                   open_in,
     input logic                   grant_in,
     input logic                   clear_in,
     input logic [ReturnWidth-1:0] return_count_in,
@@ -23,7 +24,10 @@ module rim_link_credit_out_checker #(
   logic [CountWidth:0] pending_next;
 
   always_comb begin
-    pending_next = {1'b0, pending_q} + (CountWidth + 1)'(return_count_in);
+    pending_next = {1'b0, pending_q};
+    if (open_in) begin
+      pending_next = pending_next + (CountWidth + 1)'(return_count_in);
+    end
     if (grant_in) begin
       pending_next = pending_next + (CountWidth + 1)'(InitialCredits);
     end
@@ -36,6 +40,12 @@ module rim_link_credit_out_checker #(
   a_pending_wrap :
   assert property (!clear_in |-> !pending_next[CountWidth]);
 
+  // No credit leaves while the link is closed, and none owed is kept past the link reset
+  a_credit_open :
+  assert property (credit_out |-> open_in);
+  a_clear_empties :
+  assert property (clear_in |=> pending_q == '0);
+
 endmodule
 
 bind rim_link_credit_out rim_link_credit_out_checker #(
@@ -45,6 +55,7 @@ bind rim_link_credit_out rim_link_credit_out_checker #(
 ) u_rim_link_credit_out_checker (
     .clk            (clk),
     .rst_n          (rst_n),
+    .open_in        (open_in),
     .grant_in       (grant_in),
     .clear_in       (clear_in),
     .return_count_in(return_count_in),

@@ -377,6 +377,7 @@ module rim_link_rx
   ) u_rsp_credit_out (
       .clk            (clk),
       .rst_n          (rst_n),
+      .open_in        (link_open),
       .grant_in       (link_came_up),
       .clear_in       (link_reset),
       .return_count_in(rsp_rx_consumed),
@@ -389,6 +390,7 @@ module rim_link_rx
   ) u_snp_credit_out (
       .clk            (clk),
       .rst_n          (rst_n),
+      .open_in        (link_open),
       .grant_in       (link_came_up),
       .clear_in       (link_reset),
       .return_count_in(snp_rx_returned),
@@ -401,6 +403,7 @@ module rim_link_rx
   ) u_dat_credit_out (
       .clk            (clk),
       .rst_n          (rst_n),
+      .open_in        (link_open),
       .grant_in       (link_came_up),
       .clear_in       (link_reset),
       .return_count_in(dat_rx_returned),

@@ -46,8 +46,9 @@ module rim_link_tx
     input  dat_line_t lbuf_link_wb_dat,
     output logic      link_lbuf_wb_ready,
 
-    // Line still going out
-    output logic dat_busy_q
+    // Line still going out, flit handed over this cycle
+    output logic dat_busy_q,
+    output logic tx_send
 );
 
   // REQ transmit
@@ -180,6 +181,8 @@ module rim_link_tx
 
   // Stop a line's flits once the link request falls
   assign dat_send = link_open && (dat_busy_q || dat_take);
+
+  assign tx_send = req_send || rsp_send || dat_send;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

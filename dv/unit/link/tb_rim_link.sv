@@ -559,7 +559,9 @@ module tb_rim_link;
   task automatic monitor_cycle();
     link_state_e state;
     bit          open;
+    bit          tx_open;
     bit          rx_open;
+    bit          dat_send;
     bit          req_send;
     bit          snoop_go;
     bit          ack_go;
@@ -616,17 +618,22 @@ module tb_rim_link;
     // Transmit
     //------------------------------------------------------------------------
 
+    // Nothing is handed over in the drain's last cycle at the timeout, since
+    // its flit would be on the wire after the request fell
+    tx_open = open && !(state == LINK_DRAIN && ras_link_control.drain_timeout != '0 &&
+                        cycle - state_since >= longint'(ras_link_control.drain_timeout) * DrainUnit);
+
     // REQ: sent only with a credit, and whenever a credit is held
     req_send = req_link_valid && link_req_ready;
-    rim_check::check(!link_req_ready || (open && bridge_tx_credits[ChannelReq] > 0), $sformatf(
+    rim_check::check(!link_req_ready || (tx_open && bridge_tx_credits[ChannelReq] > 0), $sformatf(
                      "cycle %0d: REQ ready with %0d credits in %s",
                      cycle,
                      bridge_tx_credits[ChannelReq],
                      state.name()
                      ));
     rim_check::check(
-        !req_link_valid || !open || bridge_tx_credits[ChannelReq] == 0 || link_req_ready, $sformatf(
-        "cycle %0d: REQ held with %0d credits", cycle, bridge_tx_credits[ChannelReq]));
+        !req_link_valid || !tx_open || bridge_tx_credits[ChannelReq] == 0 || link_req_ready,
+        $sformatf("cycle %0d: REQ held with %0d credits", cycle, bridge_tx_credits[ChannelReq]));
     if (req_send) begin
       expect_req.push_back(model_req_flit(req_link_msg));
       bridge_tx_credits[ChannelReq]--;
@@ -635,20 +642,20 @@ module tb_rim_link;
     // RSP: a SnpResp may spend the last credits, a lone CompAck leaves the reserve
     snoop_go = snp_link_resp.valid && link_snp_resp_ready;
     ack_go   = trk_link_comp_ack.valid && link_trk_comp_ack_ready && !closed;
-    rim_check::check(!link_snp_resp_ready || (open && bridge_tx_credits[ChannelRsp] > 0), $sformatf(
-                     "cycle %0d: SnpResp sent without a credit", cycle));
+    rim_check::check(!link_snp_resp_ready || (tx_open && bridge_tx_credits[ChannelRsp] > 0),
+                     $sformatf("cycle %0d: SnpResp sent without a credit", cycle));
     rim_check::check(
-        !snp_link_resp.valid || !open || bridge_tx_credits[ChannelRsp] == 0 || link_snp_resp_ready,
+        !snp_link_resp.valid || !tx_open || bridge_tx_credits[ChannelRsp] == 0 || link_snp_resp_ready,
         $sformatf("cycle %0d: SnpResp held with %0d credits", cycle, bridge_tx_credits[ChannelRsp]
         ));
     rim_check::check(!trk_link_comp_ack.valid || !closed || link_trk_comp_ack_ready, $sformatf(
                      "cycle %0d: CompAck kept in %s", cycle, state.name()));
     rim_check::check(
-        !link_trk_comp_ack_ready || closed || (open && (snoop_go ||
+        !link_trk_comp_ack_ready || closed || (tx_open && (snoop_go ||
                                                   bridge_tx_credits[ChannelRsp] > int'(SnoopReserveCredits))),
         $sformatf("cycle %0d: CompAck sent into the snoop reserve", cycle));
     rim_check::check(
-        !trk_link_comp_ack.valid || !open || link_trk_comp_ack_ready ||
+        !trk_link_comp_ack.valid || !tx_open || link_trk_comp_ack_ready ||
                          (!snp_link_resp.valid &&
                           bridge_tx_credits[ChannelRsp] <= int'(SnoopReserveCredits)) ||
                          (snp_link_resp.valid && bridge_tx_credits[ChannelRsp] == 0),
@@ -674,28 +681,29 @@ module tb_rim_link;
     rim_check::check(!(link_lbuf_snp_ready && link_lbuf_wb_ready), $sformatf(
                      "cycle %0d: two DAT lines taken at once", cycle));
     rim_check::check(
-        !link_lbuf_snp_ready || (open && !busy && bridge_tx_credits[ChannelDat] >= int'(Beats)),
+        !link_lbuf_snp_ready || (tx_open && !busy && bridge_tx_credits[ChannelDat] >= int'(Beats)),
         $sformatf(
         "cycle %0d: snoop data taken with %0d credits", cycle, bridge_tx_credits[ChannelDat]));
     rim_check::check(
-        !link_lbuf_wb_ready || closed || (open && !busy && !lbuf_link_snp_valid &&
+        !link_lbuf_wb_ready || closed || (tx_open && !busy && !lbuf_link_snp_valid &&
                                              bridge_tx_credits[ChannelDat] >=
                                              int'(Beats + ReserveFlits)),
         $sformatf(
         "cycle %0d: write-back data taken with %0d credits", cycle, bridge_tx_credits[ChannelDat]));
     rim_check::check(
-        !lbuf_link_snp_valid || !open || busy ||
+        !lbuf_link_snp_valid || !tx_open || busy ||
                          bridge_tx_credits[ChannelDat] < int'(Beats) || link_lbuf_snp_ready,
         $sformatf(
         "cycle %0d: snoop data held with %0d credits", cycle, bridge_tx_credits[ChannelDat]));
     rim_check::check(
-        !lbuf_link_wb_valid || lbuf_link_snp_valid || !open || busy ||
+        !lbuf_link_wb_valid || lbuf_link_snp_valid || !tx_open || busy ||
                          bridge_tx_credits[ChannelDat] < int'(Beats + ReserveFlits) ||
                          link_lbuf_wb_ready,
         $sformatf(
         "cycle %0d: write-back data held with %0d credits", cycle, bridge_tx_credits[ChannelDat]));
     // A line's later flits wait while the link is closing, and the link reset drops them
-    if (busy && open) begin
+    dat_send = (busy && tx_open) || dat_take_snoop || dat_take_wb;
+    if (busy && tx_open) begin
       expect_dat.push_back(model_dat_flit(dat_line_q, Beats - dat_beats_left));
       bridge_tx_credits[ChannelDat]--;
       dat_beats_left--;
@@ -706,7 +714,11 @@ module tb_rim_link;
       dat_beats_left = Beats - 1;
     end
 
-    // Flits on the mesh side, each one cycle after its handshake
+    // Flits on the mesh side, each one cycle after its handshake, and only
+    // while the link request is high
+    rim_check::check(
+        rim_mesh_link_req || !(rim_mesh_req_valid || rim_mesh_rsp_valid || rim_mesh_dat_valid),
+        $sformatf("cycle %0d: flit sent with the link request low in %s", cycle, state.name()));
     if (rim_mesh_req_valid) begin
       count_req++;
       mesh_owed[ChannelReq]++;
@@ -861,7 +873,7 @@ module tb_rim_link;
         "cycle %0d: the bridge gave more credits than its buffers, %p", cycle, mesh_rx_credits));
     rim_check::check(
         !(rim_mesh_rsp_credit || rim_mesh_dat_credit || rim_mesh_snp_credit) ||
-                         state inside {LINK_UP, LINK_DRAIN, LINK_DEACTIVATE, LINK_RESET},
+                         (rim_mesh_link_req && state inside {LINK_UP, LINK_DRAIN}),
         $sformatf("cycle %0d: credit given in %s", cycle, state.name()));
 
     // Inputs of this cycle decide the next state
@@ -871,9 +883,11 @@ module tb_rim_link;
     last_step.drain_request = ras_link_control.drain_request;
     last_step.ack = mesh_rim_link_ack;
     // The drain also waits for lines in the line buffer, for a line's flits on
-    // the wire and for every snoop from its flit to its answer
+    // the wire and for every snoop from its flit to its answer, and it ends
+    // only in a cycle in which no flit is handed over
     last_step.idle = trk_link_idle && !lbuf_link_dat_pending && !busy && snp_link_idle &&
-        !mesh_rim_snp_valid && !snoop_arrived_last;
+        !mesh_rim_snp_valid && !snoop_arrived_last && !req_send && !snoop_go && !ack_go &&
+        !dat_send;
     snoop_arrived_last = open && mesh_rim_snp_valid;
     last_step.drain_limit = longint'(ras_link_control.drain_timeout) * DrainUnit;
 
@@ -1971,6 +1985,45 @@ module tb_rim_link;
     rim_check::check(count_activations >= 2, "control: the link came up again");
   endtask
 
+  // A drain that starts while the initial credits are still being given
+  task automatic test_drain_credits();
+    int given_at_fall;
+    trk_link_idle = 1'b1;
+    for (int round = 0; round < 4; round++) begin
+      $display("[%0d] drain_credits: round %0d, hold the link down", cycle, round);
+      ras_link_control.hold_down = 1'b1;
+      wait_state(LINK_DOWN, 400, "drain_credits hold_down");
+      run_cycles(4);
+
+      // Let the link come up with a drain already requested
+      ras_link_control.drain_request = 1'b1;
+      ras_link_control.hold_down = 1'b0;
+      wait_state(LINK_DEACTIVATE, 40, "drain_credits drain");
+      given_at_fall = mesh_rx_credits[ChannelRsp];
+      $display("[%0d] drain_credits: request fell after %0d of %0d RSP credits", cycle,
+               given_at_fall, BridgeRspDepth);
+      rim_check::check(given_at_fall < int'(BridgeRspDepth), $sformatf(
+                       "drain_credits: round %0d, the drain ended after every RSP credit", round));
+      ras_link_control.drain_request = 1'b0;
+
+      // The next activation gives the full buffers and no more
+      bring_up("drain_credits");
+      rim_check::check(
+          mesh_rx_credits[ChannelRsp] == int'(BridgeRspDepth) &&
+                           mesh_rx_credits[ChannelDat] == int'(BridgeDatDepth) &&
+                           mesh_rx_credits[ChannelSnp] == int'(BridgeSnpDepth),
+          $sformatf("drain_credits: round %0d, credits after activation %p", round, mesh_rx_credits
+          ));
+    end
+    trk_link_idle = 1'b0;
+    traffic_on = 1'b1;
+    set_traffic(40);
+    run_cycles(300);
+    quiesce("drain_credits");
+    rim_check::check(count_activations == 8, $sformatf(
+                     "drain_credits: %0d activations, expected 8", count_activations));
+  endtask
+
   // Everything at once
   task automatic test_random();
     bring_up("random");
@@ -2057,6 +2110,7 @@ module tb_rim_link;
       "test_link_drain_snoops": test_drain_snoops();
       "test_link_grant_order": test_grant_order();
       "test_link_dat_header": test_dat_header();
+      "test_link_drain_credits": test_drain_credits();
       default: rim_check::check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
     rim_check::check(count_req + count_rx_rsp + count_rx_snp + count_rx_dat > 0, "no flit moved");
