@@ -490,11 +490,12 @@ Testbench weaknesses
   down. A wait of the test itself with nothing outstanding and traffic still
   to generate, as in Small seed 600 before its fix, runs to the
   150,000-cycle watchdog of the testbench.
-* The top-level testbench forces ``rst_sync_n`` inside ``rim_top`` high for
-  the first half time unit, so that the synchronized reset has a falling edge
-  whatever its random initial value. The netlist builds leave the force out,
-  because the net has another name there. A Verilator netlist run whose
-  synchronizer output starts at 0 therefore keeps random flop values until
+* The top-level testbench forces ``rst_sync_n`` and the ten unit reset nets
+  inside ``rim_top`` high for the first half time unit, so that the
+  synchronized and staged resets have a falling edge whatever their random
+  initial values. The netlist builds leave the force out,
+  because the nets have other names there. A Verilator netlist run whose
+  synchronizer or stage output starts at 0 therefore keeps random flop values until
   the first clock edge. The netlist builds have no bound checkers, and the
   testbench checks the outputs from the first sample after that edge, so
   nothing is known to fail on it.

@@ -11,9 +11,10 @@ Hardware reset
 --------------
 
 ``rst_n`` is asserted asynchronously and released through the two-stage reset
-synchronizer, so the block leaves reset on the second rising edge of ``clk``
-after ``rst_n`` rises. While it is in reset, and during those two cycles, the
-outputs hold these values.
+synchronizer and then through one reset stage per unit, so the block leaves
+reset on the third rising edge of ``clk`` after ``rst_n`` rises. Every unit
+leaves reset on the same edge. While the block is in reset, and during those
+three cycles, the outputs hold these values.
 
 .. list-table::
    :header-rows: 1

@@ -7,7 +7,7 @@ module tb_rim_top_reset;
   import rim_pkg::*;
 
   localparam int ResetCycles = 8;
-  localparam int SyncCycles = 2;
+  localparam int SyncCycles = 3;
   localparam int CheckCycles = 32;
 
   logic                            clk;

@@ -156,14 +156,14 @@ class rim_tb_env;
     end
     if (in_reset) begin
       in_reset = 1'b0;
-      leave_reset_count = 2;
+      leave_reset_count = 3;
       reset_release_cycle = now;
       last_progress = now;
       last_axi_progress = now;
       last_answer_progress = now;
     end
 
-    // The block leaves reset on the second rising edge after rst_n rises
+    // The block leaves reset on the third rising edge after rst_n rises
     if (leave_reset_count != 0) begin
       check_reset_outputs();
       leave_reset_count--;

@@ -335,16 +335,37 @@ module rim_tb_top;
 `endif
 
 `ifndef RIM_NETLIST
-  // Give the synchronized reset a falling edge at time zero
+  // Give the synchronized and staged resets a falling edge at time zero
   // Simulation clears a flop with an asynchronous reset only on the falling
-  // edge of its reset. When the synchronizer output starts at a random 0, the
-  // first assertion of rst_n is no edge on it, and every flop behind it keeps
-  // its random value until the first clock edge, where the bound checkers
-  // already sample it. Hardware holds those flops cleared from the start.
+  // edge of its reset. When the synchronizer or a unit's reset stage starts
+  // at a random 0, the first assertion of rst_n is no edge on its output, and
+  // every flop behind it keeps its random value until the first clock edge,
+  // where the bound checkers already sample it. Hardware holds those flops
+  // cleared from the start.
   initial begin
     force dut.rst_sync_n = 1'b1;
+    force dut.rst_axi_in_n = 1'b1;
+    force dut.rst_trk_n = 1'b1;
+    force dut.rst_snp_n = 1'b1;
+    force dut.rst_lbuf_n = 1'b1;
+    force dut.rst_order_n = 1'b1;
+    force dut.rst_req_n = 1'b1;
+    force dut.rst_rd_n = 1'b1;
+    force dut.rst_atom_n = 1'b1;
+    force dut.rst_link_n = 1'b1;
+    force dut.rst_ras_n = 1'b1;
     #0.5;
     release dut.rst_sync_n;
+    release dut.rst_axi_in_n;
+    release dut.rst_trk_n;
+    release dut.rst_snp_n;
+    release dut.rst_lbuf_n;
+    release dut.rst_order_n;
+    release dut.rst_req_n;
+    release dut.rst_rd_n;
+    release dut.rst_atom_n;
+    release dut.rst_link_n;
+    release dut.rst_ras_n;
   end
 `endif
 

@@ -103,6 +103,81 @@ module rim_top
       .rst_n_out(rst_sync_n)
   );
 
+  // Reset stage per unit
+  // Each unit's reset leaves a flop placed at its boundary, so the long top-level
+  // distance is a full-cycle recovery path from the synchronizer to the stage,
+  // and the unit sees its reset launched by a register as its constraints assume.
+  logic rst_axi_in_n;
+  logic rst_trk_n;
+  logic rst_snp_n;
+  logic rst_lbuf_n;
+  logic rst_order_n;
+  logic rst_req_n;
+  logic rst_rd_n;
+  logic rst_atom_n;
+  logic rst_link_n;
+  logic rst_ras_n;
+
+  rim_reset_stage u_reset_stage_axi_in (
+      .clk      (clk),
+      .rst_n_in (rst_sync_n),
+      .rst_n_out(rst_axi_in_n)
+  );
+
+  rim_reset_stage u_reset_stage_trk (
+      .clk      (clk),
+      .rst_n_in (rst_sync_n),
+      .rst_n_out(rst_trk_n)
+  );
+
+  rim_reset_stage u_reset_stage_snp (
+      .clk      (clk),
+      .rst_n_in (rst_sync_n),
+      .rst_n_out(rst_snp_n)
+  );
+
+  rim_reset_stage u_reset_stage_lbuf (
+      .clk      (clk),
+      .rst_n_in (rst_sync_n),
+      .rst_n_out(rst_lbuf_n)
+  );
+
+  rim_reset_stage u_reset_stage_order (
+      .clk      (clk),
+      .rst_n_in (rst_sync_n),
+      .rst_n_out(rst_order_n)
+  );
+
+  rim_reset_stage u_reset_stage_req (
+      .clk      (clk),
+      .rst_n_in (rst_sync_n),
+      .rst_n_out(rst_req_n)
+  );
+
+  rim_reset_stage u_reset_stage_rd (
+      .clk      (clk),
+      .rst_n_in (rst_sync_n),
+      .rst_n_out(rst_rd_n)
+  );
+
+  rim_reset_stage u_reset_stage_atom (
+      .clk      (clk),
+      .rst_n_in (rst_sync_n),
+      .rst_n_out(rst_atom_n)
+  );
+
+  rim_reset_stage u_reset_stage_link (
+      .clk      (clk),
+      .rst_n_in (rst_sync_n),
+      .rst_n_out(rst_link_n)
+  );
+
+  rim_reset_stage u_reset_stage_ras (
+      .clk      (clk),
+      .rst_n_in (rst_sync_n),
+      .rst_n_out(rst_ras_n)
+  );
+
   // Intake
   logic                              axi_trk_wr_valid;
   logic                              trk_axi_wr_ready;
@@ -242,7 +317,7 @@ module rim_top
   // AXI intake
   rim_axi_in u_axi_in (
       .clk                        (clk),
-      .rst_n                      (rst_sync_n),
+      .rst_n                      (rst_axi_in_n),
       .s_axi_awvalid              (s_axi_awvalid),
       .s_axi_awready              (s_axi_awready),
       .s_axi_awid                 (s_axi_awid),
@@ -301,7 +376,7 @@ module rim_top
       .UseMacros(UseMacros)
   ) u_trk (
       .clk                     (clk),
-      .rst_n                   (rst_sync_n),
+      .rst_n                   (rst_trk_n),
       .axi_trk_wr_valid        (axi_trk_wr_valid),
       .trk_axi_wr_ready        (trk_axi_wr_ready),
       .axi_trk_wr_piece        (axi_trk_wr_piece),
@@ -367,7 +442,7 @@ module rim_top
   // Snoop unit and line CAM
   rim_snp u_snp (
       .clk                  (clk),
-      .rst_n                (rst_sync_n),
+      .rst_n                (rst_snp_n),
       .link_snp_snoop       (link_snp_snoop),
       .snp_link_snoop_credit(snp_link_snoop_credit),
       .trk_snp_lookup_valid (trk_snp_lookup_valid),
@@ -399,7 +474,7 @@ module rim_top
       .UseMacros(UseMacros)
   ) u_lbuf (
       .clk                  (clk),
-      .rst_n                (rst_sync_n),
+      .rst_n                (rst_lbuf_n),
       .lbuf_trk_wpiece_ready(lbuf_trk_wpiece_ready),
       .trk_lbuf_wpiece      (trk_lbuf_wpiece),
       .axi_lbuf_piece_data  (axi_lbuf_piece_data),
@@ -438,7 +513,7 @@ module rim_top
   // Ordering and B
   rim_order u_order (
       .clk                        (clk),
-      .rst_n                      (rst_sync_n),
+      .rst_n                      (rst_order_n),
       .axi_order_burst_valid      (axi_order_burst_valid),
       .order_axi_burst_ready      (order_axi_burst_ready),
       .order_axi_burst_id         (order_axi_burst_id),
@@ -470,7 +545,7 @@ module rim_top
   // Request issue
   rim_req u_req (
       .clk               (clk),
-      .rst_n             (rst_sync_n),
+      .rst_n             (rst_req_n),
       .trk_req_want      (trk_req_want),
       .trk_req_opcode    (trk_req_opcode),
       .trk_req_priority  (trk_req_priority),
@@ -493,7 +568,7 @@ module rim_top
       .UseMacros(UseMacros)
   ) u_rd (
       .clk               (clk),
-      .rst_n             (rst_sync_n),
+      .rst_n             (rst_rd_n),
       .axi_rd_burst_valid(axi_rd_burst_valid),
       .rd_axi_burst_ready(rd_axi_burst_ready),
       .rd_axi_burst_id   (rd_axi_burst_id),
@@ -529,7 +604,7 @@ module rim_top
       .UseMacros(UseMacros)
   ) u_atom (
       .clk                  (clk),
-      .rst_n                (rst_sync_n),
+      .rst_n                (rst_atom_n),
       .trk_alloc_valid      (trk_alloc_valid),
       .trk_alloc            (trk_alloc),
       .axi_atom_operand     (axi_atom_operand),
@@ -551,7 +626,7 @@ module rim_top
   // Coherent link
   rim_link u_link (
       .clk                    (clk),
-      .rst_n                  (rst_sync_n),
+      .rst_n                  (rst_link_n),
       .rim_mesh_req_valid     (rim_mesh_req_valid),
       .rim_mesh_req_flit      (rim_mesh_req_flit),
       .mesh_rim_req_credit    (mesh_rim_req_credit),
@@ -610,7 +685,7 @@ module rim_top
   // Registers and error logs
   rim_ras u_ras (
       .clk                    (clk),
-      .rst_n                  (rst_sync_n),
+      .rst_n                  (rst_ras_n),
       .apb_psel               (apb_psel),
       .apb_penable            (apb_penable),
       .apb_pwrite             (apb_pwrite),
