@@ -193,8 +193,8 @@ a unit that changes needs its own run only, and no run of the whole bridge.
 
 1. ``make synth-top-blackbox`` synthesizes ``rim_top`` with the ten units as
    black boxes (``SYNTH_BLACKBOXES``). The netlist holds the glue of the top,
-   which is the reset synchronizer and its tie cell, and one instance per
-   unit. It takes seconds.
+   which is the reset synchronizer, the ten reset stages and their tie cells,
+   and one instance per unit. It takes seconds.
 2. ``make synth`` synthesizes the ten units of the same build.
 3. ``make sta-bottom-up`` runs ``syn/bottom_up.py``, which reads the glue and
    the ten unit netlists in OpenSTA with ``syn/sta_bottom_up.tcl``, with the
@@ -213,9 +213,22 @@ registers, and the worst setup and hold path from register to register inside
 the unit. The worst of the paths between units is printed with the unit at
 each end.
 
-The target fails when a netlist or its ``rtl_commit.txt`` is missing, when
-the netlists read different RTL (any change under ``rtl`` between their
-commits), when a unit instance is unresolved or holds no cells, when OpenSTA
+The release of the reset is timed on the glue alone by
+``syn/sta_reset_release.tcl``, because the unit netlists have no reset buffer
+tree before layout. It turns on recovery and removal, keeps ``rst_n`` a false
+path, and reports recovery at WC and removal at BC from the synchronizer's
+last register to the ten stage registers. It also times each stage's release
+to its unit's ``rst_n`` pin, loaded with one BUFx2 input, against the budget
+of ``syn/constraints.sdc``. The arrival must be within a fifth of the cycle at
+WC and no earlier than the min input delay at BC. A black-box pin is no
+timing endpoint, so the script puts these budgets on the pin as output
+delays. The sta-bottom-up target keeps recovery and removal off for the
+units' own reset nets.
+
+The target fails when a netlist or its ``rtl_commit.txt`` is missing, when a
+unit netlist read other RTL than the glue in ``rtl/common``, ``rtl/cfg``, the
+unit's own folder or the build's file list (a unit uses modules and packages
+of no other unit, so a unit whose RTL is unchanged needs no new run), when a unit instance is unresolved or holds no cells, when OpenSTA
 prints any line other than its own progress (a port that the unit netlist
 lacks or a port whose width differs is a warning of the Verilog reader, and
 fails the run), when a report line is not understood or missing, and when
@@ -908,9 +921,9 @@ Paths between units
 ~~~~~~~~~~~~~~~~~~~
 
 ``make sta-bottom-up`` times ``rim_top`` of a build from the ten unit
-netlists of one commit and the glue netlist of the same commit, which holds
-5 cells (the two flip-flops of the reset synchronizer, two inverters and a
-tie cell). Add ``BOTTOM_UP_BUILD=large`` for the Large build. The runs of
+netlists of one commit and the glue netlist of the same commit. Up to
+c411285 the glue held 5 cells (the two flip-flops of the reset synchronizer,
+two inverters and a tie cell). With the reset stages it holds 35. Add ``BOTTOM_UP_BUILD=large`` for the Large build. The runs of
 a3c7595 read the first commit with the grant register of rim_order.
 
 .. list-table::
@@ -974,6 +987,36 @@ a3c7595 read the first commit with the grant register of rim_order.
      - 13.9
      - ``u_link/link_reset`` to ``u_trk/u_rsp/trk_req_retry[8]``
      - fails
+
+The release of the reset, from the glue netlists of ``make
+synth-top-blackbox`` on eb0f2d1 with ``syn/sta_reset_release.tcl`` run on
+them alone, gives the same figures in both builds. These are without wires,
+since the glue is not laid out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Check
+     - Slack (ps)
+     - Path
+   * - recovery at WC
+     - 2,677.4
+     - ``u_reset_sync`` to ``u_reset_stage_atom``
+   * - removal at BC
+     - 39.5
+     - ``u_reset_sync`` to ``u_reset_stage_atom``
+   * - stage to unit within the max input delay at WC
+     - 452.3
+     - ``u_reset_stage_atom`` to ``u_atom/rst_n``
+   * - stage to unit no earlier than the min input delay at BC
+     - -10.9
+     - ``u_reset_stage_atom`` to ``u_atom/rst_n``
+
+The last check misses. A stage register at the unit boundary releases the
+unit's reset 44.7 ps after the clock at BC, earlier than the 55.6 ps that the
+unit constraint assumes for its removal check, so ``make sta-bottom-up``
+fails on ``reset_budget_min_bc``.
 
 Up to 03889ba, every path that fails runs around one loop between rim_trk
 and rim_order.

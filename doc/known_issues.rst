@@ -268,6 +268,13 @@ Missed or unmeasured targets
   :doc:`spec_trackers`). The worst path between rim_trk and rim_order now has
   590.9 ps of slack in the Large build, and every unit run of both builds
   meets on its own.
+* The release of each unit's reset misses the earliest arrival that the unit
+  constraint assumes by 10.9 ps at BC in both builds. A reset stage at the
+  unit boundary releases the unit 44.7 ps after the clock, and the unit runs
+  check removal against 55.6 ps, so ``make sta-bottom-up`` fails on
+  ``reset_budget_min_bc``. Recovery and removal from the synchronizer to the
+  stages meet (see :doc:`implementation`). The figures are from the glue
+  netlist without wires.
 * One line of rim_order still grows with trackers times streams, each
   tracker's selection of its stream's fence clear bit (16,384 of the
   426,311 weighted bits of the Large rim_order in ``make synth-stat``). A

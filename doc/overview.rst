@@ -97,7 +97,7 @@ Units
 
 Shared pieces sit in ``rtl/common``. They are the package ``rim_pkg``, SECDED
 encoder and decoder, the RAM wrapper with its macro models, FIFOs, arbiters,
-and the reset synchronizer. Assertions sit in checker
+the reset synchronizer and the reset stage. Assertions sit in checker
 modules that are bound to the units.
 
 Builds

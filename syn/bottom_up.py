@@ -9,8 +9,13 @@ import sys
 from pathlib import Path
 
 SCRIPT = Path(__file__).resolve().parent / "sta_bottom_up.tcl"
+RESET_SCRIPT = Path(__file__).resolve().parent / "sta_reset_release.tcl"
 INSTANCE_PARAMETERS = re.compile(r"^(  rim_[a-z_]+) #\(\n(?:    \.\w+\([^()\n]*\),?\n)*  \)", re.M)
 PROGRESS_LINE = re.compile(r"^bottom-up: ")
+RESET_PROGRESS_LINE = re.compile(r"^reset-release: ")
+RESET_LINE = re.compile(r"^(reset_(?:recovery_wc|removal_bc|budget_max_wc|budget_min_bc)) "
+                        r"(-?\d+(?:\.\d+)?) (\S+) (\S+)$")
+RESET_KEYS = ("reset_recovery_wc", "reset_removal_bc", "reset_budget_max_wc", "reset_budget_min_bc")
 PATH_LINE = re.compile(r"^(whole|between|inside)_(\w+)_(setup|hold)_(wc|bc) (-?\d+(?:\.\d+)?) (\S+) (\S+)$")
 WHOLE_LINE = re.compile(r"^whole_(setup|hold|internal)_(wc|bc) (-?\d+(?:\.\d+)?) (\S+) (\S+)$")
 CELLS_LINE = re.compile(r"^cells_(\w+) (\d+)$")
@@ -40,18 +45,61 @@ def read_commit(netlist):
     return commit
 
 
-def same_rtl(commits):
-    # Compare the RTL of every commit with the first
-    first = commits[0]
-    for commit in commits[1:]:
-        result = subprocess.run(["git", "diff", "--quiet", first, commit, "--", "rtl"],
-                                capture_output=True)
-        if result.returncode == 1:
-            return False
-        if result.returncode != 0:
-            raise BottomUpError(f"cannot compare the RTL of {first} and {commit}: "
-                                f"{result.stderr.decode().strip()}")
+def same_rtl(glue_commit, unit_commit, unit, build):
+    # Compare only what the unit's netlist reads
+    # A unit run reads the build's file list, but its netlist elaborates only
+    # rim_<unit>, which uses modules and packages of its own folder, of
+    # rtl/common and of rtl/cfg and of no other unit, so a unit whose RTL is
+    # unchanged need not be synthesized again.
+    paths = ["rtl/common", "rtl/cfg", f"rtl/{unit}", f"rtl/rim_{build}.f"]
+    result = subprocess.run(["git", "diff", "--quiet", glue_commit, unit_commit, "--", *paths],
+                            capture_output=True)
+    if result.returncode == 1:
+        return False
+    if result.returncode != 0:
+        raise BottomUpError(f"cannot compare the RTL of {glue_commit} and {unit_commit}: "
+                            f"{result.stderr.decode().strip()}")
     return True
+
+
+def run_sta(script, environment, log_path, progress):
+    # Pass progress lines through and stop at the first other line
+    unparsed = []
+    with open(log_path, "w") as log:
+        process = subprocess.Popen(["sta", "-exit", "-no_init", "-no_splash", str(script)],
+                                   stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                                   env=environment)
+        for line in process.stdout:
+            log.write(line)
+            line = line.rstrip("\n")
+            if progress.match(line):
+                print(line, flush=True)
+                continue
+
+            # Stop at the first line that is not progress, such as a link warning
+            print("    " + line, flush=True)
+            unparsed.append(line)
+            process.terminate()
+        status = process.wait()
+    if status != 0 or unparsed:
+        first = unparsed[0] if unparsed else f"exit {status}"
+        raise BottomUpError(f"OpenSTA stopped or printed an unparsed line in {script.name}: {first!r}")
+
+
+def parse_reset_summary(text):
+    # Accept only the four release lines, each once
+    values = {}
+    for line in text.splitlines():
+        match = RESET_LINE.match(line)
+        if not match:
+            raise BottomUpError(f"unparsed line in reset_release_summary.txt: {line!r}")
+        if match.group(1) in values:
+            raise BottomUpError(f"repeated {match.group(1)} in reset_release_summary.txt")
+        values[match.group(1)] = (float(match.group(2)), match.group(3), match.group(4))
+    for key in RESET_KEYS:
+        if key not in values:
+            raise BottomUpError(f"no {key} in reset_release_summary.txt")
+    return values
 
 
 def parse_summary(text, units):
@@ -115,8 +163,11 @@ def run(args):
     commits = {name: read_commit(path) for name, path in netlists.items()}
     for name, commit in commits.items():
         print(f"bottom-up: rim_{name} netlist of RTL commit {commit}")
-    if not same_rtl(list(commits.values())):
-        raise BottomUpError("the netlists read different RTL")
+    changed = [unit for unit in units
+               if not same_rtl(commits["top"], commits[unit], unit, args.build)]
+    if changed:
+        raise BottomUpError("the netlists of " + ", ".join(f"rim_{unit}" for unit in changed) +
+                            f" read other RTL of their units than the glue's {commits['top']}")
 
     # Drop the parameters of the unit instances in the glue
     # Yosys writes the parameters of a black box on its instance, and OpenSTA
@@ -136,34 +187,30 @@ def run(args):
     log_path = reports / "sta.log"
     (reports / "bottom_up_summary.txt").unlink(missing_ok=True)
     print(f"bottom-up: timing in OpenSTA, log in {log_path}")
-    unparsed = []
-    with open(log_path, "w") as log:
-        process = subprocess.Popen(["sta", "-exit", "-no_init", "-no_splash", str(SCRIPT)],
-                                   stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                                   env=environment)
-        for line in process.stdout:
-            log.write(line)
-            line = line.rstrip("\n")
-            if PROGRESS_LINE.match(line):
-                print(line, flush=True)
-                continue
+    run_sta(SCRIPT, environment, log_path, PROGRESS_LINE)
 
-            # Stop at the first line that is not progress, such as a link warning
-            print("    " + line, flush=True)
-            unparsed.append(line)
-            process.terminate()
-        status = process.wait()
-    if status != 0 or unparsed:
-        first = unparsed[0] if unparsed else f"exit {status}"
-        raise BottomUpError(f"OpenSTA stopped or printed an unparsed line: {first!r}")
+    # Time the reset release on the glue alone
+    environment["RIM_GLUE"] = str(glue.resolve())
+    reset_log = reports / "sta_reset_release.log"
+    (reports / "reset_release_summary.txt").unlink(missing_ok=True)
+    print(f"bottom-up: reset release in OpenSTA, log in {reset_log}")
+    run_sta(RESET_SCRIPT, environment, reset_log, RESET_PROGRESS_LINE)
 
     values, cells = parse_summary((reports / "bottom_up_summary.txt").read_text(), units)
+    summary = reports / "reset_release_summary.txt"
+    if not summary.is_file():
+        raise BottomUpError("no reset_release_summary.txt")
+    values.update(parse_reset_summary(summary.read_text()))
     return values, cells, commits
 
 
 def print_tables(values, cells, units):
     print(f"{'figure':<28} {'slack ps':>9}  path")
     for key in WHOLE_KEYS:
+        slack, start, end = values[key]
+        print(f"{key:<28} {slack:>9.1f}  {start} -> {end}")
+
+    for key in RESET_KEYS:
         slack, start, end = values[key]
         print(f"{key:<28} {slack:>9.1f}  {start} -> {end}")
 

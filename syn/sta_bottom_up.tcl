@@ -32,6 +32,9 @@ link_design -no_black_boxes rim_top
 read_sdc $::env(RIM_SDC)
 
 # Time data pins only, as sta.tcl does
+# The units' reset nets are unbuffered before layout. The release from the
+# synchronizer to the ten reset stages, and from each stage to its unit, is
+# timed on the glue alone by sta_reset_release.tcl.
 sta::set_recovery_removal_checks_enabled 0
 set_false_path -from [get_ports rst_n]
 
@@ -139,8 +142,8 @@ foreach unit [concat $rim_units glue] {
     }
   }
 
-  # Accept no path from the glue, whose reset synchronizer may drive only the
-  # asynchronous resets, which are not timed before layout
+  # Accept no path from the glue, whose reset synchronizer and stages may
+  # drive only the asynchronous resets, which are not timed here
   if {$unit eq "glue" && ([llength $from(glue)] == 0 || [llength [find_timing_paths \
       -path_delay min_max -from $from(glue) -to $elsewhere -group_path_count 1]] == 0)} {
     puts "bottom-up: no timed path from the [llength $from(glue)] registers of the glue"
