@@ -242,6 +242,13 @@ Missed or unmeasured targets
   :doc:`spec_trackers`). The worst path between rim_trk and rim_order now has
   590.9 ps of slack in the Large build, and every unit run of both builds
   meets on its own.
+* The release of each unit's reset misses the earliest arrival that the unit
+  constraint assumes by 10.9 ps at BC in both builds. A reset stage at the
+  unit boundary releases the unit 44.7 ps after the clock, and the unit runs
+  check removal against 55.6 ps, so ``make sta-bottom-up`` fails on
+  ``reset_budget_min_bc``. Recovery and removal from the synchronizer to the
+  stages meet (see :doc:`implementation`). The figures are from the glue
+  netlist without wires.
 * One line of rim_order still grows with trackers times streams, each
   tracker's selection of its stream's fence clear bit (16,384 of the
   426,311 weighted bits of the Large rim_order in ``make synth-stat``). A
@@ -440,11 +447,12 @@ Testbench weaknesses
   down. A wait of the test itself with nothing outstanding and traffic still
   to generate, as in Small seed 600 before its fix, runs to the
   150,000-cycle watchdog of the testbench.
-* The top-level testbench forces ``rst_sync_n`` inside ``rim_top`` high for
-  the first half time unit, so that the synchronized reset has a falling edge
-  whatever its random initial value. The netlist builds leave the force out,
-  because the net has another name there. A Verilator netlist run whose
-  synchronizer output starts at 0 therefore keeps random flop values until
+* The top-level testbench forces ``rst_sync_n`` and the ten unit reset nets
+  inside ``rim_top`` high for the first half time unit, so that the
+  synchronized and staged resets have a falling edge whatever their random
+  initial values. The netlist builds leave the force out,
+  because the nets have other names there. A Verilator netlist run whose
+  synchronizer or stage output starts at 0 therefore keeps random flop values until
   the first clock edge. The netlist builds have no bound checkers, and the
   testbench checks the outputs from the first sample after that edge, so
   nothing is known to fail on it.
