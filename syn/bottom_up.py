@@ -45,13 +45,53 @@ def read_commit(netlist):
     return commit
 
 
+def git_text(commit, path):
+    result = subprocess.run(["git", "show", f"{commit}:{path}"], capture_output=True, text=True)
+    if result.returncode != 0:
+        raise BottomUpError(f"cannot read {path} at {commit}: {result.stderr.strip()}")
+    return result.stdout
+
+
+def git_files(commit, folder):
+    result = subprocess.run(["git", "ls-tree", "-r", "--name-only", commit, "--", folder],
+                            capture_output=True, text=True)
+    if result.returncode != 0:
+        raise BottomUpError(f"cannot list {folder} at {commit}: {result.stderr.strip()}")
+    return [name for name in result.stdout.split() if name.endswith((".sv", ".v"))]
+
+
+def unit_sources(commit, unit):
+    # List the sources that the unit's netlist can read
+    # The unit's own folder, and each common module or package whose name
+    # appears in a source already listed, found again until nothing is added.
+    # File lists are left out, because a line added for another module does
+    # not change the unit's netlist.
+    sources = git_files(commit, f"rtl/{unit}")
+    texts = [git_text(commit, name) for name in sources]
+    common = {Path(name).stem: name for name in git_files(commit, "rtl/common")}
+    added = True
+    while added:
+        added = False
+        for stem, name in sorted(common.items()):
+            if name in sources:
+                continue
+            if any(re.search(rf"\b{stem}\b", text) for text in texts):
+                sources.append(name)
+                texts.append(git_text(commit, name))
+                added = True
+    return sorted(sources)
+
+
 def same_rtl(glue_commit, unit_commit, unit, build):
     # Compare only what the unit's netlist reads
     # A unit run reads the build's file list, but its netlist elaborates only
     # rim_<unit>, which uses modules and packages of its own folder, of
     # rtl/common and of rtl/cfg and of no other unit, so a unit whose RTL is
     # unchanged need not be synthesized again.
-    paths = ["rtl/common", "rtl/cfg", f"rtl/{unit}", f"rtl/rim_{build}.f"]
+    sources = unit_sources(glue_commit, unit)
+    if sources != unit_sources(unit_commit, unit):
+        return False
+    paths = sources + ["rtl/cfg", f"rtl/rim_{build}.f"]
     result = subprocess.run(["git", "diff", "--quiet", glue_commit, unit_commit, "--", *paths],
                             capture_output=True)
     if result.returncode == 1:
