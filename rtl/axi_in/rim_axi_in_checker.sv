@@ -42,6 +42,9 @@ module rim_axi_in_checker
     input logic         axi_rd_burst_error,
     input logic         axi_rd_burst_atomic,
     input axi_len_t     axi_rd_burst_len,
+    input addr_t        axi_rd_burst_addr,
+    input axi_size_t    axi_rd_burst_size,
+    input axi_burst_e   axi_rd_burst_burst,
     input logic         axi_order_burst_cut_valid,
     input wr_burst_id_t axi_order_burst_cut_id,
     input piece_count_t axi_order_burst_cut_pieces,
@@ -118,6 +121,47 @@ module rim_axi_in_checker
           rd_remaining_q[record] <= rd_remaining_q[record] - piece_count_t'(1);
         end
       end
+    end
+  end
+
+  // Line of the last beat of a read burst
+  function automatic line_addr_t last_beat_line(addr_t addr, axi_len_t len, axi_size_t size,
+                                                axi_burst_e burst);
+    addr_t total;
+    addr_t size_bytes;
+    addr_t aligned;
+    addr_t lower;
+    addr_t last;
+    size_bytes = addr_t'(1) << size;
+    total = (addr_t'(len) + addr_t'(1)) << size;
+    aligned = addr & ~(size_bytes - addr_t'(1));
+    lower = addr & ~(total - addr_t'(1));
+    unique case (burst)
+      AXI_BURST_FIXED: last = addr;
+      AXI_BURST_WRAP: last = lower | ((aligned + total - size_bytes) & (total - addr_t'(1)));
+      default: last = aligned + (addr_t'(len) << size);
+    endcase
+    return line_addr_t'(last >> LineOffsetWidth);
+  endfunction
+
+  // Lines of the pieces of each read record
+  // A read's pieces are its line visits in beat order, so its last piece
+  // carries the line of its last beat. A WRAP burst that returns to its start
+  // line therefore ends with a piece of that line, and no piece's tracker
+  // waits for a piece taken after it.
+  line_addr_t rd_first_line_q[NumReadBursts];
+  line_addr_t rd_last_line_q [NumReadBursts];
+  line_addr_t rd_prev_line_q [NumReadBursts];
+
+  always_ff @(posedge clk) begin
+    if (axi_rd_burst_valid) begin
+      rd_first_line_q[rd_axi_burst_id] <= axi_rd_burst_addr[AddrWidth-1:LineOffsetWidth];
+      rd_last_line_q[rd_axi_burst_id] <= last_beat_line(
+          axi_rd_burst_addr, axi_rd_burst_len, axi_rd_burst_size, axi_rd_burst_burst
+      );
+    end
+    if (rd_take) begin
+      rd_prev_line_q[axi_trk_rd_piece.burst] <= axi_trk_rd_piece.line_addr;
     end
   end
 
@@ -233,6 +277,21 @@ module rim_axi_in_checker
   else $error("rim_axi_in: read piece out of its record's sequence");
 
   assert property (@(posedge clk) disable iff (!rst_n)
+      rd_take && rd_sent_q[axi_trk_rd_piece.burst] == '0
+      |-> axi_trk_rd_piece.line_addr == rd_first_line_q[axi_trk_rd_piece.burst])
+  else $error("rim_axi_in: first read piece not on the line of the first beat");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_take && rd_sent_q[axi_trk_rd_piece.burst] != '0
+      |-> axi_trk_rd_piece.line_addr != rd_prev_line_q[axi_trk_rd_piece.burst])
+  else $error("rim_axi_in: two consecutive read pieces on one line");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_take && rd_remaining_q[axi_trk_rd_piece.burst] == piece_count_t'(1)
+      |-> axi_trk_rd_piece.line_addr == rd_last_line_q[axi_trk_rd_piece.burst])
+  else $error("rim_axi_in: last read piece not on the line of the last beat");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
       atom_data_take |-> rd_remaining_q[axi_trk_wr_piece.rd_burst] == piece_count_t'(1))
   else $error("rim_axi_in: atomic piece without its open read record");
 
@@ -282,6 +341,9 @@ module rim_axi_in_checker
   cover property (@(posedge clk) disable iff (!rst_n) atom_rd_burst_valid);
   cover property (@(posedge clk) disable iff (!rst_n) s_axi_arvalid && s_axi_arready ##1 rd_take);
   cover property (@(posedge clk) disable iff (!rst_n) axi_rd_cut_valid && axi_rd_cut_piece != '0);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rd_take && rd_sent_q[axi_trk_rd_piece.burst] != '0
+      && axi_trk_rd_piece.line_addr == rd_first_line_q[axi_trk_rd_piece.burst]);
 
   /* verilator lint_on SYNCASYNCNET */
 
@@ -320,6 +382,9 @@ bind rim_axi_in rim_axi_in_checker u_rim_axi_in_checker (
     .axi_rd_burst_error        (axi_rd_burst.error),
     .axi_rd_burst_atomic       (axi_rd_burst.atomic),
     .axi_rd_burst_len          (axi_rd_burst.len),
+    .axi_rd_burst_addr         (axi_rd_burst.addr),
+    .axi_rd_burst_size         (axi_rd_burst.size),
+    .axi_rd_burst_burst        (axi_rd_burst.burst),
     .axi_order_burst_cut_valid (axi_order_burst_cut_valid),
     .axi_order_burst_cut_id    (axi_order_burst_cut_id),
     .axi_order_burst_cut_pieces(axi_order_burst_cut_pieces),

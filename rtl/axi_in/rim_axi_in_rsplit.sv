@@ -94,6 +94,7 @@ module rim_axi_in_rsplit
   logic                         ar_take;
   logic                         ar_fire;
   burst_shape_t                 ar_shape;
+  piece_count_t                 ar_pieces;
   logic                         ar_error_now;
   rd_split_t                    ar_split;
   stream_t                      ar_stream;
@@ -132,6 +133,11 @@ module rim_axi_in_rsplit
   );
   assign ar_error_now = ar_shape.violation | ~link_axi_accept;
 
+  // Count the return to a WRAP start line as a piece of its own
+  // The start line is requested again for the last beats, so that no tracker
+  // keeps the line's chain while it waits for the burst's later lines.
+  assign ar_pieces = ar_shape.pieces + piece_count_t'(ar_shape.wrap_revisit);
+
   // Open the read record
   assign ar_rd_burst_valid = ar_fire;
 
@@ -141,7 +147,7 @@ module rim_axi_in_rsplit
     ar_rd_burst.len = s_axi_arlen;
     ar_rd_burst.size = s_axi_arsize;
     ar_rd_burst.burst = axi_burst_e'(s_axi_arburst);
-    ar_rd_burst.pieces = ar_error_now ? '0 : ar_shape.pieces;
+    ar_rd_burst.pieces = ar_error_now ? '0 : ar_pieces;
     ar_rd_burst.atomic = 1'b0;
     ar_rd_burst.error = ar_error_now;
   end
@@ -155,7 +161,7 @@ module rim_axi_in_rsplit
     ar_split.id = s_axi_arid;
     ar_split.burst = rd_axi_burst_id;
     ar_split.piece = '0;
-    ar_split.left = ar_shape.pieces;
+    ar_split.left = ar_pieces;
     ar_split.wrap_lines = ar_shape.wrap_mask[PageWidth-1:LineOffsetWidth];
   end
 
@@ -288,6 +294,8 @@ module rim_axi_in_rsplit
   assign side_count = side_count_q;
 
   // Step through the lines of the burst
+  // A WRAP burst steps within its wrap boundary, so the piece after its last
+  // line is its start line again.
   assign piece_take = piece_valid_q & ~answering_q & trk_axi_rd_ready & ~link_reset;
   assign piece_last = (piece_q.left == piece_count_t'(1));
   assign piece_free = ~piece_valid_q | (piece_take & piece_last);
@@ -352,10 +360,10 @@ module rim_axi_in_rsplit
   assign ar_error = error_q;
 
   // Fields that reads do not use
-  // Reads ignore the order bits of ARUSER, and only write splitting needs the
-  // line-visit shape of a burst.
+  // Reads ignore the order bits of ARUSER, and only write splitting needs to
+  // know whether a burst crosses lines.
   logic unused_read;
   assign unused_read = ^{s_axi_aruser.no_snoop, s_axi_aruser.id_ordered, s_axi_aruser.relaxed,
-                         ar_shape.crosses_lines, ar_shape.wrap_revisit};
+                         ar_shape.crosses_lines};
 
 endmodule

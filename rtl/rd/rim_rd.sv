@@ -78,8 +78,6 @@ module rim_rd
   rd_shape_t         visit_shape;
   logic              visit_error;
   logic              visit_failed;
-  logic              visit_release;
-  trk_idx_t          visit_release_idx;
   record_vec_t       tail_pending;
   logic              final_valid;
   rd_burst_id_t      final_rec;
@@ -127,7 +125,6 @@ module rim_rd
       .visit_shape_out     (visit_shape),
       .visit_error_out     (visit_error),
       .visit_failed_out    (visit_failed),
-      .visit_release_out   (visit_release),
       .final_valid_in      (final_valid),
       .final_rec_in        (final_rec)
   );
@@ -165,9 +162,7 @@ module rim_rd
       .bypass_rec_out      (bypass_rec),
       .bypass_fire_in      (bypass_fire),
       .done_in             (rd_trk_done),
-      .tail_pending_out    (tail_pending),
-      .first_rec_in        (visit_rec),
-      .first_idx_out       (visit_release_idx)
+      .tail_pending_out    (tail_pending)
   );
 
   // Visit choice
@@ -230,40 +225,38 @@ module rim_rd
   rim_rd_beats #(
       .UseMacros(UseMacros)
   ) u_beats (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .pick_valid_in       (beat_pick_valid),
-      .pick_kind_in        (beat_pick_kind),
-      .pick_visit_in       (trk_pick_visit),
-      .pick_rec_in         (beat_pick_rec),
-      .pick_ready_out      (pick_ready),
-      .visit_rec_out       (visit_rec),
-      .visit_shape_in      (visit_shape),
-      .visit_error_in      (visit_error),
-      .visit_failed_in     (visit_failed),
-      .visit_release_in    (visit_release),
-      .visit_release_idx_in(visit_release_idx),
-      .rd_lbuf_read        (rd_lbuf_read),
-      .lbuf_rd_read_ready  (lbuf_rd_read_ready),
-      .lbuf_rd_data_valid  (lbuf_rd_data_valid),
-      .lbuf_rd_data_idx    (lbuf_rd_data_idx),
-      .lbuf_rd_data        (lbuf_rd_data),
-      .atom_write_valid_in (atom_rd_valid),
-      .atom_write_rec_in   (atom_rec),
-      .atom_write_value_in (atom_value),
-      .link_rx_dat_valid   (link_rx_dat_valid),
-      .link_rx_dat_line    (link_rx_dat_line),
-      .bypass_open_out     (bypass_open),
-      .bypass_fire_in      (bypass_fire),
-      .bypass_visit_in     (bypass_visit),
-      .rd_trk_done         (rd_trk_done),
-      .s_axi_rvalid        (s_axi_rvalid),
-      .s_axi_rready        (s_axi_rready),
-      .s_axi_rid           (s_axi_rid),
-      .s_axi_rdata         (s_axi_rdata),
-      .s_axi_rresp         (s_axi_rresp),
-      .s_axi_rlast         (s_axi_rlast),
-      .s_axi_ruser         (s_axi_ruser)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .pick_valid_in      (beat_pick_valid),
+      .pick_kind_in       (beat_pick_kind),
+      .pick_visit_in      (trk_pick_visit),
+      .pick_rec_in        (beat_pick_rec),
+      .pick_ready_out     (pick_ready),
+      .visit_rec_out      (visit_rec),
+      .visit_shape_in     (visit_shape),
+      .visit_error_in     (visit_error),
+      .visit_failed_in    (visit_failed),
+      .rd_lbuf_read       (rd_lbuf_read),
+      .lbuf_rd_read_ready (lbuf_rd_read_ready),
+      .lbuf_rd_data_valid (lbuf_rd_data_valid),
+      .lbuf_rd_data_idx   (lbuf_rd_data_idx),
+      .lbuf_rd_data       (lbuf_rd_data),
+      .atom_write_valid_in(atom_rd_valid),
+      .atom_write_rec_in  (atom_rec),
+      .atom_write_value_in(atom_value),
+      .link_rx_dat_valid  (link_rx_dat_valid),
+      .link_rx_dat_line   (link_rx_dat_line),
+      .bypass_open_out    (bypass_open),
+      .bypass_fire_in     (bypass_fire),
+      .bypass_visit_in    (bypass_visit),
+      .rd_trk_done        (rd_trk_done),
+      .s_axi_rvalid       (s_axi_rvalid),
+      .s_axi_rready       (s_axi_rready),
+      .s_axi_rid          (s_axi_rid),
+      .s_axi_rdata        (s_axi_rdata),
+      .s_axi_rresp        (s_axi_rresp),
+      .s_axi_rlast        (s_axi_rlast),
+      .s_axi_ruser        (s_axi_ruser)
   );
 
 endmodule

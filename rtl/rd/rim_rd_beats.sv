@@ -21,8 +21,6 @@ module rim_rd_beats
     input  rd_shape_t    visit_shape_in,
     input  logic         visit_error_in,
     input  logic         visit_failed_in,
-    input  logic         visit_release_in,
-    input  trk_idx_t     visit_release_idx_in,
 
     // Line buffer reads
     output lbuf_read_t rd_lbuf_read,
@@ -111,7 +109,8 @@ module rim_rd_beats
 
   // Describe record visits from their record
   // An error record answers every beat of its burst with SLVERR, and an
-  // atomic returns one beat at its own address and size.
+  // atomic returns one beat at its own address and size. Neither holds a
+  // read tracker.
   assign visit_rec_out = read_rec_q;
 
   assign read_atomic   = (read_kind_q == VISIT_RECORD) && !visit_error_in;
@@ -124,8 +123,7 @@ module rim_rd_beats
       read_visit.desc.wrap_mask = '0;
       read_visit.desc.burst_last = 1'b1;
       read_visit.poison_all = 1'b0;
-      read_visit.done = visit_release_in;
-      read_visit.idx = visit_release_idx_in;
+      read_visit.done = 1'b0;
       if (visit_error_in) begin
         read_visit.desc.offset = '0;
         read_visit.desc.beats = beat_count_t'(visit_shape_in.len) + 1'b1;

@@ -43,6 +43,7 @@ module rim_rd_checker
     input logic     rec_pick_fire,
     input trk_vec_t pick_request,
     input trk_idx_t pick_idx,
+    input trk_idx_t bypass_idx,
 
     // Records
     input record_vec_t  free_q,
@@ -59,12 +60,13 @@ module rim_rd_checker
 
     // Trackers
     input trk_vec_t live_q,
+    input trk_vec_t cur_q,
     input trk_vec_t trk_atomic_q,
     input logic     plan_valid_q,
     input trk_idx_t plan_idx_q,
     input logic     link_valid_q,
     input trk_idx_t link_idx_q,
-    input logic     second_visit,
+    input logic     return_piece,
     input logic     cross_link,
 
     // Beat path
@@ -137,6 +139,43 @@ module rim_rd_checker
       rd_trk_done.valid |-> live_q[rd_trk_done.idx])
   else $error("rim_rd: release of tracker %0d that owes no beats", rd_trk_done.idx);
 
+  // One visit per tracker
+  // A read tracker sends one visit and is released after its last beat. It
+  // never waits for its turn again, which would keep its line's chain behind
+  // a later piece of its own burst.
+  trk_vec_t visited_q;
+  trk_vec_t visit_hit;
+  trk_vec_t link_hit;
+
+  always_comb begin
+    visit_hit = '0;
+    if (bypass_fire) begin
+      visit_hit[bypass_idx] = 1'b1;
+    end else if (trk_pick_fire) begin
+      visit_hit[pick_idx] = 1'b1;
+    end
+  end
+
+  assign link_hit = link_valid_q ? (trk_vec_t'(1) << link_idx_q) : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      visited_q <= '0;
+    end else begin
+      visited_q <= (visited_q & ~link_hit) | visit_hit;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) (visit_hit & visited_q) == '0)
+  else $error("rim_rd: second visit of one tracker");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (cur_q & visited_q) == '0)
+  else $error("rim_rd: tracker waits for its turn again after its visit");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_trk_done.valid |-> visited_q[rd_trk_done.idx])
+  else $error("rim_rd: release of tracker %0d before its visit", rd_trk_done.idx);
+
   // Visit choice
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {bypass_fire, trk_pick_fire, rec_pick_fire}
@@ -203,7 +242,7 @@ module rim_rd_checker
 
   // Interesting cases
   cover property (@(posedge clk) disable iff (!rst_n) bypass_fire);
-  cover property (@(posedge clk) disable iff (!rst_n) trk_pick_fire && second_visit);
+  cover property (@(posedge clk) disable iff (!rst_n) return_piece);
   cover property (@(posedge clk) disable iff (!rst_n) rec_pick_fire);
   cover property (@(posedge clk) disable iff (!rst_n) cross_link);
   cover property (@(posedge clk) disable iff (!rst_n) s_axi_rvalid && !s_axi_rready);
@@ -215,63 +254,68 @@ module rim_rd_checker
 endmodule
 
 bind rim_rd rim_rd_checker u_rim_rd_checker (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .axi_rd_burst_valid (axi_rd_burst_valid),
-    .rd_axi_burst_ready (rd_axi_burst_ready),
-    .rd_axi_burst_id    (rd_axi_burst_id),
-    .axi_rd_burst_error (axi_rd_burst.error),
+    .clk(clk),
+    .rst_n(rst_n),
+    .axi_rd_burst_valid(axi_rd_burst_valid),
+    .rd_axi_burst_ready(rd_axi_burst_ready),
+    .rd_axi_burst_id(rd_axi_burst_id),
+    .axi_rd_burst_error(axi_rd_burst.error),
     .axi_rd_burst_pieces(axi_rd_burst.pieces),
-    .trk_alloc_valid    (trk_alloc_valid),
-    .trk_alloc_kind     (trk_alloc.kind),
-    .trk_alloc_idx      (trk_alloc.idx),
-    .trk_alloc_rd_burst (trk_alloc.rd_burst),
-    .trk_rd_data_valid  (trk_rd_data.valid),
-    .trk_rd_data_idx    (trk_rd_data.idx),
-    .trk_rd_data_status (trk_rd_data.status),
-    .rd_lbuf_read       (rd_lbuf_read),
-    .axi_rd_cut_valid   (axi_rd_cut_valid),
-    .axi_rd_cut_rec     (axi_rd_cut_rec),
-    .lbuf_rd_read_ready (lbuf_rd_read_ready),
-    .lbuf_rd_data_valid (lbuf_rd_data_valid),
-    .lbuf_rd_data_idx   (lbuf_rd_data_idx),
-    .atom_rd_valid      (atom_rd_valid),
-    .atom_rd_idx        (atom_rd_idx),
-    .rd_trk_done        (rd_trk_done),
-    .s_axi_rvalid       (s_axi_rvalid),
-    .s_axi_rready       (s_axi_rready),
-    .s_axi_rid          (s_axi_rid),
-    .s_axi_rdata        (s_axi_rdata),
-    .s_axi_rresp        (s_axi_rresp),
-    .s_axi_rlast        (s_axi_rlast),
-    .s_axi_ruser        (s_axi_ruser),
-    .bypass_fire        (bypass_fire),
-    .trk_pick_fire      (trk_pick_fire),
-    .rec_pick_fire      (rec_pick_fire),
-    .pick_request       (u_trackers.arb_request),
-    .pick_idx           (u_trackers.arb_idx),
-    .free_q             (u_records.free_q),
-    .open_q             (u_records.open_q),
-    .error_q            (u_records.error_q),
-    .atomic_q           (u_records.atomic_q),
-    .chain_tail_q       (u_records.chain_tail_q),
-    .chain_match        (u_records.chain_match),
-    .open_valid_q       (u_records.open_valid_q),
-    .open_rec_q         (u_records.open_rec_q),
-    .complete_valid_q   (u_records.complete_valid_q),
-    .complete_rec_q     (u_records.complete_rec_q),
-    .atom_rec           (atom_rec),
-    .live_q             (u_trackers.live_q),
-    .trk_atomic_q       (u_trackers.atomic_q),
-    .plan_valid_q       (u_trackers.plan_valid_q),
-    .plan_idx_q         (u_trackers.plan_idx_q),
-    .link_valid_q       (u_trackers.link_valid_q),
-    .link_idx_q         (u_trackers.link_idx_q),
-    .second_visit       (u_trackers.second_visit),
-    .cross_link         (u_trackers.link_behind && u_trackers.link_first_q),
-    .inflight           (u_beats.inflight),
-    .land_valid_q       (u_beats.land_valid_q),
-    .land_row_q         (u_beats.land_row_q),
-    .land_idx           (u_beats.land_visit_q.idx),
-    .fifo_push_ready    (u_beats.fifo_push_ready)
+    .trk_alloc_valid(trk_alloc_valid),
+    .trk_alloc_kind(trk_alloc.kind),
+    .trk_alloc_idx(trk_alloc.idx),
+    .trk_alloc_rd_burst(trk_alloc.rd_burst),
+    .trk_rd_data_valid(trk_rd_data.valid),
+    .trk_rd_data_idx(trk_rd_data.idx),
+    .trk_rd_data_status(trk_rd_data.status),
+    .rd_lbuf_read(rd_lbuf_read),
+    .axi_rd_cut_valid(axi_rd_cut_valid),
+    .axi_rd_cut_rec(axi_rd_cut_rec),
+    .lbuf_rd_read_ready(lbuf_rd_read_ready),
+    .lbuf_rd_data_valid(lbuf_rd_data_valid),
+    .lbuf_rd_data_idx(lbuf_rd_data_idx),
+    .atom_rd_valid(atom_rd_valid),
+    .atom_rd_idx(atom_rd_idx),
+    .rd_trk_done(rd_trk_done),
+    .s_axi_rvalid(s_axi_rvalid),
+    .s_axi_rready(s_axi_rready),
+    .s_axi_rid(s_axi_rid),
+    .s_axi_rdata(s_axi_rdata),
+    .s_axi_rresp(s_axi_rresp),
+    .s_axi_rlast(s_axi_rlast),
+    .s_axi_ruser(s_axi_ruser),
+    .bypass_fire(bypass_fire),
+    .trk_pick_fire(trk_pick_fire),
+    .rec_pick_fire(rec_pick_fire),
+    .pick_request(u_trackers.arb_request),
+    .pick_idx(u_trackers.arb_idx),
+    .bypass_idx(u_trackers.bypass_idx),
+    .free_q(u_records.free_q),
+    .open_q(u_records.open_q),
+    .error_q(u_records.error_q),
+    .atomic_q(u_records.atomic_q),
+    .chain_tail_q(u_records.chain_tail_q),
+    .chain_match(u_records.chain_match),
+    .open_valid_q(u_records.open_valid_q),
+    .open_rec_q(u_records.open_rec_q),
+    .complete_valid_q(u_records.complete_valid_q),
+    .complete_rec_q(u_records.complete_rec_q),
+    .atom_rec(atom_rec),
+    .live_q(u_trackers.live_q),
+    .cur_q(u_trackers.cur_q),
+    .trk_atomic_q(u_trackers.atomic_q),
+    .plan_valid_q(u_trackers.plan_valid_q),
+    .plan_idx_q(u_trackers.plan_idx_q),
+    .link_valid_q(u_trackers.link_valid_q),
+    .link_idx_q(u_trackers.link_idx_q),
+    .return_piece       (u_trackers.plan_valid_q && u_trackers.plan_read_q &&
+                         (u_trackers.shape_in.burst == AXI_BURST_WRAP) &&
+                         (u_trackers.shape_in.offset != '0) && (u_trackers.plan_piece_q != '0) &&
+                         (({1'b0, u_trackers.plan_piece_q} + 1'b1) == u_trackers.shape_in.pieces)),
+    .cross_link(u_trackers.link_behind && u_trackers.link_first_q),
+    .inflight(u_beats.inflight),
+    .land_valid_q(u_beats.land_valid_q),
+    .land_row_q(u_beats.land_row_q),
+    .land_idx(u_beats.land_visit_q.idx),
+    .fifo_push_ready(u_beats.fifo_push_ready)
 );

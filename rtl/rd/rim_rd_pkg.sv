@@ -73,14 +73,6 @@ package rim_rd_pkg;
     piece_count_t pieces;
   } rd_shape_t;
 
-  // Visit of one piece
-  // A WRAP burst that starts inside a line returns to that line at its end, so
-  // the piece of the start line has a second visit.
-  typedef struct packed {
-    visit_desc_t desc;
-    logic        revisit;
-  } piece_plan_t;
-
   // Visit on its way to the beat generator
   typedef struct packed {
     visit_desc_t desc;
@@ -106,9 +98,11 @@ package rim_rd_pkg;
 
   // Plan the visit of one piece of a burst
   // INCR and multi-line WRAP pieces cover one line each, in beat order, and
-  // a FIXED burst or a WRAP burst within one line is a single piece.
-  function automatic piece_plan_t plan_piece(rd_shape_t shape, piece_index_t piece);
-    piece_plan_t                      plan;
+  // a FIXED burst or a WRAP burst within one line is a single piece. A WRAP
+  // burst over several lines that starts inside a line ends with a piece of
+  // its own on the start line, which covers the bytes below the start.
+  function automatic visit_desc_t plan_piece(rd_shape_t shape, piece_index_t piece);
+    visit_desc_t                      desc;
     logic         [LineOffsetWidth:0] size_bytes;
     line_offset_t                     aligned;
     burst_bytes_t                     total;
@@ -135,64 +129,42 @@ package rim_rd_pkg;
     span_beats = span >> shape.size;
     end_beats = end_offset >> shape.size;
 
-    plan.desc.id = shape.id;
-    plan.desc.size = shape.size;
-    plan.desc.wrap_mask = '0;
-    plan.revisit = 1'b0;
+    desc.id = shape.id;
+    desc.size = shape.size;
+    desc.wrap_mask = '0;
 
     if (shape.burst == AXI_BURST_FIXED) begin
-      plan.desc.offset = shape.offset;
-      plan.desc.beats = beat_count_t'(shape.len) + 1'b1;
-      plan.desc.mode = VISIT_FIXED;
-      plan.desc.burst_last = 1'b1;
+      desc.offset = shape.offset;
+      desc.beats = beat_count_t'(shape.len) + 1'b1;
+      desc.mode = VISIT_FIXED;
+      desc.burst_last = 1'b1;
     end else if (shape.burst == AXI_BURST_WRAP && single_line) begin
-      plan.desc.offset = shape.offset;
-      plan.desc.beats = beat_count_t'(shape.len) + 1'b1;
-      plan.desc.mode = VISIT_WRAP;
-      plan.desc.wrap_mask = line_offset_t'(total - 1'b1);
-      plan.desc.burst_last = 1'b1;
+      desc.offset = shape.offset;
+      desc.beats = beat_count_t'(shape.len) + 1'b1;
+      desc.mode = VISIT_WRAP;
+      desc.wrap_mask = line_offset_t'(total - 1'b1);
+      desc.burst_last = 1'b1;
     end else if (shape.burst == AXI_BURST_WRAP) begin
-      plan.desc.mode = VISIT_INCR;
-      plan.revisit = first && (shape.offset != '0);
-      plan.desc.offset = first ? shape.offset : '0;
-      plan.desc.beats = beat_count_t'(span_beats);
-      plan.desc.burst_last = last && (shape.offset == '0);
-    end else begin
-      plan.desc.mode = VISIT_INCR;
-      plan.desc.offset = first ? shape.offset : '0;
-      plan.desc.burst_last = last;
-      if (first && last) begin
-        plan.desc.beats = beat_count_t'(shape.len) + 1'b1;
-      end else if (last) begin
-        plan.desc.beats = beat_count_t'(end_beats) + 1'b1;
+      desc.mode = VISIT_INCR;
+      desc.offset = first ? shape.offset : '0;
+      desc.burst_last = last;
+      if (last && (shape.offset != '0)) begin
+        desc.beats = beat_count_t'(aligned) >> shape.size;
       end else begin
-        plan.desc.beats = beat_count_t'(span_beats);
+        desc.beats = beat_count_t'(span_beats);
+      end
+    end else begin
+      desc.mode = VISIT_INCR;
+      desc.offset = first ? shape.offset : '0;
+      desc.burst_last = last;
+      if (first && last) begin
+        desc.beats = beat_count_t'(shape.len) + 1'b1;
+      end else if (last) begin
+        desc.beats = beat_count_t'(end_beats) + 1'b1;
+      end else begin
+        desc.beats = beat_count_t'(span_beats);
       end
     end
-    return plan;
-  endfunction
-
-  // A WRAP burst over several lines that starts inside a line
-  function automatic logic shape_revisits(axi_burst_e burst, axi_len_t len, axi_size_t size,
-                                          line_offset_t offset);
-    burst_bytes_t total;
-    total = (burst_bytes_t'(len) + 1'b1) << size;
-    return (burst == AXI_BURST_WRAP) && (total > burst_bytes_t'(LineBytes)) && (offset != '0);
-  endfunction
-
-  // Second visit of a WRAP start line, from its start up to the first visit
-  function automatic visit_desc_t revisit_desc(axi_id_t id, line_offset_t first_offset,
-                                               axi_size_t size);
-    visit_desc_t  desc;
-    line_offset_t beats;
-    beats = first_offset >> size;
-    desc.id = id;
-    desc.offset = '0;
-    desc.beats = beat_count_t'(beats);
-    desc.size = size;
-    desc.mode = VISIT_INCR;
-    desc.wrap_mask = '0;
-    desc.burst_last = 1'b1;
     return desc;
   endfunction
 

@@ -49,7 +49,6 @@ module rim_rd_records
     output rd_shape_t    visit_shape_out,
     output logic         visit_error_out,
     output logic         visit_failed_out,
-    output logic         visit_release_out,
 
     // Final visit of a record picked
     input logic         final_valid_in,
@@ -66,7 +65,6 @@ module rim_rd_records
   record_vec_t  arrived_q;
   record_vec_t  failed_q;
   record_vec_t  succ_valid_q;
-  record_vec_t  release_q;
 
   // Record fields
   // Links and fields are read only while their record is open.
@@ -196,9 +194,7 @@ module rim_rd_records
 
   // Turn the rest of a cut record into an error visit
   // The record keeps only the beats from the cut piece on, which its record
-  // visit answers with SLVERR once every earlier piece has been picked. A cut
-  // WRAP record whose start piece still owes its second visit ends that
-  // piece's tracker with the record visit instead.
+  // visit answers with SLVERR once every earlier piece has been picked.
   logic         cut_valid_q;
   rd_burst_id_t cut_rec_q;
   piece_index_t cut_piece_q;
@@ -209,7 +205,6 @@ module rim_rd_records
   beat_count_t  cut_later_beats;
   beat_count_t  cut_beats_before;
   axi_len_t     cut_len;
-  logic         cut_release;
   record_vec_t  cut_hit;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -235,9 +230,6 @@ module rim_rd_records
                          << (axi_size_t'(LineOffsetWidth) - cut_shape.size);
   assign cut_beats_before = (cut_piece_q == '0) ? '0 : (cut_first_beats + cut_later_beats);
   assign cut_len = axi_len_t'(beat_count_t'(cut_shape.len) - cut_beats_before);
-  assign cut_release = (cut_piece_q != '0) && shape_revisits(
-      cut_shape.burst, cut_shape.len, cut_shape.size, cut_shape.offset
-  );
   assign cut_hit = cut_valid_q ? (record_vec_t'(1) << cut_rec_q) : '0;
 
   // Record visits
@@ -264,7 +256,6 @@ module rim_rd_records
   assign visit_shape_out = shape_q[visit_rec_in];
   assign visit_error_out = error_q[visit_rec_in];
   assign visit_failed_out = failed_q[visit_rec_in];
-  assign visit_release_out = release_q[visit_rec_in];
 
   // Shape lookup for a piece allocation
   assign shape_out = shape_q[shape_rec_in];
@@ -308,7 +299,6 @@ module rim_rd_records
       arrived_q    <= '0;
       failed_q     <= '0;
       succ_valid_q <= '0;
-      release_q    <= '0;
     end else begin
       free_q <= (free_q & ~offer_taken) | closing;
       open_q <= (open_q & ~closing) | open_hit;
@@ -320,7 +310,6 @@ module rim_rd_records
       arrived_q <= (arrived_q | arrive_hit) & ~open_hit;
       failed_q <= (failed_q | fail_hit) & ~open_hit;
       succ_valid_q <= (succ_valid_q | succ_hit) & ~open_hit;
-      release_q <= (release_q & ~open_hit) | (cut_hit & {NumReadBursts{cut_release}});
     end
   end
 
@@ -362,10 +351,10 @@ module rim_rd_records
   end
 
   // Only the low address bits place the beats of a line, and a cut needs
-  // neither the ID nor the piece count of its record
+  // neither the ID, the burst type nor the piece count of its record
   logic unused_burst_addr;
 
   assign unused_burst_addr = ^{open_burst_q.addr[AddrWidth-1:LineOffsetWidth], cut_shape.id,
-                               cut_shape.pieces};
+                               cut_shape.burst, cut_shape.pieces};
 
 endmodule

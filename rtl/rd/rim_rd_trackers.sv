@@ -52,9 +52,7 @@ module rim_rd_trackers
     input trk_ref_t done_in,
 
     // Piece order of records for their cuts
-    output record_vec_t  tail_pending_out,
-    input  rd_burst_id_t first_rec_in,
-    output trk_idx_t     first_idx_out
+    output record_vec_t tail_pending_out
 );
 
   // Tracker state
@@ -62,8 +60,6 @@ module rim_rd_trackers
   trk_vec_t     atomic_q;
   trk_vec_t     cur_q;
   trk_vec_t     ready_q;
-  trk_vec_t     first_done_q;
-  trk_vec_t     revisit_q;
   trk_vec_t     has_next_q;
   trk_vec_t     slverr_q;
   trk_vec_t     poison_q;
@@ -71,17 +67,16 @@ module rim_rd_trackers
 
   // Tracker fields
   // A tracker's record, visit and link are read only while it is live.
-  rd_burst_id_t rec_q               [  NumTrackers];
-  visit_desc_t  desc_q              [  NumTrackers];
-  trk_idx_t     next_q              [  NumTrackers];
+  rd_burst_id_t rec_q          [  NumTrackers];
+  visit_desc_t  desc_q         [  NumTrackers];
+  trk_idx_t     next_q         [  NumTrackers];
 
-  // Last and first piece of each record
-  // The last piece is followed only while its first visit is still to come,
+  // Last piece of each record
+  // The last piece is followed only while its visit is still to come,
   // because after that its tracker may already serve another read.
   record_vec_t  tail_pending_q;
   record_vec_t  tail_final_q;
-  trk_idx_t     tail_q              [NumReadBursts];
-  trk_idx_t     first_q             [NumReadBursts];
+  trk_idx_t     tail_q         [NumReadBursts];
 
   // Piece allocation
 
@@ -99,14 +94,12 @@ module rim_rd_trackers
   trk_idx_t     link_idx_q;
   rd_burst_id_t link_rec_q;
   logic         link_first_q;
-  logic         link_last_revisit_q;
-  piece_plan_t  link_plan_q;
+  visit_desc_t  link_desc_q;
   logic         link_active_q;
   rd_burst_id_t link_prev_q;
 
   logic         alloc_take;
-  piece_plan_t  plan;
-  logic         plan_last;
+  visit_desc_t  plan;
 
   // Take reads and atomics
   // An AtomicStore also arrives as KIND_ATOMIC. It returns no value, so its
@@ -136,7 +129,6 @@ module rim_rd_trackers
   // Plan the visit
   assign shape_rec_out = plan_rec_q;
   assign plan = plan_piece(shape_in, plan_piece_q);
-  assign plan_last = (piece_count_t'(plan_piece_q) + piece_count_t'(1) == shape_in.pieces);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -153,10 +145,7 @@ module rim_rd_trackers
       link_idx_q <= plan_idx_q;
       link_rec_q <= plan_rec_q;
       link_first_q <= (plan_piece_q == '0);
-      link_last_revisit_q <= plan_last && shape_revisits(
-          shape_in.burst, shape_in.len, shape_in.size, shape_in.offset
-      ) && (plan_piece_q != '0);
-      link_plan_q <= plan;
+      link_desc_q <= plan;
       link_active_q <= shape_active_in || (activate_valid_in && (activate_rec_in == plan_rec_q));
       link_prev_q <= shape_prev_in;
     end
@@ -170,7 +159,6 @@ module rim_rd_trackers
   // until the record ahead finishes.
   logic     link_active;
   trk_idx_t link_pred;
-  trk_idx_t link_start;
   logic     pred_pending;
   logic     pred_picked_now;
   logic     link_cur;
@@ -179,7 +167,6 @@ module rim_rd_trackers
   trk_idx_t pick_idx;
 
   assign link_active = link_active_q || (activate_valid_in && (activate_rec_in == link_rec_q));
-  assign link_start  = first_q[link_rec_q];
 
   always_comb begin
     if (link_first_q) begin
@@ -233,47 +220,35 @@ module rim_rd_trackers
   rd_burst_id_t arb_rec;
   trk_idx_t     arb_next;
   logic         arb_has_next;
-  logic         arb_revisit;
-  logic         arb_first_done;
   logic         arb_slverr;
   logic         arb_poison;
 
   always_comb begin
-    arb_desc       = '0;
-    arb_rec        = '0;
-    arb_next       = '0;
-    arb_has_next   = 1'b0;
-    arb_revisit    = 1'b0;
-    arb_first_done = 1'b0;
-    arb_slverr     = 1'b0;
-    arb_poison     = 1'b0;
+    arb_desc     = '0;
+    arb_rec      = '0;
+    arb_next     = '0;
+    arb_has_next = 1'b0;
+    arb_slverr   = 1'b0;
+    arb_poison   = 1'b0;
     for (int unsigned idx = 0; idx < NumTrackers; idx++) begin
       arb_desc |= {$bits(visit_desc_t) {arb_grant[idx]}} & desc_q[idx];
       arb_rec |= {RdBurstIdWidth{arb_grant[idx]}} & rec_q[idx];
       arb_next |= {TrkIdxWidth{arb_grant[idx]}} & next_q[idx];
       arb_has_next |= arb_grant[idx] && has_next_q[idx];
-      arb_revisit |= arb_grant[idx] && revisit_q[idx];
-      arb_first_done |= arb_grant[idx] && first_done_q[idx];
       arb_slverr |= arb_grant[idx] && slverr_q[idx];
       arb_poison |= arb_grant[idx] && poison_q[idx];
     end
   end
 
   // Describe the picked visit
-  // The start piece of a WRAP burst that begins inside a line comes back for
-  // a second visit, and only that one ends the tracker.
-  logic second_visit;
-
-  assign second_visit = arb_revisit && arb_first_done;
-
+  // A piece has one visit, and its last beat ends the tracker. A tracker that
+  // waited for a later piece of its own burst would keep its line's chain
+  // behind pieces that took their trackers after it.
   always_comb begin
     pick_visit_out.desc = arb_desc;
-    if (second_visit) begin
-      pick_visit_out.desc = revisit_desc(arb_desc.id, arb_desc.offset, arb_desc.size);
-    end
     pick_visit_out.slverr = arb_slverr;
     pick_visit_out.poison_all = arb_poison;
-    pick_visit_out.done = !arb_revisit || arb_first_done;
+    pick_visit_out.done = 1'b1;
     pick_visit_out.idx = arb_idx;
   end
 
@@ -284,13 +259,13 @@ module rim_rd_trackers
   trk_idx_t bypass_idx;
 
   assign bypass_idx = trk_rd_data.idx;
-  assign bypass_eligible_out = live_q[bypass_idx] && cur_q[bypass_idx] && !first_done_q[bypass_idx];
+  assign bypass_eligible_out = live_q[bypass_idx] && cur_q[bypass_idx];
 
   always_comb begin
     bypass_visit_out.desc = desc_q[bypass_idx];
     bypass_visit_out.slverr = 1'b0;
     bypass_visit_out.poison_all = (trk_rd_data.status == RD_STATUS_POISON);
-    bypass_visit_out.done = !revisit_q[bypass_idx];
+    bypass_visit_out.done = 1'b1;
     bypass_visit_out.idx = bypass_idx;
   end
 
@@ -379,16 +354,14 @@ module rim_rd_trackers
   // stage simply overrides every other event of the tracker.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      live_q       <= '0;
-      atomic_q     <= '0;
-      cur_q        <= '0;
-      ready_q      <= '0;
-      first_done_q <= '0;
-      revisit_q    <= '0;
-      has_next_q   <= '0;
-      slverr_q     <= '0;
-      poison_q     <= '0;
-      is_tail_q    <= '0;
+      live_q     <= '0;
+      atomic_q   <= '0;
+      cur_q      <= '0;
+      ready_q    <= '0;
+      has_next_q <= '0;
+      slverr_q   <= '0;
+      poison_q   <= '0;
+      is_tail_q  <= '0;
     end else begin
       live_q <= (live_q & ~done_hit & ~link_hit) | link_read;
       atomic_q <= (atomic_q & ~link_hit & ~atomic_answer_hit) |
@@ -396,10 +369,7 @@ module rim_rd_trackers
       cur_q        <= (((cur_q & ~cur_clear) | cur_set) & ~link_hit) |
           (link_read & {NumTrackers{link_cur}});
       ready_q <= (ready_q | data_hit) & ~link_hit;
-      first_done_q <= (first_done_q | cur_clear) & ~link_hit;
-      revisit_q <= (revisit_q & ~link_hit) | (link_read & {NumTrackers{link_plan_q.revisit}});
-      has_next_q   <= (((has_next_q & ~cur_clear) | pred_hit) & ~link_hit) |
-          (link_read & {NumTrackers{link_last_revisit_q}});
+      has_next_q <= ((has_next_q & ~cur_clear) | pred_hit) & ~link_hit;
       slverr_q <= (slverr_q & ~data_hit & ~link_hit) | data_slverr;
       poison_q <= (poison_q & ~data_hit & ~link_hit) | data_poison;
       is_tail_q <= (is_tail_q & ~cur_clear & ~tail_hit & ~link_hit) | link_read;
@@ -409,9 +379,6 @@ module rim_rd_trackers
   always_ff @(posedge clk) begin
     if (link_valid_q) begin
       rec_q[link_idx_q] <= link_rec_q;
-      if (link_last_revisit_q) begin
-        next_q[link_idx_q] <= link_start;
-      end
     end
     if (link_behind) begin
       next_q[link_pred] <= link_idx_q;
@@ -426,7 +393,7 @@ module rim_rd_trackers
 
     always_ff @(posedge clk) begin
       if (link_valid_q && (link_idx_q == trk_idx_t'(trk))) begin
-        desc_entry_q <= link_plan_q.desc;
+        desc_entry_q <= link_desc_q;
       end
     end
 
@@ -461,21 +428,17 @@ module rim_rd_trackers
     end else begin
       tail_pending_q <= (tail_pending_q & ~tail_clear) | tail_set;
       tail_final_q   <= (tail_final_q & ~tail_set) |
-          (tail_set & {NumReadBursts{link_plan_q.desc.burst_last}});
+          (tail_set & {NumReadBursts{link_desc_q.burst_last}});
     end
   end
 
   always_ff @(posedge clk) begin
     if (link_valid_q && link_read_q) begin
       tail_q[link_rec_q] <= link_idx_q;
-      if (link_first_q) begin
-        first_q[link_rec_q] <= link_idx_q;
-      end
     end
   end
 
   assign tail_pending_out = tail_pending_q;
-  assign first_idx_out = first_q[first_rec_in];
 
   // Only the record and kind of an allocation matter here
   logic unused_alloc;

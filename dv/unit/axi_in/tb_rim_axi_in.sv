@@ -269,6 +269,7 @@ module tb_rim_axi_in;
   int unsigned     seen_atomic;
   int unsigned     seen_cut;
   int unsigned     seen_revisit;
+  int unsigned     seen_read_revisit;
   int unsigned     seen_fixed_merge;
   int unsigned     seen_poison;
   int unsigned     seen_events;
@@ -505,10 +506,11 @@ module tb_rim_axi_in;
   endfunction
 
   // Work out what an accepted AR must produce
+  // Its pieces are its line visits in beat order, so a WRAP burst that starts
+  // inside a line ends with a second piece of its start line.
   function automatic void expect_read(read_txn t);
     int bytes;
     int beats;
-    bit seen  [line_addr_t];
     bytes = 1 << t.size;
     beats = int'(t.len) + 1;
     t.violation = burst_violation(t.addr, t.len, t.size, t.burst, t.user);
@@ -524,10 +526,12 @@ module tb_rim_axi_in;
     for (int beat = 0; beat < beats; beat++) begin
       line_addr_t line;
       line = line_addr_t'(beat_address(t.addr, beat, bytes, beats, t.burst) >> LineOffsetWidth);
-      if (!seen.exists(line)) begin
-        seen[line] = 1;
+      if (t.lines.size() == 0 || t.lines[$] != line) begin
         t.lines.push_back(line);
       end
+    end
+    if (t.lines.size() > 1 && t.lines[0] == t.lines[$]) begin
+      seen_read_revisit++;
     end
   endfunction
 
@@ -1732,6 +1736,24 @@ module tb_rim_axi_in;
       send_read(r);
     end
     drain("test_wrap_revisit");
+
+    // Four 32-byte beats from the second word of a 128-byte aligned line
+    // The read visits L0, L1 and L0 again, and the return is a third piece.
+    begin
+      read_txn    r;
+      line_addr_t start;
+      r = make_read(2);
+      r.size = axi_size_t'(5);
+      r.len = axi_len_t'(3);
+      r.addr = pick_page() + addr_t'(rng.below(4096 / 128) * 128 + 32);
+      start = line_addr_t'(r.addr >> LineOffsetWidth);
+      send_read(r);
+      drain("test_wrap_revisit: return to the start line");
+      rim_check::check(
+          r.lines.size() == 3 && r.received == 3 && r.lines[0] == start
+          && r.lines[1] == start + 1 && r.lines[2] == start,
+          $sformatf("test_wrap_revisit: WRAP read from L0 + 32 gave %0d pieces", r.received));
+    end
   endtask
 
   // Bursts that end exactly at a page boundary, or one beat beyond it
@@ -1974,18 +1996,18 @@ module tb_rim_axi_in;
       t = writes[index];
       if (t.received < t.pieces.size() || (t.cut != 0 && !t.cut_seen)
           || (t.atomic_data && !t.rd_record_seen) || (t.rd_cut_expected && !t.rd_cut_seen)) begin
-        $display("%s: AW %0d pieces %0d of %0d, cut %0d seen %0d, atomic %0d record %0d cut %0d %0d",
-                 name, t.serial, t.received, t.pieces.size(), t.cut, t.cut_seen, t.atomic_data,
-                 t.rd_record_seen, t.rd_cut_expected, t.rd_cut_seen);
+        $display(
+            "%s: AW %0d pieces %0d of %0d, cut %0d seen %0d, atomic %0d record %0d cut %0d %0d",
+            name, t.serial, t.received, t.pieces.size(), t.cut, t.cut_seen, t.atomic_data,
+            t.rd_record_seen, t.rd_cut_expected, t.rd_cut_seen);
       end
     end
     foreach (reads[index]) begin
       read_txn t;
       t = reads[index];
       if (t.received < t.lines.size() || (t.cut_expected && !t.cut_seen)) begin
-        $display("%s: AR %0d stream %0d id %0d pieces %0d of %0d, cut %0d seen %0d", name,
-                 t.serial, t.user.stream, t.id, t.received, t.lines.size(), t.cut_expected,
-                 t.cut_seen);
+        $display("%s: AR %0d stream %0d id %0d pieces %0d of %0d, cut %0d seen %0d", name, t.serial,
+                 t.user.stream, t.id, t.received, t.lines.size(), t.cut_expected, t.cut_seen);
       end
     end
   endfunction
@@ -2060,6 +2082,7 @@ module tb_rim_axi_in;
     seen_atomic = 0;
     seen_cut = 0;
     seen_revisit = 0;
+    seen_read_revisit = 0;
     seen_fixed_merge = 0;
     seen_poison = 0;
     seen_events = 0;
@@ -2093,6 +2116,7 @@ module tb_rim_axi_in;
              seen_partial, seen_atomic, seen_poison);
     $display("tb_rim_axi_in: cuts %0d, WRAP revisits %0d, FIXED merges %0d, events %0d", seen_cut,
              seen_revisit, seen_fixed_merge, seen_events);
+    $display("tb_rim_axi_in: WRAP reads returning to their start line %0d", seen_read_revisit);
     $display("tb_rim_axi_in: rejected AWs %0d, failed atomic read records %0d, held reads %0d",
              seen_rejected, seen_atomic_record_error, seen_held_read);
     $display("tb_rim_axi_in: records cut at a link reset, reads %0d, atomics %0d", seen_read_cut,
@@ -2102,6 +2126,7 @@ module tb_rim_axi_in;
                      "too few pieces of some kind");
     rim_check::check(seen_cut > 5 && seen_revisit > 5 && seen_fixed_merge > 5 && seen_events > 20,
                      "too few cuts, WRAP revisits, FIXED merges or events");
+    rim_check::check(seen_read_revisit > 5, "too few WRAP reads returning to their start line");
     rim_check::check(seen_rejected > 5 && seen_atomic_record_error > 2 && seen_held_read > 5,
                      "too few rejected AWs, failed atomic records or held reads");
     rim_check::finish("tb_rim_axi_in");

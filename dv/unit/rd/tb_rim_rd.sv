@@ -152,8 +152,9 @@ module tb_rim_rd;
 
   // Lay out the beats and pieces of a burst
   // The beat addresses follow the AXI rules for FIXED, INCR and WRAP. Pieces
-  // are the lines in the order the beats first touch them, which is how the
-  // intake numbers them.
+  // are the line visits in beat order, which is how the intake numbers them,
+  // so a WRAP burst that returns to its start line ends with a second piece
+  // of that line.
   function automatic void lay_out(rd_txn txn);
     int unsigned offset;
     int unsigned bytes;
@@ -162,7 +163,6 @@ module tb_rim_rd;
     int unsigned total;
     int unsigned lower;
     int unsigned address;
-    int          piece;
 
     offset  = txn.addr[11:0];
     bytes   = 1 << txn.size;
@@ -185,15 +185,10 @@ module tb_rim_rd;
         if (address >= lower + total) address = lower;
       end
       txn.beat_addr.push_back(address);
-      piece = -1;
-      foreach (txn.piece_line[index]) begin
-        if (txn.piece_line[index] == address / LineBytes) piece = index;
-      end
-      if (piece < 0) begin
+      if (txn.piece_line.size() == 0 || txn.piece_line[$] != address / LineBytes) begin
         txn.piece_line.push_back(address / LineBytes);
-        piece = txn.piece_line.size() - 1;
       end
-      txn.beat_piece.push_back(piece);
+      txn.beat_piece.push_back(txn.piece_line.size() - 1);
     end
 
     foreach (txn.piece_line[index]) begin
@@ -208,6 +203,11 @@ module tb_rim_rd;
     foreach (txn.beat_piece[beat]) begin
       txn.piece_beats[txn.beat_piece[beat]]++;
     end
+  endfunction
+
+  // Whether a burst returns to its start line with a piece of its own
+  function automatic bit returns_to_start(rd_txn txn);
+    return txn.piece_line.size() > 1 && txn.piece_line[0] == txn.piece_line[$];
   endfunction
 
   // Expected R beat
@@ -263,25 +263,25 @@ module tb_rim_rd;
   int unsigned  serial;
   int unsigned  atomic_serial;
 
-  rd_txn        to_open            [          $];
-  rd_txn        opened             [          $];
-  rd_txn        by_id              [   axi_id_t] [$];
-  rd_txn        atomics            [          $];
+  rd_txn        to_open              [          $];
+  rd_txn        opened               [          $];
+  rd_txn        by_id                [   axi_id_t] [$];
+  rd_txn        atomics              [          $];
 
   // Trackers
-  bit           trk_busy           [NumTrackers];
-  rd_txn        trk_txn            [NumTrackers];
-  int           trk_piece          [NumTrackers];
-  bit           trk_is_read        [NumTrackers];
-  longint       trk_data_at        [NumTrackers];
-  longint       trk_free_at        [NumTrackers];
-  longint       store_fail_at      [NumTrackers];
+  bit           trk_busy             [NumTrackers];
+  rd_txn        trk_txn              [NumTrackers];
+  int           trk_piece            [NumTrackers];
+  bit           trk_is_read          [NumTrackers];
+  longint       trk_data_at          [NumTrackers];
+  longint       trk_free_at          [NumTrackers];
+  longint       store_fail_at        [NumTrackers];
   int unsigned  store_failures;
-  line_word_t   row                [NumTrackers];
+  line_word_t   row                  [NumTrackers];
 
   // Line buffer read pipeline
-  bit           pipe_valid         [          2];
-  trk_idx_t     pipe_idx           [          2];
+  bit           pipe_valid           [          2];
+  trk_idx_t     pipe_idx             [          2];
 
   // Fabric data in flight from the previous cycle
   bit           cmd_pending;
@@ -298,6 +298,7 @@ module tb_rim_rd;
   int unsigned  noise_percent;
   int unsigned  cut_percent;
   int unsigned  max_data_delay;
+  int unsigned  later_data_delay;
   bit           forced_poison;
 
   // Counts
@@ -310,6 +311,8 @@ module tb_rim_rd;
   int unsigned  late_starts;
   int unsigned  expected_bypasses;
   int unsigned  revisit_bursts;
+  int unsigned  start_releases;
+  int unsigned  early_start_releases;
   int unsigned  error_bursts;
   int unsigned  atomic_returns;
   int unsigned  cut_whole;
@@ -469,7 +472,7 @@ module tb_rim_rd;
       cut_whole++;
     end else begin
       cut_tail++;
-      if (txn.beat_piece[txn.beat_piece.size()-1] == 0 && txn.piece_line.size() > 1) begin
+      if (returns_to_start(txn)) begin
         cut_revisit++;
       end
     end
@@ -596,6 +599,12 @@ module tb_rim_rd;
                          ((s_axi_rvalid && !s_axi_rready) ? 1 : 0) >=
                          txn.piece_beats[trk_piece[idx]],
             $sformatf("done for tracker %0d before its beats were handed to R", idx));
+        // The start line's first tracker ends after its own beats, whatever
+        // the later lines of its burst are doing
+        if (trk_piece[idx] == 0 && returns_to_start(txn)) begin
+          start_releases++;
+          if (txn.piece_state[1] inside {PIECE_WAITING, PIECE_ALLOCATED}) early_start_releases++;
+        end
         txn.piece_state[trk_piece[idx]] = PIECE_DONE;
         trk_busy[idx] = 1'b0;
         trk_free_at[idx] = cycle + 1 + rng.below(3);
@@ -768,6 +777,9 @@ module tb_rim_rd;
         trk_busy[idx] = 1'b1;
         trk_txn[idx] = txn;
         trk_data_at[idx] = cycle + MinDataDelay + rng.below(max_data_delay);
+        if (!txn.atomic && txn.pieces_allocated > 0) begin
+          trk_data_at[idx] += later_data_delay;
+        end
         if (txn.atomic) begin
           trk_alloc.kind = KIND_ATOMIC;
           trk_alloc.returns_data = 1'b1;
@@ -804,6 +816,7 @@ module tb_rim_rd;
         trk_alloc.idx = trk_idx_t'(idx);
         trk_alloc.kind = rng.chance(50) ? KIND_ATOMIC : KIND_WRITE_PARTIAL;
         trk_alloc.rd_burst = rd_burst_id_t'(rng.below(NumReadBursts));
+        trk_alloc.returns_data = 1'b0;
         trk_free_at[idx] = cycle + 2;
 
         // A failed AtomicStore gets a failure answer that must send no R beat
@@ -897,13 +910,11 @@ module tb_rim_rd;
             u_dut.u_records.active_q[txn.record], txn.beats_seen, txn.beat_addr.size());
         foreach (txn.piece_trk[piece]) begin
           if (txn.piece_trk[piece] >= 0) begin
-            $display(
-                "tb_rim_rd:   piece %0d tracker %0d state %s live %0d cur %0d ready %0d first %0d",
-                piece, txn.piece_trk[piece], txn.piece_state[piece].name(),
-                u_dut.u_trackers.live_q[txn.piece_trk[piece]],
-                u_dut.u_trackers.cur_q[txn.piece_trk[piece]],
-                u_dut.u_trackers.ready_q[txn.piece_trk[piece]],
-                u_dut.u_trackers.first_done_q[txn.piece_trk[piece]]);
+            $display("tb_rim_rd:   piece %0d tracker %0d state %s live %0d cur %0d ready %0d",
+                     piece, txn.piece_trk[piece], txn.piece_state[piece].name(),
+                     u_dut.u_trackers.live_q[txn.piece_trk[piece]],
+                     u_dut.u_trackers.cur_q[txn.piece_trk[piece]],
+                     u_dut.u_trackers.ready_q[txn.piece_trk[piece]]);
           end
         end
       end
@@ -959,6 +970,7 @@ module tb_rim_rd;
     last_dat_cycle = -10;
     cmd_pending = 1'b0;
     forced_poison = 1'b0;
+    later_data_delay = 0;
     bypass_count = 0;
     cross_links = 0;
     late_starts = 0;
@@ -1068,8 +1080,7 @@ module tb_rim_rd;
       end
     end
     foreach (to_open[index]) begin
-      if (to_open[index].burst == AXI_BURST_WRAP && to_open[index].piece_line.size() > 1 &&
-          to_open[index].addr[5:0] != 0) begin
+      if (returns_to_start(to_open[index])) begin
         revisit_bursts++;
       end
     end
@@ -1077,6 +1088,60 @@ module tb_rim_rd;
         "tb_rim_rd: directed sweep of %0d bursts, %0d of them WRAP returning to their start line",
         to_open.size(), revisit_bursts);
     drain("directed sweep");
+
+    // WRAP bursts that return to their start line while their later lines are slow
+    // The later lines' data comes hundreds of cycles after the start line's,
+    // as it does when their pieces wait behind a write on the mesh. The start
+    // line's first tracker must end after its own beats, before any later line
+    // has its data, and the return takes a tracker of its own. Each burst has
+    // an ID of its own, so that none waits for the R beats of another.
+    rready_percent = 100;
+    lbuf_ready_percent = 100;
+    open_percent = 100;
+    alloc_percent = 100;
+    slverr_percent = 0;
+    poison_percent = 0;
+    noise_percent = 0;
+    max_data_delay = 4;
+    later_data_delay = 300;
+    start_releases = 0;
+    early_start_releases = 0;
+    begin
+      int unsigned slow_bursts;
+      slow_bursts = 0;
+      for (int unsigned round = 0; round < 2; round++) begin
+        for (int unsigned size = 0; size < LineOffsetWidth && size <= BusSizeLog; size++) begin
+          for (int unsigned len_log = 0; len_log < 4; len_log++) begin
+            int unsigned bytes;
+            int unsigned total;
+            int unsigned offset;
+            bytes = 1 << size;
+            total = bytes * (2 << len_log);
+            if (total <= LineBytes) continue;
+            offset = total * rng.below(PageBytes / total) +
+                bytes * (1 + rng.below(LineBytes / bytes - 1));
+            queue_txn(make_read(
+                      axi_id_t'(8'h60 + slow_bursts),
+                      AXI_BURST_WRAP,
+                      axi_size_t'(size),
+                      axi_len_t'((2 << len_log) - 1),
+                      offset
+                      ));
+            rim_check::check(returns_to_start(to_open[$]), "slow-line burst does not return");
+            slow_bursts++;
+          end
+        end
+      end
+      $display("tb_rim_rd: %0d WRAP bursts return to their start line behind slow lines",
+               slow_bursts);
+      drain("WRAP returns behind slow lines");
+      $display("tb_rim_rd: %0d of %0d start-line trackers ended before the next line had data",
+               early_start_releases, start_releases);
+      rim_check::check(
+          slow_bursts > 0 && start_releases == slow_bursts && early_start_releases == slow_bursts,
+          "a start-line tracker waited for a later line of its burst");
+    end
+    later_data_delay = 0;
 
     // Random bursts, errors and atomics with backpressure and failures
     rready_percent = 60;
