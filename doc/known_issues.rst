@@ -445,7 +445,9 @@ Specification gaps
   after the last W beat in its line, a read of another stream is not held
   for that write, reads win allocation over writes, and a read piece waits
   while every read tracker is in use, so the bridge performs such a pair in
-  either order. test_late_write_other_stream_read and
+  either order. The return of a WRAP read to its start line is such a read
+  piece, taken after the burst's other pieces (see splitting and held reads
+  in :doc:`spec_ordering`). test_late_write_other_stream_read and
   test_waiting_read_other_stream_write fail on it (see failing tests).
   test_random_shared_lines follows the trackers chapter and accepts either
   order. Either the table or the allocation must change.

@@ -3,9 +3,13 @@ Ordering
 
 The bridge acquires ownership for many lines at once but makes writes visible
 in the order that their stream requires. The order lists in rim_order decide
-when a piece may commit or, for a read, when it may be issued. Every wait that
-these rules create points at an earlier arrival, so the waits can never form a
-cycle.
+when a piece may commit or, for a read, when it may be issued. A transaction
+that has not yet reached a tracker waits only for transactions accepted
+before it and for a free tracker. A piece that holds a tracker waits only for
+pieces that took their trackers before it, on its stream list, its pair
+list, its line's collision chain or in the R order of its ARID, besides the
+mesh and the AXI manager. Every tracker is therefore freed in the end, and
+the waits can never form a cycle.
 
 Order classes
 -------------
@@ -111,7 +115,18 @@ INCR and in beat order for WRAP. A piece enters once the last beat that falls
 in its line has been taken, because it carries the merged bytes of all those
 beats. A WRAP burst that starts inside a line comes back to that line with its
 last beats, so the piece of its start line enters after every other piece of
-the burst. An AR is not split into pieces until every AW of its stream that was
+the burst.
+
+A read burst is split into one piece per visit of a line, in beat order, and
+each piece returns the beats of its own visit. A WRAP read that starts inside
+a line requests its start line once per visit, with two pieces that each take
+their own tracker, send their own ReadOnce and take their own place in the
+line's collision chain. The first of them ends after its own beats, so no
+tracker holds a line while it waits for a later piece of its own burst. A
+write of another stream to the start line that takes its tracker between the
+two pieces is performed between the two visits.
+
+An AR is not split into pieces until every AW of its stream that was
 accepted before it has all its pieces in the list. rim_axi_in counts, per
 stream, the accepted AWs that are not yet fully split, and holds such an AR
 aside so that reads of other streams go on.
@@ -204,7 +219,7 @@ the first piece of the burst that was not handed to a tracker before the
 reset. Every beat before that piece's first beat comes from its own piece,
 with that piece's response, and a piece that the reset fails returns SLVERR.
 That beat and every later beat are SLVERR with zero data, and no tracker is
-taken for them. This includes the second visit of a WRAP burst's start line
+taken for them. This includes the return of a WRAP burst to its start line
 and a whole burst held aside behind a write. The R burst therefore has exactly
 ARLEN + 1 beats in beat order and RLAST on its last beat.
 

@@ -75,9 +75,10 @@ Unit testbenches
        arbiters, the reset synchronizer and the RAM wrapper in both modes
        with every macro it maps
    * - ``test-axi_in``
-     - burst splitting, strobe merge, protocol checks, held reads, and write,
-       read and atomic bursts cut by a link reset, against a model of AXI
-       burst addressing
+     - burst splitting, with read pieces numbered by line visit so that a
+       WRAP read returns to its start line with a piece of its own, strobe
+       merge, protocol checks, held reads, and write, read and atomic bursts
+       cut by a link reset, against a model of AXI burst addressing
    * - ``test-trk_snp``
      - rim_trk with rim_snp: the life of every kind of piece, chains, the
        CompAck rule, grants refused with an error, snoop decisions, retry
@@ -137,7 +138,9 @@ Unit testbenches
    * - ``test-atom``, ``test-rd``
      - every atomic operation, size, byte order and alignment, and R order,
        lanes and responses, also for read records cut part way by a link
-       reset
+       reset. WRAP reads that return to their start line while their later
+       lines get data 300 cycles late must end the start line's first
+       tracker before the next line has data
    * - ``test-link``
      - flit packing of both message slots and of both DAT flits of a Small
        line, parity on every channel, link credits both ways with the snoop
