@@ -594,7 +594,18 @@ keep the grant count exact across the two stages.
   its resend is in the pick register. Resends to one home go at most every
   other cycle. Resends to different homes go in consecutive cycles.
 * A new request decides in the build stage whether it spends a kept grant, so
-  no grant is counted twice.
+  no grant is counted twice. It spends none for a home whose refusal rim_trk
+  reports in that cycle, because that refusal joins the retry list only in
+  the next cycle.
+
+A RetryAck reaches rim_req through the answer register of rim_trk, one cycle
+after rim_link has passed on the CreditGrants of the same flit. rim_req
+therefore counts each CreditGrant one cycle after rim_link passes it on, so a
+refusal and a grant of one flit reach the retry list and the kept count in the
+same cycle, and no decision sees a grant before the refusal that it answers.
+When a refusal and a grant of one home arrive together, the grant goes to the
+head of that home's list, which is the refused tracker only when no older one
+waits.
 
 When the flit is not sent, because no REQ credit is free, the pick register is
 loaded again in the next cycle from the newest requests, so a held flit never

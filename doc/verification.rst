@@ -109,8 +109,11 @@ Unit testbenches
        outcome reaches rim_trk, and at the end of the test
    * - ``test-snp``, ``test-req``
      - the line CAM and snoop flow with the snoops still to answer, the
-       oldest-first and kept-grant rules and the placement of new reads and
-       writes by tracker index, and the retry lists against reference
+       oldest-first and kept-grant rules, RetryAck and CreditGrant of one
+       home in one RSP flit, one cycle apart and two cycles apart, two
+       refusals with interleaved grants and a refusal that meets a kept
+       grant, each with new requests to that home queued, the placement of
+       new reads and writes by tracker index, and the retry lists against reference
        queues, with directed removes of a list tail beside nodes whose stale
        links name it
    * - ``test-order``

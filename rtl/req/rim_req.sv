@@ -234,6 +234,16 @@ module rim_req
   home_vec_t                   kept_any_q;
   home_vec_t                   kept_several_q;
 
+  // Grants and refusals in step
+  // A CreditGrant comes straight from rim_link, while the RetryAck of the same
+  // flit comes one cycle later through the answer register of rim_trk. The
+  // grant is held one cycle so that both reach the lists and counters in the
+  // same cycle and no decision sees a grant before the refusal it answers.
+  logic        [FlitSlots-1:0] grant_valid_q;
+  home_t       [FlitSlots-1:0] grant_home_q;
+  home_vec_t                   home_refused;
+  home_vec_t                   home_credit_free;
+
   // Pick register
   // Each slot is decoded once, and the members, the cleared wait and the
   // sent homes all take their trackers from these decodes.
@@ -402,6 +412,21 @@ module rim_req
     return (opcode != REQ_WRITE_BACK_FULL) && (opcode != REQ_EVICT);
   endfunction
 
+  // Homes whose kept grants a new request may spend
+  // A refusal reported in this cycle reaches the waiting flags only in the
+  // next, so its home is left out here as well. The vector is built from
+  // registers and is ready long before the home of a picked line.
+  always_comb begin
+    home_refused = '0;
+    for (int unsigned slot = 0; slot < FlitSlots; slot++) begin
+      if (trk_req_retry[slot].valid) begin
+        home_refused[list_push_home[slot]] = 1'b1;
+      end
+    end
+  end
+
+  assign home_credit_free = kept_any_q & ~home_waiting_q & ~home_refused;
+
   // Read the picked trackers
   // The opcode and generation are read by the picked index, not by the index
   // sent, so the reads start from the register and only the slot move follows.
@@ -411,8 +436,8 @@ module rim_req
       slot_gen[slot] = trk_req_gen[pick_q.idx[slot]];
       slot_line[slot] = snp_req_line_addr[slot];
       slot_line_home[slot] = home_of(slot_line[slot]);
-      slot_credited_alone[slot] = kept_any_q[slot_line_home[slot]] &
-          ~home_waiting_q[slot_line_home[slot]] & refusable(slot_opcode[slot]);
+      slot_credited_alone[slot] = home_credit_free[slot_line_home[slot]] &
+          refusable(slot_opcode[slot]);
     end
   end
 
@@ -565,6 +590,28 @@ module rim_req
     end
   end
 
+  // Hold each grant for one cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_valid_q <= '0;
+    end else if (link_reset) begin
+      grant_valid_q <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < FlitSlots; slot++) begin
+        grant_valid_q[slot] <= link_req_grant[slot].valid &
+            (link_req_grant[slot].opcode == RSP_CREDIT_GRANT);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned slot = 0; slot < FlitSlots; slot++) begin
+      if (link_req_grant[slot].valid) begin
+        grant_home_q[slot] <= link_req_grant[slot].home;
+      end
+    end
+  end
+
   // Count grants per home
   // The counter is as wide as the tracker count and stops at its top, which
   // a home that gives one grant per refusal never reaches.
@@ -577,9 +624,7 @@ module rim_req
       logic [  KeptWidth:0] total;
 
       for (int unsigned slot = 0; slot < FlitSlots; slot++) begin
-        gained[slot] = link_req_grant[slot].valid &
-            (link_req_grant[slot].opcode == RSP_CREDIT_GRANT) &
-            (link_req_grant[slot].home == home_t'(home));
+        gained[slot] = grant_valid_q[slot] & (grant_home_q[slot] == home_t'(home));
       end
       spent[0] = send_fire & send_credited[0] &
           ((send_head ? pick_q.head_home : send_home[0]) == home_t'(home));

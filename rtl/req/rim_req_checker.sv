@@ -147,6 +147,66 @@ module rim_req_checker
   assert property (@(posedge clk) disable iff (!rst_n) (waiting_q & ~listed) == '0)
   else $error("rim_req: waiting tracker missing from its list");
 
+  // Refusals seen at the ports
+  // The checker keeps its own record of each tracker's home and refusal, so
+  // the rule below does not rest on the unit's waiting flags. A refusal is on
+  // its way in the cycle it is reported and waits from the next cycle until
+  // its tracker is sent again or leaves its retry wait.
+  home_t    [NumTrackers-1:0] record_home_q;
+  trk_vec_t                   record_refused_q;
+  trk_vec_t                   record_refused_set;
+  logic     [   NumHomes-1:0] refusal_waiting;
+  logic     [   NumHomes-1:0] refusal_arriving;
+
+  always_comb begin
+    record_refused_set = '0;
+    refusal_arriving   = '0;
+    for (int unsigned slot = 0; slot < FlitSlots; slot++) begin
+      if (trk_req_retry[slot].valid) begin
+        record_refused_set[trk_req_retry[slot].idx] = 1'b1;
+        refusal_arriving[record_home_q[trk_req_retry[slot].idx]] = 1'b1;
+      end
+    end
+    refusal_waiting = '0;
+    for (int unsigned trk = 0; trk < NumTrackers; trk++) begin
+      if (record_refused_q[trk]) begin
+        refusal_waiting[record_home_q[trk]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_home_q    <= '0;
+      record_refused_q <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < FlitSlots; slot++) begin
+        if (req_trk_sent[slot].valid) begin
+          record_home_q[req_trk_sent[slot].idx] <= req_link_msg[slot].home;
+        end
+      end
+      if (link_reset) begin
+        record_refused_q <= '0;
+      end else begin
+        record_refused_q <= (record_refused_q & trk_req_retry_wait & ~sent) | record_refused_set;
+      end
+    end
+  end
+
+  // New requests leave kept grants to refused trackers
+  for (genvar slot = 0; slot < FlitSlots; slot++) begin : gen_refusal
+    assert property (@(posedge clk) disable iff (!rst_n)
+        req_trk_sent[slot].valid && req_link_msg[slot].credited &&
+        !record_refused_q[req_trk_sent[slot].idx] |->
+        !refusal_waiting[req_link_msg[slot].home] && !refusal_arriving[req_link_msg[slot].home])
+    else
+      $error(
+          "rim_req: tracker %0d took a kept grant of home %0d before a refused tracker",
+          req_trk_sent[slot].idx,
+          req_link_msg[slot].home
+      );
+  end
+
   // Registered copies
   logic [NumHomes-1:0] home_waiting_now;
 

@@ -133,14 +133,22 @@ module tb_rim_req;
 
   // Reference model of retries and kept grants
   // Each home keeps its refused trackers in RetryAck order and a count of
-  // grants that no tracker has used yet.
-  int                model_queue        [NumHomes] [$];
-  int unsigned       model_kept         [NumHomes];
-  int unsigned       home_owed          [NumHomes];
-  int unsigned       grant_wait         [NumHomes];
+  // grants that no tracker has used yet. In the bridge a RetryAck reaches the
+  // unit one cycle after the CreditGrant of the same RSP flit, through the
+  // answer register of rim_trk. The unit holds each grant for one cycle to
+  // line the two up, so the model counts a grant one cycle after its input.
+  int                model_queue        [   NumHomes] [$];
+  int unsigned       model_kept         [   NumHomes];
+  rsp_msg_t    [1:0] model_grant_q;
+  int unsigned       home_owed          [   NumHomes];
+  int unsigned       grant_wait         [   NumHomes];
 
   // Inputs planned for the next cycle
+  // A refusal chosen at random is reported one cycle after it is chosen,
+  // while its grant may be planned at once, as the same RSP flit would give.
   trk_ref_t    [1:0] plan_retry;
+  trk_ref_t    [1:0] next_retry;
+  bit                refusing           [NumTrackers];
   rsp_msg_t    [1:0] plan_grant;
   logic              plan_ready;
   logic              plan_drain;
@@ -171,6 +179,7 @@ module tb_rim_req;
   // settled and the model still holds the state at the start of the cycle.
   task automatic check_cycle();
     bit          waiter_start  [   NumHomes];
+    bit          arriving      [   NumHomes];
     int unsigned kept_now      [   NumHomes];
     bit          candidate     [NumTrackers];
     bit          sent          [NumTrackers];
@@ -186,6 +195,14 @@ module tb_rim_req;
       waiter_start[home] = (model_queue[home].size() != 0);
       kept_now[home] = model_kept[home];
       home_sent[home] = 1'b0;
+      arriving[home] = 1'b0;
+    end
+
+    // Refusals reported in this cycle already hold kept grants back
+    for (int slot = 0; slot < 2; slot++) begin
+      if (trk_req_retry[slot].valid) begin
+        arriving[line_home(line[trk_req_retry[slot].idx])] = 1'b1;
+      end
     end
 
     // Trackers the unit must consider
@@ -277,9 +294,11 @@ module tb_rim_req;
           home_sent[home] = 1'b1;
           stat_head_credited++;
         end else if (state[trk] == TRACKER_WANT) begin
-          // A new request the home may refuse spends a kept grant only with nobody waiting
+          // A new request the home may refuse spends a kept grant only with nobody
+          // waiting and no refusal on its way
           bit expect_credited;
-          expect_credited = kept_now[home] != 0 && !waiter_start[home] && refusable(opcode[trk]);
+          expect_credited = kept_now[home] != 0 && !waiter_start[home] && !arriving[home] &&
+              refusable(opcode[trk]);
           rim_check::check(message.credited == expect_credited, $sformatf(
                            "new request of tracker %0d credited %0b, model %0b",
                            trk,
@@ -362,6 +381,7 @@ module tb_rim_req;
         model_kept[home] = 0;
         home_owed[home]  = 0;
       end
+      model_grant_q = '0;
     end else begin
       // Trackers that left retry wait stop waiting
       for (int home = 0; home < NumHomes; home++) begin
@@ -381,23 +401,25 @@ module tb_rim_req;
         end
       end
 
-      // Grants become usable
+      // Grants of the previous cycle become usable
       for (int slot = 0; slot < 2; slot++) begin
-        if (link_req_grant[slot].valid) begin
-          if (model_queue[link_req_grant[slot].home].size() == 0) begin
+        if (model_grant_q[slot].valid) begin
+          if (model_queue[model_grant_q[slot].home].size() == 0) begin
             stat_late_grants++;
           end
-          model_kept[link_req_grant[slot].home]++;
+          model_kept[model_grant_q[slot].home]++;
         end
       end
+      model_grant_q = link_req_grant;
     end
   endtask
 
   // Plan the next cycle at random
   task automatic plan_random();
-    int unsigned retry_slots;
-    int unsigned grant_slots;
-    bit          mass_timeout;
+    int unsigned       retry_slots;
+    int unsigned       grant_slots;
+    bit                mass_timeout;
+    trk_ref_t    [1:0] pending_retry;
 
     plan_retry = '0;
     plan_grant = '0;
@@ -406,6 +428,7 @@ module tb_rim_req;
     plan_reset = reset_request;
     reset_request = 1'b0;
     retry_slots = 0;
+    pending_retry = '0;
     mass_timeout = phase.mass_timeout_period != 0 &&
         (cycle % int'(phase.mass_timeout_period)) == int'(phase.mass_timeout_period) - 1;
 
@@ -437,16 +460,16 @@ module tb_rim_req;
           end
         end
         TRACKER_OUT: begin
-          if (response_due[trk] <= cycle + 1) begin
+          if (!refusing[trk] && response_due[trk] <= cycle + 1) begin
             if (!sent_credited[trk] && refusable(
                     opcode[trk]
                 ) && random.chance(
                     phase.retry_percent
                 )) begin
               if (retry_slots < 2) begin
-                plan_retry[retry_slots] = '{valid: 1'b1, idx: trk_idx_t'(trk)};
+                pending_retry[retry_slots] = '{valid: 1'b1, idx: trk_idx_t'(trk)};
                 retry_slots++;
-                state[trk] = TRACKER_RETRY;
+                refusing[trk] = 1'b1;
                 home_owed[line_home(line[trk])]++;
                 stat_retries++;
               end
@@ -470,6 +493,16 @@ module tb_rim_req;
         end
         default: ;
       endcase
+    end
+
+    // Report the refusals chosen in the last cycle
+    plan_retry = next_retry;
+    next_retry = pending_retry;
+    for (int slot = 0; slot < 2; slot++) begin
+      if (plan_retry[slot].valid) begin
+        state[plan_retry[slot].idx] = TRACKER_RETRY;
+        refusing[plan_retry[slot].idx] = 1'b0;
+      end
     end
 
     // Grants owed by the homes
@@ -531,7 +564,9 @@ module tb_rim_req;
       if (link_reset) begin
         for (int trk = 0; trk < NumTrackers; trk++) begin
           state[trk] = TRACKER_FREE;
+          refusing[trk] = 1'b0;
         end
+        next_retry = '0;
       end
       if (random_mode) begin
         plan_random();
@@ -607,6 +642,147 @@ module tb_rim_req;
   localparam int MixedFirst = NumTrackers / 2;
   localparam int MixedRequests = 8;
 
+  // Trackers of the refusal races
+  localparam int RaceFirst = 16;
+  localparam int RaceSecond = 17;
+  localparam int RaceLeaver = 18;
+  localparam int RaceNewFirst = 20;
+  localparam int RaceQueued = 4;
+  localparam int RaceNewCount = 8;
+
+  // Queue new requests to a home with the REQ credit held back
+  task automatic queue_new_requests(home_t home, int first, int count, int salt);
+    for (int k = 0; k < count; k++) begin
+      set_want(first + k, home_line(home, salt + k), (k % 2 == 0) ? REQ_READ_ONCE : REQ_MAKE_UNIQUE,
+               1'b0);
+    end
+  endtask
+
+  // Check that no new request of a race spent a grant
+  task automatic check_new_uncredited(int first, int count, string name);
+    for (int k = 0; k < count; k++) begin
+      rim_check::check(state[first+k] == TRACKER_OUT && !sent_credited[first+k], $sformatf(
+                       "%s: new request of tracker %0d unsent or credited", name, first + k));
+    end
+  endtask
+
+  // Send one request to a home and see it go out without a grant
+  task automatic send_first(int trk, home_t home, int salt);
+    set_want(trk, home_line(home, salt), REQ_MAKE_UNIQUE, 1'b0);
+    repeat (3) step();
+    rim_check::check(state[trk] == TRACKER_OUT && !sent_credited[trk], $sformatf(
+                     "request of tracker %0d not sent", trk));
+  endtask
+
+  // RetryAck and CreditGrant a given number of cycles apart on the mesh
+  // The RetryAck reaches the unit one cycle after its RSP flit, through the
+  // answer register of rim_trk, while the CreditGrant comes straight from
+  // rim_link. A gap of zero is one RSP flit that carries both. New requests
+  // to the home are queued and keep coming while both arrive.
+  task automatic run_refusal_race(home_t home, int gap, int salt);
+    string name;
+    name = $sformatf("race with gap %0d", gap);
+    send_first(RaceFirst, home, salt);
+    plan_ready = 1'b0;
+    queue_new_requests(home, RaceNewFirst, RaceQueued, salt + 1);
+    step();
+    plan_ready = 1'b1;
+    for (int offset = 0; offset < RaceNewCount - RaceQueued; offset++) begin
+      if (offset == 1) begin
+        refuse(RaceFirst, -1);
+      end
+      if (offset == gap) begin
+        grant(home);
+      end
+      queue_new_requests(home, RaceNewFirst + RaceQueued + offset, 1, salt + 20 + offset);
+      step();
+    end
+    repeat (4) step();
+    rim_check::check(state[RaceFirst] == TRACKER_OUT && sent_credited[RaceFirst], $sformatf(
+                     "%s: refused tracker not resent with its grant", name));
+    check_new_uncredited(RaceNewFirst, RaceNewCount, name);
+    finish_outstanding();
+  endtask
+
+  // Two refusals and their grants interleaved, as in one RSP flit stream
+  // Flit 0 carries the first RetryAck and a grant, flit 1 the second
+  // RetryAck and flit 2 the second grant.
+  task automatic run_refusal_pair(home_t home, int salt);
+    string name;
+    name = "interleaved pair";
+    send_first(RaceFirst, home, salt);
+    send_first(RaceSecond, home, salt + 1);
+    plan_ready = 1'b0;
+    queue_new_requests(home, RaceNewFirst, RaceQueued, salt + 2);
+    step();
+    plan_ready = 1'b1;
+    for (int offset = 0; offset < RaceNewCount - RaceQueued; offset++) begin
+      if (offset == 0 || offset == 2) begin
+        grant(home);
+      end
+      if (offset == 1) begin
+        refuse(RaceFirst, -1);
+      end
+      if (offset == 2) begin
+        refuse(RaceSecond, -1);
+      end
+      queue_new_requests(home, RaceNewFirst + RaceQueued + offset, 1, salt + 20 + offset);
+      step();
+    end
+    repeat (6) step();
+    rim_check::check(state[RaceFirst] == TRACKER_OUT && sent_credited[RaceFirst], $sformatf(
+                     "%s: first refused tracker not resent with a grant", name));
+    rim_check::check(state[RaceSecond] == TRACKER_OUT && sent_credited[RaceSecond], $sformatf(
+                     "%s: second refused tracker not resent with a grant", name));
+    rim_check::check(last_sent[RaceFirst] < last_sent[RaceSecond], $sformatf(
+                     "%s: second tracker resent ahead of the first", name));
+    check_new_uncredited(RaceNewFirst, RaceNewCount, name);
+    finish_outstanding();
+  endtask
+
+  // A refusal on its way while an older grant is kept
+  // The refused tracker takes the kept grant at once, and its own grant is
+  // kept in turn and spent by the next new request.
+  task automatic run_refusal_on_kept(home_t home, int salt);
+    string name;
+    name = "refusal with a grant kept";
+    send_first(RaceFirst, home, salt);
+    send_first(RaceLeaver, home, salt + 1);
+    refuse(RaceLeaver, -1);
+    step();
+    step();
+    state[RaceLeaver] = TRACKER_FREE;
+    left_cycle[RaceLeaver] = cycle + 1;
+    step();
+    grant(home);
+    repeat (4) step();
+
+    // Hold the new requests in the pick register until the refusal is reported
+    plan_ready = 1'b0;
+    queue_new_requests(home, RaceNewFirst, RaceQueued, salt + 2);
+    repeat (2) step();
+    refuse(RaceFirst, -1);
+    plan_ready = 1'b1;
+    for (int offset = 0; offset < RaceNewCount - RaceQueued; offset++) begin
+      step();
+      queue_new_requests(home, RaceNewFirst + RaceQueued + offset, 1, salt + 20 + offset);
+    end
+    repeat (4) step();
+    rim_check::check(state[RaceFirst] == TRACKER_OUT && sent_credited[RaceFirst], $sformatf(
+                     "%s: refused tracker did not take the kept grant", name));
+    check_new_uncredited(RaceNewFirst, RaceNewCount, name);
+    finish_outstanding();
+
+    // Spend the refused tracker's own grant on the next new request
+    grant(home);
+    repeat (4) step();
+    set_want(RaceNewFirst, home_line(home, salt + 40), REQ_READ_ONCE, 1'b0);
+    repeat (3) step();
+    rim_check::check(state[RaceNewFirst] == TRACKER_OUT && sent_credited[RaceNewFirst], $sformatf(
+                     "%s: grant of the refused tracker not kept for the next request", name));
+    finish_outstanding();
+  endtask
+
   task automatic run_directed();
     home_t home;
     int    first;
@@ -659,9 +835,7 @@ module tb_rim_req;
     step();
     step();
     grant(home);
-    step();
-    step();
-    step();
+    repeat (4) step();
     rim_check::check(state[first] == TRACKER_OUT && sent_credited[first],
                      "oldest not granted first");
     rim_check::check(state[second] == TRACKER_RETRY && state[third] == TRACKER_RETRY,
@@ -700,6 +874,17 @@ module tb_rim_req;
     rim_check::check(state[fourth] == TRACKER_OUT && !sent_credited[fourth],
                      "new request took the grant of a waiting tracker");
     finish_outstanding();
+
+    // Refusals and grants close together
+    for (int gap = 0; gap <= 2; gap++) begin
+      $display("[%0d] directed: RetryAck and CreditGrant %0d cycles apart, new requests queued",
+               cycle, gap);
+      run_refusal_race(home, gap, 200 + 50 * gap);
+    end
+    $display("[%0d] directed: two refusals with interleaved grants, new requests queued", cycle);
+    run_refusal_pair(home, 400);
+    $display("[%0d] directed: refusal on its way while a grant is kept", cycle);
+    run_refusal_on_kept(home, 500);
 
     // Drain lets only write-backs and evictions through
     $display("[%0d] directed: drain", cycle);
@@ -845,8 +1030,11 @@ module tb_rim_req;
       candidate_before[trk] = 1'b0;
       active_before[trk] = 1'b0;
       sent_before[trk] = 1'b0;
+      refusing[trk] = 1'b0;
     end
     reset_before = 1'b1;
+    model_grant_q = '0;
+    next_retry = '0;
     for (int home = 0; home < NumHomes; home++) begin
       model_kept[home] = 0;
       home_owed[home]  = 0;
