@@ -171,8 +171,10 @@ Tag generations and late responses
 A response is expected when its ``txn_id`` is the tag of a tracker that waits
 for that response from the home in its ``home`` field. It is late when its
 ``txn_id`` names a tracker index and a generation that is marked outstanding
-(see :doc:`spec_trackers`). A CreditGrant is never late. It is unexpected only
-when it overtakes its RetryAck, as given below.
+(see :doc:`spec_trackers`). A response whose ``txn_id`` names a marked
+generation but whose ``home`` field is not the home of the request that the
+generation waits for is neither expected nor late. A CreditGrant is never
+late. It is unexpected only when it overtakes its RetryAck, as given below.
 
 .. list-table::
    :header-rows: 1

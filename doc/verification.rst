@@ -81,7 +81,9 @@ Unit testbenches
    * - ``test-trk_snp``
      - rim_trk with rim_snp: the life of every kind of piece, chains, the
        CompAck rule, grants refused with an error, snoop decisions, retry
-       and grant, late responses, a model of the line buffer's bank queues
+       and grant, late responses, copies of current and late responses with
+       another home's ``home`` field that must each be reported in the next
+       cycle and change nothing (test_wrong_home), a model of the line buffer's bank queues
        that writes each row only at its reported fill, with snoops and
        commits next to the fill write (test_fill_race), a refused Evict
        that starts the drain (test_evict_retry), a refused WriteBackFull

@@ -218,9 +218,11 @@ module rim_trk
   rsp_opcode_e  [1:0] rsp_opcode;
   resp_err_e    [1:0] rsp_err;
   gen_t         [1:0] rsp_gen;
+  home_t        [1:0] rsp_home;
   trk_vec_t           dat_hit;
   gen_t               dat_gen;
   resp_err_e          dat_err;
+  home_t              dat_home;
   rsp_answer_t  [1:0] rsp_answer  [NumTrackers];
   dat_answer_t        dat_answer  [NumTrackers];
   dat_check_t         dat_check   [NumTrackers];
@@ -236,13 +238,16 @@ module rim_trk
       .link_rx_dat_opcode     (link_rx_dat_line.header.opcode),
       .link_rx_dat_err        (link_rx_dat_line.header.err),
       .link_rx_dat_txn_id     (link_rx_dat_line.header.txn_id),
+      .link_rx_dat_home       (link_rx_dat_line.header.home),
       .rsp_hit_out            (rsp_hit),
       .rsp_opcode_out         (rsp_opcode),
       .rsp_err_out            (rsp_err),
       .rsp_gen_out            (rsp_gen),
+      .rsp_home_out           (rsp_home),
       .dat_hit_out            (dat_hit),
       .dat_gen_out            (dat_gen),
       .dat_err_out            (dat_err),
+      .dat_home_out           (dat_home),
       .rsp_answer_in          (rsp_answer),
       .dat_answer_in          (dat_answer),
       .dat_check_in           (dat_check),
@@ -315,8 +320,10 @@ module rim_trk
     entry_shared.rsp_opcode = rsp_opcode;
     entry_shared.rsp_err = rsp_err;
     entry_shared.rsp_gen = rsp_gen;
+    entry_shared.rsp_home = rsp_home;
     entry_shared.dat_gen = dat_gen;
     entry_shared.dat_err = dat_err;
+    entry_shared.dat_home = dat_home;
     entry_shared.tick = tick_q;
     entry_shared.drain = link_drain;
     entry_shared.reset = link_reset;

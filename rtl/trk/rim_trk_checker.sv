@@ -39,6 +39,7 @@ module rim_trk_checker
     input rsp_msg_t  [1:0] link_trk_rsp,
     input logic            link_rx_dat_valid,
     input dat_line_t       link_rx_dat_line,
+    input logic            trk_link_protocol_error,
 
     // Snoops
     input trk_vec_t        snp_trk_snoop_lock,
@@ -235,6 +236,47 @@ module rim_trk_checker
   end
 
   assign ack_tag = tag_of(trk_link_comp_ack.txn_id);
+
+  // Responses from another home
+  // A response is taken only from the home that its tag waits on, the
+  // tracker's home for the current generation and the home of the request
+  // for a marked one. Any other is reported in the next cycle.
+  logic        wrong_home_d;
+  logic        wrong_home_q;
+  tag_t  [1:0] response_tag;
+  home_t [1:0] response_awaited;
+  logic  [1:0] response_wrong;
+  tag_t        data_tag;
+  home_t       data_awaited;
+  logic        data_wrong;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < 2; slot++) begin
+      response_tag[slot] = tag_of(link_trk_rsp[slot].txn_id);
+      response_awaited[slot] = entry[response_tag[slot].idx].mark[response_tag[slot].gen].marked ?
+          entry[response_tag[slot].idx].mark[response_tag[slot].gen].home :
+          entry[response_tag[slot].idx].home;
+      response_wrong[slot] = link_trk_rsp[slot].valid && tag_in_range(link_trk_rsp[slot].txn_id) &&
+          (link_trk_rsp[slot].home != response_awaited[slot]);
+    end
+    data_tag = tag_of(link_rx_dat_line.header.txn_id);
+    data_awaited = entry[data_tag.idx].mark[data_tag.gen].marked ?
+        entry[data_tag.idx].mark[data_tag.gen].home : entry[data_tag.idx].home;
+    data_wrong = link_rx_dat_valid && tag_in_range(link_rx_dat_line.header.txn_id) &&
+        (link_rx_dat_line.header.home != data_awaited);
+    wrong_home_d = (|response_wrong) || data_wrong;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wrong_home_q <= 1'b0;
+    end else begin
+      wrong_home_q <= wrong_home_d;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) wrong_home_q |-> trk_link_protocol_error)
+  else $error("rim_trk: response from another home taken without a protocol error");
 
   // Allocation handshakes
   assert property (@(posedge clk) disable iff (!rst_n) !(trk_axi_wr_ready && trk_axi_rd_ready))
@@ -777,6 +819,7 @@ bind rim_trk rim_trk_checker u_rim_trk_checker (
     .snp_trk_supply_done    (snp_trk_supply_done),
     .trk_link_comp_ack      (trk_link_comp_ack),
     .link_trk_comp_ack_ready(link_trk_comp_ack_ready),
+    .trk_link_protocol_error(trk_link_protocol_error),
     .trk_lbuf_wb            (trk_lbuf_wb),
     .lbuf_trk_wb_ready      (lbuf_trk_wb_ready),
     .lbuf_link_wb_valid     (lbuf_link_wb_valid),

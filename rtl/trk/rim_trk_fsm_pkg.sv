@@ -56,16 +56,18 @@ package rim_trk_fsm_pkg;
 
     v.failed_now = q.failed || v.fail_now;
 
-    // Responses of the current generation
+    // Responses of the current generation from the tracker's home
     for (int unsigned slot = 0; slot < 2; slot++) begin
-      v.rsp_current[slot] = ev.rsp_hit[slot] && (sh.rsp_gen[slot] == q.gen) && !v.marked[q.gen];
-      v.rsp_stray[slot]   = ev.rsp_hit[slot] && !v.rsp_current[slot] && !v.marked[sh.rsp_gen[slot]];
+      v.rsp_current[slot] = ev.rsp_hit[slot] && (sh.rsp_gen[slot] == q.gen) &&
+          (sh.rsp_home[slot] == q.home) && !v.marked[q.gen];
+      v.rsp_stray[slot] = ev.rsp_hit[slot] && !v.rsp_current[slot] && !v.marked[sh.rsp_gen[slot]];
     end
     v.rsp_valid = |v.rsp_current;
     v.rsp_slot = !v.rsp_current[0];
     v.rsp_opcode = sh.rsp_opcode[v.rsp_slot];
     v.rsp_err = sh.rsp_err[v.rsp_slot];
-    v.dat_current = ev.dat_hit && (sh.dat_gen == q.gen) && !v.marked[q.gen];
+    v.dat_current = ev.dat_hit && (sh.dat_gen == q.gen) && (sh.dat_home == q.home) &&
+        !v.marked[q.gen];
     v.dat_stray = ev.dat_hit && !v.dat_current && !v.marked[sh.dat_gen];
     v.dat_err = sh.dat_err;
     v.fill_landed = !q.fill_pending || ev.fill_done;

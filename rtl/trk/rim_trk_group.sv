@@ -308,9 +308,11 @@ module rim_trk_group
         sh.rsp_opcode,
         sh.rsp_err,
         sh.rsp_gen,
+        sh.rsp_home,
         ev.dat_hit,
         sh.dat_gen,
         sh.dat_err,
+        sh.dat_home,
         ev.ack_load && !v.ack_current,
         ev.wb_load && !v.wb_current,
         sh.reset

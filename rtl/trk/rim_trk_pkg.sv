@@ -183,8 +183,10 @@ package rim_trk_pkg;
     rsp_opcode_e [1:0]  rsp_opcode;
     resp_err_e [1:0]    rsp_err;
     gen_t [1:0]         rsp_gen;
+    home_t [1:0]        rsp_home;
     gen_t               dat_gen;
     resp_err_e          dat_err;
+    home_t              dat_home;
     logic               tick;
     logic               drain;
     logic               reset;
@@ -332,11 +334,14 @@ package rim_trk_pkg;
   endfunction
 
   // Apply one cycle of late responses, loads and timeouts to the marks
+  // A late response must come from the home of the request that its
+  // generation still waits for. One from another home is neither expected
+  // nor late.
   function automatic mark_step_t mark_next(
       gen_mark_t [NumGens-1:0] mark, gen_t gen, home_t home, mark_request_t request,
       logic [1:0] rsp_hit, rsp_opcode_e [1:0] rsp_opcode, resp_err_e [1:0] rsp_err,
-      gen_t [1:0] rsp_gen, logic dat_hit, gen_t dat_gen, resp_err_e dat_err, logic ack_load,
-      logic wb_load, logic reset);
+      gen_t [1:0] rsp_gen, home_t [1:0] rsp_home, logic dat_hit, gen_t dat_gen, resp_err_e dat_err,
+      home_t dat_home, logic ack_load, logic wb_load, logic reset);
     localparam int unsigned NumEvents = 3;
     localparam int unsigned DatEvent = 2;
     mark_step_t                 result;
@@ -346,6 +351,7 @@ package rim_trk_pkg;
     gen_t                       wb_gen;
     logic       [NumEvents-1:0] event_valid;
     gen_t       [NumEvents-1:0] event_gen;
+    home_t      [NumEvents-1:0] event_home;
     logic       [NumEvents-1:0] event_late;
     logic       [NumEvents-1:0] event_unexpected;
 
@@ -367,6 +373,7 @@ package rim_trk_pkg;
     result.mark = mark;
     event_valid = {dat_hit, rsp_hit};
     event_gen = {dat_gen, rsp_gen};
+    event_home = {dat_home, rsp_home};
     event_late = '0;
     event_unexpected = '0;
 
@@ -397,7 +404,7 @@ package rim_trk_pkg;
           is_retry = !is_data && (rsp_opcode[index[0]] == RSP_RETRY_ACK);
           refused = is_data ? grant_refused_of(1'b0, dat_err) :
               grant_refused_of(1'b1, rsp_err[index[0]]);
-          if (taken || mark[slot].owed) begin
+          if (taken || mark[slot].owed || (event_home[index] != mark[slot].home)) begin
             event_unexpected[index] = 1'b1;
           end else begin
             taken = 1'b1;

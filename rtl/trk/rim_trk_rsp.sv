@@ -13,15 +13,18 @@ module rim_trk_rsp
     input dat_opcode_e       link_rx_dat_opcode,
     input resp_err_e         link_rx_dat_err,
     input txn_id_t           link_rx_dat_txn_id,
+    input home_t             link_rx_dat_home,
 
     // Decoded for the trackers
     output trk_vec_t    [1:0] rsp_hit_out,
     output rsp_opcode_e [1:0] rsp_opcode_out,
     output resp_err_e   [1:0] rsp_err_out,
     output gen_t        [1:0] rsp_gen_out,
+    output home_t       [1:0] rsp_home_out,
     output trk_vec_t          dat_hit_out,
     output gen_t              dat_gen_out,
     output resp_err_e         dat_err_out,
+    output home_t             dat_home_out,
 
     // Answers of the trackers
     input rsp_answer_t [1:0] rsp_answer_in[NumTrackers],
@@ -87,11 +90,13 @@ module rim_trk_rsp
       rsp_opcode_out[slot] = link_trk_rsp[slot].opcode;
       rsp_err_out[slot] = link_trk_rsp[slot].err;
       rsp_gen_out[slot] = rsp_tag[slot].gen;
+      rsp_home_out[slot] = link_trk_rsp[slot].home;
     end
     dat_hit_out = '0;
     dat_hit_out[dat_tag.idx] = dat_valid;
     dat_gen_out = dat_tag.gen;
     dat_err_out = link_rx_dat_err;
+    dat_home_out = link_rx_dat_home;
   end
 
   // Collect the answers

@@ -26,6 +26,7 @@ module tb_trk_snp;
   int                                num_lines;
   int                                num_streams;
   int                                percent_read;
+  int                                percent_wrong_home;
   int                                percent_partial;
   int                                percent_atomic;
   int                                percent_relaxed;
@@ -739,34 +740,45 @@ module tb_trk_snp;
   typedef struct {
     rsp_msg_t msg;
     longint   due;
+    bit       decoy;
   } rsp_out_t;
 
   typedef struct {
     dat_line_t line;
     longint    due;
+    bit        decoy;
   } dat_out_t;
 
-  home_request_t home_requests   [ $];
-  rsp_out_t      rsp_out         [ $];
-  dat_out_t      dat_out         [ $];
-  snp_msg_t      snoop_out       [ $];
+  // Copies of responses with another home's field
+  // A decoy goes out three cycles ahead of its response and must be dropped
+  // as a protocol violation. Its report is read two clock edges after the
+  // edge that chose it, and decoys met in one cycle make one report.
+  int                  decoys_sent = 0;
+  int                  decoy_cycles = 0;
+  int                  wrong_home_reported = 0;
+  bit            [1:0] decoy_chosen = '0;
+
+  home_request_t       home_requests           [ $];
+  rsp_out_t            rsp_out                 [ $];
+  dat_out_t            dat_out                 [ $];
+  snp_msg_t            snoop_out               [ $];
 
   // Line state at the home
-  bit            owner_bridge    [];
-  int            owner_tag       [];
-  bit            wait_ack        [];
-  int            wait_data_tag   [];
-  int            wb_after_snoop  [];
-  bit            wait_ptl        [];
-  bit            snoop_open      [];
-  longint        snoop_sent_cycle[];
-  longint        cpu_until       [];
-  int            open_acks       [int];
-  bit            refused_tags    [int];
-  int            grant_line      [int];
-  int            snoop_line      [int];
-  int            snoop_credits;
-  int            snoop_serial;
+  bit                  owner_bridge            [];
+  int                  owner_tag               [];
+  bit                  wait_ack                [];
+  int                  wait_data_tag           [];
+  int                  wb_after_snoop          [];
+  bit                  wait_ptl                [];
+  bit                  snoop_open              [];
+  longint              snoop_sent_cycle        [];
+  longint              cpu_until               [];
+  int                  open_acks               [int];
+  bit                  refused_tags            [int];
+  int                  grant_line              [int];
+  int                  snoop_line              [int];
+  int                  snoop_credits;
+  int                  snoop_serial;
 
   function automatic int tag_value(gen_t gen, int idx);
     return int'(gen) * NumTrackers + idx;
@@ -781,6 +793,16 @@ module tb_trk_snp;
     out.msg.home = home_of(line_addr_of(line));
     out.msg.txn_id = txn_id_t'(tag);
     out.due = cycle + delay;
+    out.decoy = 1'b0;
+    if ((percent_wrong_home != 0) && chance(percent_wrong_home)) begin
+      rsp_out_t decoy;
+      decoy = out;
+      decoy.msg.home = out.msg.home + 1'b1;
+      decoy.decoy = 1'b1;
+      rsp_out.push_back(decoy);
+      out.due = out.due + 3;
+      decoys_sent++;
+    end
     rsp_out.push_back(out);
   endfunction
 
@@ -793,6 +815,17 @@ module tb_trk_snp;
     out.line.header.txn_id = txn_id_t'(tag);
     out.line.data = memory[line];
     out.due = cycle + delay;
+    out.decoy = 1'b0;
+    if ((percent_wrong_home != 0) && chance(percent_wrong_home)) begin
+      dat_out_t decoy;
+      decoy = out;
+      decoy.line.header.home = out.line.header.home + 1'b1;
+      decoy.line.data = random_line();
+      decoy.decoy = 1'b1;
+      dat_out.push_back(decoy);
+      out.due = out.due + 3;
+      decoys_sent++;
+    end
     dat_out.push_back(out);
   endfunction
 
@@ -1236,13 +1269,16 @@ module tb_trk_snp;
   snp_msg_t        next_snoop;
 
   function automatic void present_messages();
+    bit decoy_now;
     next_rsp = '0;
     next_dat_valid = 1'b0;
     next_snoop = '0;
+    decoy_now = 1'b0;
     for (int slot = 0; slot < 2; slot++) begin
       for (int position = 0; position < rsp_out.size(); position++) begin
         if (rsp_out[position].due <= cycle) begin
           next_rsp[slot] = rsp_out[position].msg;
+          decoy_now |= rsp_out[position].decoy;
           rsp_out.delete(position);
           break;
         end
@@ -1252,9 +1288,14 @@ module tb_trk_snp;
       if (dat_out[position].due <= cycle) begin
         next_dat_valid = 1'b1;
         next_dat = dat_out[position].line;
+        decoy_now |= dat_out[position].decoy;
         dat_out.delete(position);
         break;
       end
+    end
+    decoy_chosen = {decoy_chosen[0], decoy_now};
+    if (decoy_now) begin
+      decoy_cycles++;
     end
     if (snoop_out.size() != 0) begin
       next_snoop = snoop_out.pop_front();
@@ -2233,7 +2274,14 @@ module tb_trk_snp;
     end
 
     // Errors
-    if (trk_link_protocol_error) begin
+    if (decoy_chosen[1]) begin
+      if (trk_link_protocol_error) begin
+        wrong_home_reported++;
+      end else begin
+        fail("response with another home's field taken without a report");
+      end
+    end
+    if (trk_link_protocol_error && !decoy_chosen[1]) begin
       protocol_errors++;
       if ((refused_idx >= 0) && (protocol_error_cycle < 0)) begin
         protocol_error_cycle = cycle;
@@ -2347,6 +2395,7 @@ module tb_trk_snp;
     num_lines = 64;
     num_streams = MaxStreams;
     percent_read = 0;
+    percent_wrong_home = 0;
     percent_partial = 0;
     percent_atomic = 0;
     percent_relaxed = 0;
@@ -2501,6 +2550,20 @@ module tb_trk_snp;
         timeout_base = 60;
         late_delay = 400;
         percent_evict_slow = 50;
+        num_lines = 32;
+        decision_check = 1'b0;
+      end
+      "test_wrong_home": begin
+        num_pieces = 1500;
+        percent_wrong_home = 10;
+        percent_retry = 15;
+        percent_late = 4;
+        percent_read = 30;
+        percent_partial = 30;
+        percent_atomic = 10;
+        timeout_base = 60;
+        late_delay = 400;
+        percent_evict_slow = 20;
         num_lines = 32;
         decision_check = 1'b0;
       end
@@ -2903,6 +2966,13 @@ module tb_trk_snp;
       "test_retry": begin
         if (retries_seen == 0) begin
           fail("no RetryAck taken");
+        end
+      end
+      "test_wrong_home": begin
+        $display("[%0d] decoys with another home %0d in %0d cycles, reported %0d, late %0d", cycle,
+                 decoys_sent, decoy_cycles, wrong_home_reported, late_seen);
+        if ((decoys_sent == 0) || (late_seen == 0) || (wrong_home_reported != decoy_cycles)) begin
+          fail("a response with another home's field was taken or not reported");
         end
       end
       "test_late": begin
