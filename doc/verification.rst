@@ -82,7 +82,9 @@ Unit testbenches
    * - ``test-trk_snp``
      - rim_trk with rim_snp: the life of every kind of piece, chains, the
        CompAck rule, grants refused with an error, snoop decisions, retry
-       and grant, late responses, a model of the line buffer's bank queues
+       and grant, late responses, copies of current and late responses with
+       another home's ``home`` field that must each be reported in the next
+       cycle and change nothing (test_wrong_home), a model of the line buffer's bank queues
        that writes each row only at its reported fill, with snoops and
        commits next to the fill write (test_fill_race), a refused Evict
        that starts the drain (test_evict_retry), a refused WriteBackFull
@@ -110,8 +112,11 @@ Unit testbenches
        outcome reaches rim_trk, and at the end of the test
    * - ``test-snp``, ``test-req``
      - the line CAM and snoop flow with the snoops still to answer, the
-       oldest-first and kept-grant rules and the placement of new reads and
-       writes by tracker index, and the retry lists against reference
+       oldest-first and kept-grant rules, RetryAck and CreditGrant of one
+       home in one RSP flit, one cycle apart and two cycles apart, two
+       refusals with interleaved grants and a refusal that meets a kept
+       grant, each with new requests to that home queued, the placement of
+       new reads and writes by tracker index, and the retry lists against reference
        queues, with directed removes of a list tail beside nodes whose stale
        links name it
    * - ``test-order``
