@@ -48,6 +48,9 @@ class rim_tb_cfg;
   int unsigned grant_delay_min = 20;
   int unsigned grant_delay_max = 200;
 
+  // Share of refusals whose CreditGrant follows the RetryAck within two cycles
+  int unsigned pct_grant_with_retry = 0;
+
   // Mesh link
   int unsigned mesh_req_depth = 16;
   int unsigned mesh_rsp_depth = 16;
@@ -75,6 +78,12 @@ class rim_tb_cfg;
   cycle_t drain_timeout_cycles = 0;
   int unsigned kept_grant_slack = 16;
 
+  // Flag a new credited request unless some delivered grant is owed to no refusal
+  bit check_owed_grants = 1'b0;
+
+  // Cycles after a CreditGrant in which new requests to its home are counted
+  int unsigned grant_window = 4;
+
   // Read the seed, the test name and knob overrides from plusargs
   function void read_plusargs();
     void'($value$plusargs("TEST=%s", test_name));
@@ -90,6 +99,7 @@ class rim_tb_cfg;
     void'($value$plusargs("OWN_LATENCY=%d", own_latency));
     void'($value$plusargs("OWN_SPREAD=%d", own_spread));
     void'($value$plusargs("PCT_RETRY=%d", pct_retry));
+    void'($value$plusargs("PCT_GRANT_WITH_RETRY=%d", pct_grant_with_retry));
     void'($value$plusargs("CPU_SNOOP_PCT=%d", cpu_snoop_pct));
     void'($value$plusargs("PCT_BREADY=%d", pct_bready));
     void'($value$plusargs("PCT_RREADY=%d", pct_rready));

@@ -19,6 +19,15 @@ typedef enum int {
   STAGE_WAIT_DATA
 } rim_tb_op_stage_e;
 
+// Responses that a home can send with another home's number
+typedef enum int {
+  WRONG_HOME_NONE,
+  WRONG_HOME_READ_DATA,
+  WRONG_HOME_GRANT,
+  WRONG_HOME_WRITE_BACK_DBID,
+  WRONG_HOME_RETRY_ACK
+} rim_tb_wrong_home_e;
+
 // One transaction in a line's queue at its home
 class rim_tb_op;
   rim_tb_op_kind_e kind;
@@ -117,6 +126,10 @@ class rim_tb_hline;
 
   // Grants a test sends after their requester timed out
   int unsigned late_grants;
+
+  // Send the line's next response of this kind with the next home's number
+  // Such a message names no waiting tracker, so the bridge must drop it.
+  rim_tb_wrong_home_e wrong_home;
 endclass
 
 // An outstanding snoop to the bridge
@@ -156,6 +169,18 @@ class rim_tb_port;
   int unsigned grant_before_retry;
   int unsigned retries;
   int unsigned credited;
+
+  // Refuse this share of requests instead of the configured one, when set
+  int unsigned refuse_pct;
+
+  // Send each CreditGrant with its RetryAck or up to two cycles after it
+  bit grant_with_retry;
+
+  // Last cycle in which a delivered grant was owed to no waiting refusal
+  cycle_t spare_grant_at;
+  cycle_t last_retry_at;
+  int unsigned grant_gaps[4];
+  int unsigned requests_in_window;
 endclass
 
 typedef enum int {
@@ -224,6 +249,8 @@ class rim_tb_home;
   int unsigned dropped_dbids;
   int unsigned late_grants_answered;
   int unsigned snoops_cut_by_drain_timeout;
+  int unsigned wrong_home_sent;
+  cycle_t wrong_home_sent_at;
   cycle_t drain_started_at;
 
   function new(rim_tb_cfg cfg, rim_tb_rng rng, rim_tb_ref refm, rim_tb_link link);
@@ -363,6 +390,13 @@ class rim_tb_home;
       end
     end
 
+    // Note the homes that hold a grant that no waiting refusal is owed
+    foreach (ports[h]) begin
+      if (spare_grants(h) > 0) begin
+        ports[h].spare_grant_at = rim_tb_log::now;
+      end
+    end
+
     // Send the early snoops that fall due
     for (int i = early_snoop_due.size() - 1; i >= 0; i--) begin
       if (early_snoop_due[i] <= rim_tb_log::now) begin
@@ -494,6 +528,11 @@ class rim_tb_home;
               if (ln.hold_read) begin
                 return;
               end
+              if (ln.wrong_home == WRONG_HOME_READ_DATA) begin
+                send_wrong_home_data(ln, op.tag, "CompData of a ReadOnce");
+                void'(ln.ops.pop_front());
+                continue;
+              end
               send_comp_data(ln, op.tag, OUT_READ_DATA);
               refm.read_served(op.piece, ln.mem, ln.poison);
               read_onces++;
@@ -520,6 +559,17 @@ class rim_tb_home;
                 void'(ln.ops.pop_front());
                 continue;
               end
+              if (ln.wrong_home == WRONG_HOME_GRANT) begin
+                if (op.kind == OP_MAKE_UNIQUE) begin
+                  note_wrong_home(ln, "Comp of a MakeUnique", op.tag);
+                  link.rsp_q.push_back(make_rsp(rim_pkg::RSP_COMP, wrong_home(ln), op.tag, OUT_PLAIN
+                                       ));
+                end else begin
+                  send_wrong_home_data(ln, op.tag, "CompData of a ReadUnique");
+                end
+                void'(ln.ops.pop_front());
+                continue;
+              end
               grant(ln, op);
               op.stage = STAGE_WAIT_ACK;
               return;
@@ -529,6 +579,50 @@ class rim_tb_home;
         default: return;
       endcase
     end
+  endfunction
+
+  // The home after the line's own, which must not answer for the line
+  local function int unsigned wrong_home(rim_tb_hline ln);
+    return (int'(rim_pkg::home_of(ln.line_addr)) + 1) % rim_pkg::NumHomes;
+  endfunction
+
+  local function void note_wrong_home(rim_tb_hline ln, string what, int unsigned tag);
+    ln.wrong_home = WRONG_HOME_NONE;
+    wrong_home_sent++;
+    wrong_home_sent_at = rim_tb_log::now;
+    rim_tb_log::info($sformatf(
+                     "home: %s of tag 0x%0h for %s sent with home %0d instead of %0d",
+                     what,
+                     tag,
+                     rim_tb_line_name(
+                         ln.line_addr
+                     ),
+                     wrong_home(
+                         ln
+                     ),
+                     rim_pkg::home_of(
+                         ln.line_addr
+                     )
+                     ));
+  endfunction
+
+  // CompData from the wrong home, with the line's bytes inverted
+  // The line is neither served nor granted, so data of this message that
+  // reaches AXI or a write-back fails the data checks.
+  local function void send_wrong_home_data(rim_tb_hline ln, int unsigned tag, string what);
+    rim_tb_dat_out o;
+    note_wrong_home(ln, what, tag);
+    o = new();
+    o.header = '0;
+    o.header.opcode = rim_pkg::DAT_COMP_DATA;
+    o.header.err = rim_pkg::RESP_OK;
+    o.header.home = rim_pkg::home_t'(wrong_home(ln));
+    o.header.txn_id = rim_pkg::txn_id_t'(tag);
+    o.data = ~ln.mem;
+    o.poison = '0;
+    o.kind = OUT_PLAIN;
+    o.tag = tag;
+    link.dat_q.push_back(o);
   endfunction
 
   // Whether the next grant of a line carries an error that grants nothing
@@ -726,7 +820,38 @@ class rim_tb_home;
     if (ports[h].no_random_retries) begin
       return 1'b0;
     end
+    if (ports[h].refuse_pct != 0) begin
+      return rng.chance(ports[h].refuse_pct);
+    end
     return rng.chance(cfg.pct_retry);
+  endfunction
+
+  // Refused requests of a home whose RetryAck reached the bridge and that still wait
+  local function int unsigned refusals_waiting(int unsigned h);
+    int unsigned waiting;
+    waiting = 0;
+    foreach (ports[h].retried[k]) begin
+      if (!retry_stale(ports[h].retried[k]) && ports[h].retried[k].delivered) begin
+        waiting++;
+      end
+    end
+    return waiting;
+  endfunction
+
+  // Tag of the refusal that has waited longest on a home
+  local function int unsigned oldest_refusal(int unsigned h);
+    foreach (ports[h].retried[k]) begin
+      if (!retry_stale(ports[h].retried[k]) && ports[h].retried[k].delivered) begin
+        return ports[h].retried[k].tag;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Delivered grants of a home that are neither spent nor owed to a waiting refusal
+  function int spare_grants(int unsigned h);
+    return int'(ports[h].grants_delivered) - int'(ports[h].credited_seen) -
+        int'(refusals_waiting(h));
   endfunction
 
   local function bit retry_gone(rim_tb_retry r);
@@ -748,6 +873,36 @@ class rim_tb_home;
       if (port.retried[k].tag == m.txn_id && idx < 0) begin
         idx = k;
       end
+    end
+    // Count new requests sent while a refusal waits and its grant has just come
+    if (idx < 0 && refusals_waiting(
+            m.home
+        ) != 0 && rim_tb_log::now <= port.last_grant_at + cfg.grant_window) begin
+      port.requests_in_window++;
+    end
+
+    // Spend only a grant that no waiting refusal is owed
+    // Every RetryAck is answered by one CreditGrant that never overtakes it,
+    // so a grant is spare only once its refused tracker is gone. The slack
+    // covers a refusal still on its way into the bridge when a spare grant
+    // was spent.
+    if (m.credited && idx < 0 && cfg.check_owed_grants && spare_grants(
+            m.home
+        ) <= 0 && rim_tb_log::now > port.spare_grant_at + cfg.kept_grant_slack) begin
+      rim_tb_log::error("retry", $sformatf(
+                        "new %s tag 0x%0h to home %0d spends a CreditGrant owed to a refused tracker (%0d grants delivered, %0d spent, %0d refusals waiting, oldest tag 0x%0h)",
+                        m.opcode.name(),
+                        m.txn_id,
+                        m.home,
+                        port.grants_delivered,
+                        port.credited_seen,
+                        refusals_waiting(
+                            m.home
+                        ),
+                        oldest_refusal(
+                            m.home
+                        )
+                        ));
     end
     if (m.credited) begin
       port.credited++;
@@ -912,6 +1067,13 @@ class rim_tb_home;
           return;
         end
         write_backs++;
+        if (ln.wrong_home == WRONG_HOME_WRITE_BACK_DBID) begin
+          note_wrong_home(ln, "CompDBIDResp of a WriteBackFull", tag);
+          send_rsp_at(rim_tb_log::now + cfg.wb_latency, make_rsp(
+                      rim_pkg::RSP_COMP_DBID, wrong_home(ln), tag, OUT_PLAIN));
+          tags[tag].dbid_sent = 1'b1;
+          return;
+        end
         begin
           rim_tb_rsp_out o;
           o = make_rsp(rim_pkg::RSP_COMP_DBID, m.home, tag, OUT_DBID);
@@ -1023,7 +1185,9 @@ class rim_tb_home;
                 tag
             ) && tags[tag].active && !tags[tag].refused && !tags[tag].grant_sent &&
                 tags[tag].piece != null && tags[tag].piece.losses != 0 &&
-                tags[tag].line_addr != m.line_addr && !tag_waits(tag)) begin
+                tags[tag].line_addr != m.line_addr && !tag_waits(
+                tag
+            )) begin
           refm.fail_unperformed(tags[tag].piece, "line taken by a snoop after the piece failed");
           finish_tag(tag);
         end
@@ -1137,6 +1301,13 @@ class rim_tb_home;
 
         // Refuse it, and grant a credit later
         if (!m.credited && refuse(m.home)) begin
+          // Refuse from the wrong home, with no grant to follow
+          if (ln.wrong_home == WRONG_HOME_RETRY_ACK) begin
+            note_wrong_home(ln, "RetryAck", tag);
+            send_rsp_at(rim_tb_log::now + cfg.retry_latency, make_rsp(
+                        rim_pkg::RSP_RETRY_ACK, wrong_home(ln), tag, OUT_PLAIN));
+            return;
+          end
           rim_tb_log::note($sformatf("home: RetryAck to tag 0x%0h", tag));
           retries_sent++;
           ports[m.home].retries++;
@@ -1168,9 +1339,15 @@ class rim_tb_home;
           end
           send_rsp_at(rim_tb_log::now + cfg.retry_latency, make_rsp(
                       rim_pkg::RSP_RETRY_ACK, m.home, tag, OUT_RETRY));
-          grant_delay = ports[m.home].grant_delay_override != 0 ?
-              ports[m.home].grant_delay_override :
-              rng.range(cfg.grant_delay_min, cfg.grant_delay_max);
+          if (ports[m.home].grant_with_retry || (cfg.pct_grant_with_retry != 0 && rng.chance(
+                  cfg.pct_grant_with_retry
+              ))) begin
+            grant_delay = rng.below(3);
+          end else begin
+            grant_delay = ports[m.home].grant_delay_override != 0 ?
+                ports[m.home].grant_delay_override :
+                rng.range(cfg.grant_delay_min, cfg.grant_delay_max);
+          end
           begin
             rim_tb_event ev;
             ev = new();
@@ -1686,8 +1863,14 @@ class rim_tb_home;
             break;
           end
         end
+        port.last_retry_at = rim_tb_log::now;
+        rim_tb_log::note($sformatf("mesh: RetryAck of tag 0x%0h from home %0d delivered", o.tag, h
+                         ));
       end
       OUT_CREDIT_GRANT: begin
+        // Cycles from the last RetryAck of the home, zero when both share a flit
+        port.grant_gaps[(rim_tb_log::now-port.last_retry_at < 3)?(rim_tb_log::now-port.last_retry_at):3]++;
+        rim_tb_log::note($sformatf("mesh: CreditGrant of home %0d delivered", h));
         port.grants_delivered++;
         if (port.grants_owed != 0) begin
           port.grants_owed--;
