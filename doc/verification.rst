@@ -400,8 +400,9 @@ The directed error tests in ``dv/tests/rim_tb_tests_errors.svh`` set up their
 timing with the home and mesh knobs of the testbench: a response error on the
 next grant of a line (``RESP_NDERR``, or ``RESP_DERR`` on CompData), a response
 error on the next CompDBIDResp of a line, the line poison a home holds after
-it loses the line, a per-line ownership latency, and a CreditGrant sent with
-bad parity. Each test declares the error events and fences that its stimulus
+it loses the line, a per-line ownership latency, a CreditGrant sent with
+bad parity, and a response of a line sent with the next home's number in its
+``home`` field. Each test declares the error events and fences that its stimulus
 causes in the register reference (``dv/tb/rim_tb_ras_ref.svh``), which gives
 the values of ``RegIrqStatus``, the first-error log, ``RegErrorOverflow``, the
 fence registers and ``RegStatus`` that the test then reads over APB. Writes
@@ -477,6 +478,18 @@ them, and every other transaction must be answered with OKAY.
        AW during the drain fails after the restart, and the stream stays
        fenced until software clears it. The link must go down soon after the
        last outstanding grant is answered.
+   * - ``test_response_wrong_home``
+     - In four cases one after another, the home answers with the right
+       ``txn_id`` and good parity but with the next home's number in
+       ``home``: the CompData of a ReadOnce (with the line's bytes
+       inverted), the Comp of a MakeUnique, the CompDBIDResp of a committed
+       write-back and a RetryAck to a ReadOnce. Each must be dropped and
+       logged as ``ERR_LINK_PROTOCOL``, and the drain must end by its
+       timeout and reset the link. The read and the MakeUnique write get
+       SLVERR and leave nothing at their homes, the write-back's line is
+       logged as lost, a write of another stream waiting for its grant fails,
+       and the registers are read and cleared after each case.
+       ``+WRONG_HOME_CASE=n`` runs case n alone.
 
 The test list and seeds are in ``dv/cases/top_tests.txt``. A test that fails
 and is named in ``dv/cases/known_failures.txt`` is reported as a known failure
@@ -495,7 +508,8 @@ Protocol tests
 
 These directed tests pin the timing of one protocol corner with holds in the
 mesh model. The mesh can hold back REQ or DAT credits and snoops until the
-test lets them go, and the homes can delay a CompDBIDResp. A log of every
+test lets them go, the homes can delay a CompDBIDResp, and a home can send
+each CreditGrant with its RetryAck or up to two cycles after it. A log of every
 message on the coherent port lets each test classify what happened, in
 addition to the checks of the homes, the reference model and the monitors.
 Each test ends by reading ``RegIrqStatus``, which must show no error event
@@ -526,6 +540,17 @@ after the first WriteBack data flit must get SnpResp.
      - A kept grant is spent by a request issued after it and before the
        RetryAck of an earlier request to that home arrives. The refused
        write then waits for the home's next grant and resends after it.
+   * - ``test_grant_with_retry_flit``
+     - Large, Small
+     - Whole-line writes and reads, each to its own line of home 7, keep
+       coming while the home refuses half of them and sends each CreditGrant
+       in the RetryAck's flit or up to two cycles later. Since every grant
+       is then owed to a waiting refusal, a new request sent with
+       ``credited`` set fails the test, every refusal must be resent
+       credited exactly once, nothing may time out and every transaction
+       must answer OKAY. The test also fails when no grant shared the flit
+       of its RetryAck or no new request was sent while a refusal waited
+       just after its grant.
    * - ``test_snoop_at_writeback_issue``
      - Large, Small
      - A committed line waits for a REQ credit to send its WriteBackFull. The
