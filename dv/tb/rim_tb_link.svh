@@ -6,6 +6,9 @@ localparam int unsigned ChRsp = 1;
 localparam int unsigned ChDat = 2;
 localparam int unsigned NumOutChannels = 3;
 
+// Cycles after the acknowledge by which the bridge has given its initial credits
+localparam int unsigned InitialCreditCycles = 24;
+
 // Kinds of messages sent to the bridge, for delivery callbacks
 typedef enum int {
   OUT_PLAIN,
@@ -65,6 +68,15 @@ class rim_tb_link;
   int unsigned held_rsp;
   int unsigned held_snp;
   int unsigned held_dat;
+
+  // Credits the bridge gave in the current activation, RSP, SNP and DAT
+  int unsigned activation_given[3];
+  bit initial_checked;
+
+  // Bridge outputs seen while rim_mesh_link_req was low
+  int unsigned closed_pulses;
+  int unsigned closed_flits;
+  cycle_t first_closed_cycle;
 
   // Messages waiting for the bridge
   rim_tb_rsp_out rsp_q[$];
@@ -215,6 +227,11 @@ class rim_tb_link;
 
     link_req = vif.link_req === 1'b1;
 
+    // Check that a closed link carries nothing from the bridge
+    if (!link_req) begin
+      check_closed();
+    end
+
     // Flits from the bridge
     if (vif.req_valid === 1'b1) begin
       take_req(req_msgs_now);
@@ -236,6 +253,7 @@ class rim_tb_link;
 
     // Credits the bridge gives
     if (up()) begin
+      count_activation_credits();
       if (vif.rsp_in_credit === 1'b1) begin
         held_rsp++;
         rim_tb_log::check(held_rsp <= rim_pkg::RspRxDepth, "link", $sformatf(
@@ -316,6 +334,91 @@ class rim_tb_link;
       req_fall_cycle = rim_tb_log::now;
     end
     req_seen = link_req;
+  endfunction
+
+  // Bridge outputs in a cycle in which rim_mesh_link_req is low
+  // Nothing may be sent once the request has fallen, and a credit pulse of a
+  // closed link would be counted by a mesh that still listens to it, so that
+  // its next activation starts with credits the bridge's buffers do not back.
+  local function void check_closed();
+    string seen;
+    int unsigned pulses;
+    int unsigned flits;
+    seen   = "";
+    pulses = 0;
+    flits  = 0;
+    if (vif.rsp_in_credit === 1'b1) begin
+      seen = {seen, " rim_mesh_rsp_credit"};
+      pulses++;
+    end
+    if (vif.snp_credit === 1'b1) begin
+      seen = {seen, " rim_mesh_snp_credit"};
+      pulses++;
+    end
+    if (vif.dat_in_credit === 1'b1) begin
+      seen = {seen, " rim_mesh_dat_credit"};
+      pulses++;
+    end
+    if (vif.req_valid === 1'b1) begin
+      seen = {seen, " rim_mesh_req_valid"};
+      flits++;
+    end
+    if (vif.rsp_out_valid === 1'b1) begin
+      seen = {seen, " rim_mesh_rsp_valid"};
+      flits++;
+    end
+    if (vif.dat_out_valid === 1'b1) begin
+      seen = {seen, " rim_mesh_dat_valid"};
+      flits++;
+    end
+    if (pulses + flits == 0) begin
+      return;
+    end
+    if (closed_pulses + closed_flits == 0) begin
+      first_closed_cycle = rim_tb_log::now;
+    end
+    closed_pulses += pulses;
+    closed_flits += flits;
+    rim_tb_log::error("link", $sformatf(
+                      "%s high while rim_mesh_link_req is low (acknowledge %0b, request low since %0d)",
+                      seen.substr(
+                          1, seen.len() - 1
+                      ),
+                      ack_d,
+                      req_seen ? rim_tb_log::now : req_fall_cycle
+                      ));
+  endfunction
+
+  // Count the bridge's credit pulses of this activation
+  // The bridge's buffers are empty when the link comes up, so it owes exactly
+  // its initial credits, one pulse per cycle per channel. Once the largest
+  // of them has had time to arrive, each channel must have given them all.
+  local function void count_activation_credits();
+    int unsigned depth[3];
+    bit pulse[3];
+    string names[3];
+    depth = '{rim_pkg::RspRxDepth, rim_pkg::SnoopQueueDepth, rim_pkg::DatRxDepth};
+    pulse = '{vif.rsp_in_credit === 1'b1, vif.snp_credit === 1'b1, vif.dat_in_credit === 1'b1};
+    names = '{"RSP", "SNP", "DAT"};
+    for (int ch = 0; ch < 3; ch++) begin
+      if (pulse[ch]) begin
+        activation_given[ch]++;
+      end
+    end
+    if (initial_checked || rim_tb_log::now < up_cycle + InitialCreditCycles) begin
+      return;
+    end
+    initial_checked = 1'b1;
+    for (int ch = 0; ch < 3; ch++) begin
+      rim_tb_log::check(activation_given[ch] >= depth[ch], "link", $sformatf(
+                        "activation %0d: the bridge gave %0d %s credits in its first %0d cycles, not its %0d initial ones",
+                        activations,
+                        activation_given[ch],
+                        names[ch],
+                        InitialCreditCycles,
+                        depth[ch]
+                        ));
+    end
   endfunction
 
   // Credit and link checks common to every received flit
@@ -464,10 +567,20 @@ class rim_tb_link;
       ack_d = 1'b1;
       activations++;
       up_cycle = rim_tb_log::now;
+      activation_given = '{0, 0, 0};
+      initial_checked = 1'b0;
       give_initial[ChReq] = cfg.mesh_req_depth;
       give_initial[ChRsp] = cfg.mesh_rsp_depth;
       give_initial[ChDat] = cfg.mesh_dat_depth;
     end else if (ack_d && !link_req && down_count >= 2) begin
+      rim_tb_log::info($sformatf(
+                       "link: activation %0d from cycle %0d ends, bridge gave RSP %0d SNP %0d DAT %0d credits",
+                       activations,
+                       up_cycle,
+                       activation_given[0],
+                       activation_given[1],
+                       activation_given[2]
+                       ));
       ack_d = 1'b0;
       down_count = 0;
       ack_count = 0;
