@@ -1003,6 +1003,49 @@ must be supplied with SnpRespData, every other line of the burst must be
 visible at its home before the start line, and B must be OKAY. The test runs
 in both builds.
 
+Wrapping read and closed-link tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The directed tests in ``dv/tests/rim_tb_tests_link_deadlock.svh`` show that
+a WRAP read back to its start line and a write of another stream both
+complete, and that the bridge gives no credit once ``rim_mesh_link_req`` has
+fallen. The mesh model checks in every test that a cycle with
+``rim_mesh_link_req`` low carries no pulse on ``rim_mesh_rsp_credit``,
+``rim_mesh_snp_credit`` or ``rim_mesh_dat_credit`` and no flit valid from the
+bridge. It also counts the credits that the bridge gives in each activation,
+and once the link has been up for 24 cycles each channel must have given all
+of its initial credits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 12 56
+
+   * - Test
+     - Builds
+     - What it shows
+   * - ``test_wrap_revisit_write_deadlock``
+     - Large, Small
+     - Reads of stream 3 to lines whose ReadOnce the home answers after 400
+       cycles hold every read-class tracker but one. An ordered write of
+       stream 1 (AWID 0x14) covers L0, at a 128-byte boundary, and L1 with
+       full-bus beats and holds its W beats back. A WRAP read of stream 2
+       (ARID 0x15, 32-byte beats, ARLEN 3) from L0 + 32 is accepted one cycle
+       after the AW, and the W beats follow 6, 7, 8 or 9 cycles after the AW,
+       one trial each on fresh lines. In every trial the write must get B
+       OKAY and the read four OKAY beats with data that the reference model
+       allows, within 2,000 cycles of the AR, with no drain and
+       ``RegIrqStatus`` zero. A trial that hangs is reported with what it
+       waits for and ended with a hardware reset.
+   * - ``test_credit_after_link_req_falls``
+     - Large, Small
+     - ``hold_down`` takes the link down, and ``RegControl`` is then written
+       with 3 and 2, so the link comes up and drains while the bridge is
+       still giving its initial credits. No credit pulse or flit valid may
+       come while ``rim_mesh_link_req`` is low. Once the link is up again
+       the mesh must hold exactly 8 RSP, 4 SNP and 8 DAT credits,
+       ``RegLinkStatus`` must show ``LINK_UP``, and random writes and reads
+       afterwards must complete with OKAY.
+
 Meeting tests
 ~~~~~~~~~~~~~
 

@@ -28,6 +28,7 @@ package rim_tb_test_pkg;
   typedef class rim_tb_wrap_factory;
   typedef class rim_tb_meetings_factory;
   typedef class rim_tb_shared_factory;
+  typedef class rim_tb_link_deadlock_factory;
 
   `include "rim_tb_tests.svh"
   `include "rim_tb_tests_errors.svh"
@@ -50,6 +51,7 @@ package rim_tb_test_pkg;
   `include "rim_tb_tests_wrap.svh"
   `include "rim_tb_tests_meetings.svh"
   `include "rim_tb_tests_shared.svh"
+  `include "rim_tb_tests_link_deadlock.svh"
 
   /* verilator lint_on WIDTHTRUNC */
   /* verilator lint_on WIDTHEXPAND */

@@ -1495,7 +1495,10 @@ class rim_tb_test_factory;
       end
       default: begin
         rim_tb_test t;
-        t = rim_tb_errors_factory::create(env);
+        t = rim_tb_link_deadlock_factory::create(env);
+        if (t == null) begin
+          t = rim_tb_errors_factory::create(env);
+        end
         if (t == null) begin
           t = rim_tb_protocol_factory::create(env);
         end
