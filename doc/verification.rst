@@ -304,6 +304,12 @@ Any other pair, such as a read and a write of different streams or two reads
 of different ARIDs, may reach the line in either order. A request that no
 piece of the line may send is an error.
 
+A read burst has one piece per visit of a line, as the bridge splits it, so
+a WRAP read that comes back to its start line has two pieces there. Each is a
+read of the line of its own: it takes one request, has its own range and its
+own place among the line's pieces, and the second counts as a later read of
+its ARID. Each R beat is compared with the line of its own visit.
+
 A read is compared with a range of versions. Its floor is the newest version
 made by an earlier write of its stream or by a write whose request had
 reached its home when the read's AR was accepted, and no older than the

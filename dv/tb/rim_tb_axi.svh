@@ -262,12 +262,53 @@ class rim_tb_axi;
     return t;
   endfunction
 
+  // Reshape a read into a WRAP that comes back to its start line
+  // Its beats are narrower than a line, it covers two to eight lines and it
+  // starts inside a line, so it visits that line first and last.
+  function void make_revisit(rim_tb_axi_txn t);
+    int unsigned wrap_lens[3] = '{3, 7, 15};
+    int unsigned lens[$];
+    int unsigned beat_bytes;
+    int unsigned total;
+    int unsigned starts[$];
+    t.size = ($clog2(rim_pkg::DataWidth / 8) >= 5 && rng.chance(50)) ? 5 : 4;
+    beat_bytes = 1 << t.size;
+    foreach (wrap_lens[k]) begin
+      total = (wrap_lens[k] + 1) * beat_bytes;
+      if (total > rim_pkg::LineBytes && total <= cfg.max_burst_bytes && total <= 4096) begin
+        lens.push_back(wrap_lens[k]);
+      end
+    end
+    if (lens.size() == 0) begin
+      return;
+    end
+    t.len = lens[rng.below(lens.size())];
+    total = (t.len + 1) * beat_bytes;
+
+    // Start on a beat inside a line of a random wrap block of the page
+    for (int unsigned k = 1; k <= t.len; k++) begin
+      if ((k * beat_bytes) % rim_pkg::LineBytes != 0) begin
+        starts.push_back(k * beat_bytes);
+      end
+    end
+    t.offset = rng.below(4096 / total) * total + starts[rng.below(starts.size())];
+    t.burst_code = 2;
+    t.burst_bits = 2'b10;
+    t.burst = rim_pkg::AXI_BURST_WRAP;
+    t.addr = page_addr(t.stream, t.page) + t.offset;
+  endfunction
+
   function rim_tb_axi_txn random_read();
     rim_tb_axi_txn t;
     t = random_header(1'b0);
     if (rng.chance(cfg.pct_protocol_error)) begin
       make_violation(t);
       return t;
+    end
+
+    // Draw the reshape only when a test asks for it, so other seeds keep their traffic
+    if (cfg.pct_revisit_read != 0 && rng.chance(cfg.pct_revisit_read)) begin
+      make_revisit(t);
     end
     t.build_pieces();
     return t;
@@ -523,13 +564,9 @@ class rim_tb_axi;
     // A failed piece frees its tracker once its beats are sent, so the next
     // piece on its line may request the line before the burst's last beat.
     if (resp == rim_pkg::AXI_RESP_SLVERR && !t.is_atomic() && !t.expect_error) begin
-      t.beat_lanes(i, low, high);
-      byte_addr = t.beat_base(i) + low;
-      line_addr = byte_addr[rim_pkg::AddrWidth-1:rim_pkg::LineOffsetWidth];
-      foreach (t.pieces[k]) begin
-        if (t.pieces[k].line_addr == line_addr) begin
-          t.pieces[k].error_beat = 1'b1;
-        end
+      p = beat_piece(t, i);
+      if (p != null) begin
+        p.error_beat = 1'b1;
       end
     end
 
@@ -542,16 +579,11 @@ class rim_tb_axi;
       bad_bytes = 0;
       poison_expected = '0;
       poison_lanes = '0;
+      p = beat_piece(t, i);
       for (int unsigned j = low; j <= high; j++) begin
         byte_addr = t.beat_base(i) + j;
         line_addr = byte_addr[rim_pkg::AddrWidth-1:rim_pkg::LineOffsetWidth];
-        p = null;
-        foreach (t.pieces[k]) begin
-          if (t.pieces[k].line_addr == line_addr) begin
-            p = t.pieces[k];
-          end
-        end
-        if (p == null || !p.read_data_valid) begin
+        if (p == null || p.line_addr != line_addr || !p.read_data_valid) begin
           rim_tb_log::error("axi", $sformatf(
                             "R beat %0d of %s carries %s before its home sent the line",
                             i,
@@ -621,20 +653,13 @@ class rim_tb_axi;
   endfunction
 
   // Read piece that an R beat of a burst carries
+  // Each visit of a line has its own piece, so a WRAP read that comes back
+  // to its start line takes the last beats from its second piece there.
   local function rim_tb_piece beat_piece(rim_tb_axi_txn t, int unsigned i);
-    int unsigned low;
-    int unsigned high;
-    rim_pkg::addr_t byte_addr;
-    rim_pkg::line_addr_t line_addr;
-    t.beat_lanes(i, low, high);
-    byte_addr = t.beat_base(i) + low;
-    line_addr = byte_addr[rim_pkg::AddrWidth-1:rim_pkg::LineOffsetWidth];
-    foreach (t.pieces[k]) begin
-      if (t.pieces[k].line_addr == line_addr) begin
-        return t.pieces[k];
-      end
+    if (i >= t.beat_pieces.size()) begin
+      return null;
     end
-    return null;
+    return t.beat_pieces[i];
   endfunction
 
   // Whether an R beat carries a line on its lanes
@@ -692,21 +717,11 @@ class rim_tb_axi;
   // pieces of a burst one by one, a beat of a piece predicted to pass must
   // return OKAY unless a link error leaves every answer free.
   local function void beat_check(rim_tb_axi_txn t, int unsigned i, rim_pkg::axi_resp_e resp);
-    int unsigned low;
-    int unsigned high;
-    rim_pkg::addr_t byte_addr;
-    rim_pkg::line_addr_t line_addr;
     rim_tb_piece p;
     bit predicted;
-    t.beat_lanes(i, low, high);
-    byte_addr = t.beat_base(i) + low;
-    line_addr = byte_addr[rim_pkg::AddrWidth-1:rim_pkg::LineOffsetWidth];
-    p = null;
+    p = beat_piece(t, i);
     predicted = 1'b0;
     foreach (t.pieces[k]) begin
-      if (t.pieces[k].line_addr == line_addr) begin
-        p = t.pieces[k];
-      end
       predicted |= t.pieces[k].must_fail | t.pieces[k].may_fail;
     end
     if (p == null || !predicted) begin

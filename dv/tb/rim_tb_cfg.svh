@@ -23,6 +23,7 @@ class rim_tb_cfg;
   int unsigned pct_fixed = 5;
   int unsigned pct_wrap = 10;
   int unsigned pct_narrow = 20;
+  int unsigned pct_revisit_read = 0;
   int unsigned pct_partial_strobe = 20;
   int unsigned pct_poison = 0;
   int unsigned pct_protocol_error = 0;

@@ -14,6 +14,7 @@ class rim_tb_piece;
   rim_pkg::axi_id_t id;
   longint unsigned seq;
   rim_pkg::line_addr_t line_addr;
+  int unsigned visit;
   rim_pkg::line_mask_t mask;
   rim_pkg::line_data_t data;
   rim_pkg::line_poison_t wpoison;
@@ -67,6 +68,7 @@ class rim_tb_piece;
 
   function new();
     uid = next_uid++;
+    visit = 1;
     ecc_poison = '0;
     ecc_unknown = '0;
     ecc_mask_lost = 1'b0;
@@ -79,7 +81,7 @@ class rim_tb_piece;
 
   function string name();
     return $sformatf(
-        "piece %0d (%s, stream %0d, id %0d, seq %0d, %s, %s)",
+        "piece %0d (%s, stream %0d, id %0d, seq %0d, %s, %s%s)",
         uid,
         kind.name(),
         stream,
@@ -88,7 +90,10 @@ class rim_tb_piece;
         order_class.name(),
         rim_tb_line_name(
             line_addr
-        )
+        ),
+        visit > 1 ? $sformatf(
+            ", visit %0d", visit
+        ) : ""
     );
   endfunction
 
@@ -170,6 +175,7 @@ class rim_tb_axi_txn;
 
   // Expected outcome
   rim_tb_piece pieces[$];
+  rim_tb_piece beat_pieces[$];
   bit expect_error;
   bit may_fail;
   bit must_fail;
@@ -441,16 +447,27 @@ class rim_tb_axi_txn;
   endfunction
 
   // Find or add the piece of a line, in first-touch order
+  // A write has one piece per line. A read has one per visit of a line, so
+  // only its newest piece is reused, and a WRAP read that comes back to its
+  // start line gets a second piece there.
   local function rim_tb_piece piece_of(rim_pkg::line_addr_t line_addr);
     rim_tb_piece p;
+    if (!is_write && pieces.size() != 0 && pieces[$].line_addr == line_addr) begin
+      return pieces[$];
+    end
     foreach (pieces[k]) begin
-      if (pieces[k].line_addr == line_addr) begin
+      if (is_write && pieces[k].line_addr == line_addr) begin
         return pieces[k];
       end
     end
     p = new();
     p.txn = this;
     p.line_addr = line_addr;
+    foreach (pieces[k]) begin
+      if (pieces[k].line_addr == line_addr) begin
+        p.visit++;
+      end
+    end
     p.stream = user.stream;
     p.id = id;
     p.order_class = order_class;
@@ -477,6 +494,7 @@ class rim_tb_axi_txn;
     bit [rim_pkg::WordsPerLine-1:0] touched;
 
     pieces.delete();
+    beat_pieces.delete();
     for (int unsigned i = 0; i < beats(); i++) begin
       beat_lanes(i, low, high);
       base = beat_base(i);
@@ -486,7 +504,10 @@ class rim_tb_axi_txn;
         byte_addr = base + j;
         void'(piece_of(byte_addr[rim_pkg::AddrWidth-1:rim_pkg::LineOffsetWidth]));
       end
+
+      // Note the read piece of the beat, whose line holds all its lanes
       if (!is_write) begin
+        beat_pieces.push_back(pieces[$]);
         continue;
       end
 
@@ -558,10 +579,26 @@ class rim_tb_axi_txn;
     // An atomic is one piece on the line of AWADDR
     if (is_atomic()) begin
       pieces.delete();
+      beat_pieces.delete();
       void'(piece_of(addr[rim_pkg::AddrWidth-1:rim_pkg::LineOffsetWidth]));
       pieces[0].kind = rim_pkg::KIND_ATOMIC;
       pieces[0].mask = '0;
     end
+  endfunction
+
+  // Whether a read comes back to a line it left, which gives that line two pieces
+  function bit revisits_line();
+    if (is_write) begin
+      return 1'b0;
+    end
+    foreach (pieces[k]) begin
+      for (int unsigned m = k + 1; m < pieces.size(); m++) begin
+        if (pieces[m].line_addr == pieces[k].line_addr) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
   endfunction
 
   // Fill the W beats of a write

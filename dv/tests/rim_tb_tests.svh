@@ -955,6 +955,8 @@ endclass
 
 // Constrained-random writes and reads with CPU traffic
 class test_random_mixed extends test_random_writes;
+  rim_tb_axi_txn revisits[$];
+
   function new(rim_tb_env env);
     super.new(env);
   endfunction
@@ -963,16 +965,48 @@ class test_random_mixed extends test_random_writes;
     super.configure();
     count = IsLarge ? 120 : 90;
     cfg.pct_rready = 70;
+    cfg.pct_revisit_read = 10;
   endfunction
 
   virtual function void start();
+    rim_tb_axi_txn read;
     for (int unsigned i = 0; i < count; i++) begin
       env.axi.push_write(env.axi.random_write());
       if (i % 2 == 0) begin
-        env.axi.push_read(env.axi.random_read());
+        read = env.axi.random_read();
+        if (!read.expect_error && read.revisits_line()) begin
+          revisits.push_back(read);
+        end
+        env.axi.push_read(read);
       end
     end
-    rim_tb_log::info($sformatf("queued %0d random writes and %0d reads", count, count / 2));
+    rim_tb_log::info($sformatf(
+                     "queued %0d random writes and %0d reads, %0d of them WRAP reads back to their start line",
+                     count,
+                     (count + 1) / 2,
+                     revisits.size()
+                     ));
+  endfunction
+
+  // Check that the reads back to their start line ran with both visits served
+  virtual function void check_end();
+    int unsigned served;
+    expect_true(revisits.size() != 0, "set-up: no WRAP read comes back to its start line");
+    served = 0;
+    foreach (revisits[k]) begin
+      bit all_served;
+      all_served = revisits[k].answered && revisits[k].resp_seen == AXI_RESP_OKAY;
+      foreach (revisits[k].pieces[m]) begin
+        all_served &= revisits[k].pieces[m].read_data_valid && revisits[k].pieces[m].requested;
+      end
+      served += all_served;
+    end
+    rim_tb_log::info($sformatf(
+                     "%0d of %0d WRAP reads back to their start line returned OKAY with a ReadOnce per visit",
+                     served,
+                     revisits.size()
+                     ));
+    expect_true(served != 0, "no WRAP read back to its start line was served on every visit");
   endfunction
 endclass
 
