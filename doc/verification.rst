@@ -309,6 +309,9 @@ a WRAP read that comes back to its start line has two pieces there. Each is a
 read of the line of its own: it takes one request, has its own range and its
 own place among the line's pieces, and the second counts as a later read of
 its ARID. Each R beat is compared with the line of its own visit.
+test_random_mixed reshapes a tenth of its random reads into such WRAP reads,
+with 16-byte or 32-byte beats over two to eight lines, and fails unless at
+least one of them is answered OKAY with a ReadOnce served for each visit.
 
 A read is compared with a range of versions. Its floor is the newest version
 made by an earlier write of its stream or by a write whose request had
