@@ -384,6 +384,14 @@ Design gaps
 Specification gaps
 ------------------
 
+* The meeting table of :doc:`interface` performs an atomic and a write or
+  read of the same line in arrival order for any streams. An atomic takes
+  its tracker only after its W beat, as a write does, and the trackers
+  chapter performs the pieces of one line in the order in which they take
+  their trackers, so for different streams the bridge can perform such a
+  pair in either order. The row was not changed with the rows for a write
+  and a read of different streams, and no test checks this case.
+
 * The access priority table of the line buffer chapter ranks WriteBack and
   WritePtl data reads above fill reads. rim_lbuf gives a merging fill at
   the head of its bank's queue the read port ahead of them while that
@@ -441,6 +449,16 @@ Formal proofs
 
 Testbench weaknesses
 --------------------
+
+* CreditGrants sent with their RetryAck or up to two cycles after it, and
+  WRAP reads that return to their start line, are sent by
+  test_grant_with_retry_flit, test_wrap_revisit_write_deadlock and
+  test_random_mixed only. test_random_stress and the other random tests
+  leave both off, so that their listed seeds keep their traffic, and no
+  sweep has run with them on.
+* test_response_wrong_home covers a wrong ``home`` on CompData, Comp,
+  CompDBIDResp and RetryAck. A wrong ``home`` on the Comp of a WritePtl or
+  of an Evict is checked only in the rim_trk unit testbench.
 
 * test_random_stress watches for a hang only while a transaction is
   outstanding, once every transaction is generated, or while the link is
