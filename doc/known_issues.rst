@@ -457,8 +457,8 @@ Testbench weaknesses
   leave both off, so that their listed seeds keep their traffic, and no
   sweep has run with them on.
 * test_response_wrong_home covers a wrong ``home`` on CompData, Comp,
-  CompDBIDResp and RetryAck. A wrong ``home`` on the Comp of a WritePtl or
-  of an Evict is checked only in the rim_trk unit testbench.
+  CompDBIDResp and RetryAck. No top-level test sends a wrong ``home`` on
+  the Comp of a WritePtl or of an Evict.
 
 * test_random_stress watches for a hang only while a transaction is
   outstanding, once every transaction is generated, or while the link is
