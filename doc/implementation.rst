@@ -1620,27 +1620,27 @@ The script fails on a missing report, an unparsed line or a miss.
      - ``make pnr PNR_UNITS=atom``
    * - rim_axi_in
      - Small
-     - 6a6ec9e
-     - 24,261
-     - 3,474
+     - 9370c32
+     - 24,419
+     - 3,483
      - 42%
-     - 594.0
-     - 48.0
-     - 1,193.5
-     - 36.1
+     - 637.1
+     - 41.1
+     - 1,200.4
+     - 36.6
      - 0
      - 0
      - ``make pnr PNR_UNITS=axi_in``
    * - rim_link
      - Small
-     - 6a6ec9e
-     - 15,486
-     - 1,965
+     - cf84b40
+     - 14,789
+     - 1,955
      - 25%
-     - 863.6
-     - 37.7
-     - 1,477.9
-     - 29.0
+     - 595.9
+     - 55.6
+     - 1,230.9
+     - 28.6
      - 0
      - 0
      - ``make pnr PNR_UNITS=link``
@@ -1692,11 +1692,11 @@ other unit at 40%. The utilization in the table is what the flow reports
 after placement. rim_snp was unchanged from 6a6ec9e until it gained the
 snoop lock output, one gate per tracker behind the CAM compare. Its three
 queues later moved onto ``rim_fifo`` with the same behaviour cycle for
-cycle, and it has not been laid out since. Later commits split rim_link
-into its transmit and receive sides, which a Yosys equivalence check proved to be the same logic, gave
-named widths and codes to rim_axi_in, rim_ras and rim_req without a change
-of logic, and changed the row read pick of rim_atom, and none of these units
-has been laid out again. The rim_lbuf_bank layout
+cycle, and it has not been laid out since. The rim_link, rim_axi_in and
+rim_req rows read the landed RTL of their units. Later commits gave named
+widths and codes to rim_ras without a change of logic and changed the row
+read pick of rim_atom, and neither unit has been laid out again. The
+rim_order row reads RTL from before the grant register. The rim_lbuf_bank layout
 read the netlist of 924e87f, which synthesis of the landed RTL gives again
 line for line apart from source file names, so its row holds for the landed
 RTL too.
@@ -1719,10 +1719,11 @@ left a rim_atom operand pin 3.7 ps short at the fast corner once the global
 routes were laid again after the repair. The rim_ras run predates the
 margin.
 
-The rim_atom, rim_axi_in, rim_link, rim_snp, rim_req and rim_order runs
-used two cores each, two runs at a time, beside synthesis runs and
-simulation. The table gives the
-violations left after each pass of the detailed router.
+The rim_atom, rim_snp and rim_order runs used two cores each, two runs at a
+time, beside synthesis runs and simulation. The rim_link, rim_axi_in and
+rim_req runs used four cores each (``PNR_CORES=4``), one run at a time,
+beside a synthesis run and simulation. The table gives the violations left
+after each pass of the detailed router.
 
 .. list-table::
    :header-rows: 1
@@ -1732,18 +1733,17 @@ violations left after each pass of the detailed router.
      - Peak memory
      - Violations after each detailed routing pass
    * - rim_link
-     - 35 min
-     - 6.4 GB
-     - 2,916, 249, 150, 1, 0
+     - 29 min
+     - 6.8 GB
+     - 3,405, 643, 408, 43, 1, 1, 0
    * - rim_atom
      - 1 h 30 min
      - 10.9 GB
      - 7,257, 717, 353, 14, 4, 4, 0
    * - rim_axi_in
-     - 50 min of detailed routing, after a first part that was stopped at
-       its start to leave memory to rim_atom
-     - 8.1 GB
-     - 5,605, 575, 298, 16, 3, 3, 0
+     - 38 min
+     - 8.5 GB
+     - 5,905, 751, 399, 5, 0
    * - rim_snp
      - 2 h 10 min
      - 11.4 GB
