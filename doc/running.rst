@@ -72,6 +72,11 @@ data files that they leave.
    * - Run
      - Time
      - Conditions
+   * - ``.ci/run`` from a clean clone of 0924b75
+     - 1,535 s
+     - eight cores shared with a layout run, a synthesis run and other
+       simulation runs, three make jobs. The Large top-level list of 184
+       tests took 1,295 s with its build.
    * - ``.ci/run`` from a clean clone of 4f90deb
      - 1,448 s
      - eight cores shared with up to six synthesis runs and other

@@ -94,23 +94,23 @@ target is in the known-issues list (`doc/known_issues.rst`).
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| Large, one stream of 4 KB ordered full-line writes | 0.9 lines per cycle | 0.997 | `make test-top-large` (test_throughput_ordered) |
-| Large, the same with 5% of held lines snooped | 0.7 lines per cycle | 0.946, no ordering violation | `make test-top-large` (test_throughput_snooped) |
+| Large, one stream of 4 KB ordered full-line writes | 0.9 lines per cycle | 0.992 | `make test-top-large` (test_throughput_ordered) |
+| Large, the same with 5% of held lines snooped | 0.7 lines per cycle | 0.953, no ordering violation | `make test-top-large` (test_throughput_snooped) |
 | Large, unloaded AR to REQ flit | 4 cycles | 4 | `make test-top-large` (test_read_latency) |
 | Large, unloaded DAT flit to first R beat | 4 cycles | 4 | `make test-top-large` (test_read_latency) |
-| Large, AR to REQ flit under full write load | none | 10 | `make test-top-large` (test_read_latency_loaded) |
+| Large, AR to REQ flit under full write load | none | 9 | `make test-top-large` (test_read_latency_loaded) |
 | Large, NDERR to the stream's fence, polled over APB | 32 cycles | at most 5 | `make test-top-large` (test_fence_target) |
 | Small, NDERR to the stream's fence, polled over APB | 32 cycles | at most 6 | `make test-top-small` (test_fence_target) |
-| Large, rate 1,000 to 2,000 cycles after a fence clear | 0.9 lines per cycle | 0.998 | `make test-top-large` (test_fence_target) |
-| Small, rate 1,000 to 2,000 cycles after a fence clear, as a share of the same traffic's rate without a fence | 0.9 | 1.003 (0.392 against 0.391 lines per cycle) | `make test-top-small` (test_fence_target) |
-| Small, one stream of 4 KB ordered full-line writes | none | 0.422 lines per cycle | `make test-top-small` (test_throughput_ordered) |
+| Large, rate 1,000 to 2,000 cycles after a fence clear | 0.9 lines per cycle | 0.997 | `make test-top-large` (test_fence_target) |
+| Small, rate 1,000 to 2,000 cycles after a fence clear, as a share of the same traffic's rate without a fence | 0.9 | 1.005 (0.393 against 0.391 lines per cycle) | `make test-top-small` (test_fence_target) |
+| Small, one stream of 4 KB ordered full-line writes | none | 0.423 lines per cycle | `make test-top-small` (test_throughput_ordered) |
 | Small, unloaded AR to REQ flit | 4 cycles | 4 | `make test-top-small` (test_read_latency) |
 | Small, unloaded DAT flit to first R beat | 4 cycles | 4 | `make test-top-small` (test_read_latency) |
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| lines of the design | 90% | 99.9% (3,747 of 3,749) | `make coverage` |
-| branches of the design | 90% | 99.6% (1,318 of 1,323) | `make coverage` |
+| lines of the design | 90% | 99.9% (3,756 of 3,758) | `make coverage` |
+| branches of the design | 90% | 99.7% (1,324 of 1,328) | `make coverage` |
 | cover points of the test plan | all | 168 of 168 | `make coverage` |
 
 Synthesis on ASAP7 at 360 MHz, before placement, setup at the slow corner
