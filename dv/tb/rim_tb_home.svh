@@ -1339,14 +1339,17 @@ class rim_tb_home;
           end
           send_rsp_at(rim_tb_log::now + cfg.retry_latency, make_rsp(
                       rim_pkg::RSP_RETRY_ACK, m.home, tag, OUT_RETRY));
-          if (ports[m.home].grant_with_retry || (cfg.pct_grant_with_retry != 0 && rng.chance(
+          // Keep a delay that a test set for the home ahead of the random ones
+          // A test that times out a refused request sets a late grant, which
+          // the grants sent with their RetryAck must not replace.
+          if (ports[m.home].grant_delay_override != 0) begin
+            grant_delay = ports[m.home].grant_delay_override;
+          end else if (ports[m.home].grant_with_retry || (cfg.pct_grant_with_retry != 0 && rng.chance(
                   cfg.pct_grant_with_retry
               ))) begin
             grant_delay = rng.below(3);
           end else begin
-            grant_delay = ports[m.home].grant_delay_override != 0 ?
-                ports[m.home].grant_delay_override :
-                rng.range(cfg.grant_delay_min, cfg.grant_delay_max);
+            grant_delay = rng.range(cfg.grant_delay_min, cfg.grant_delay_max);
           end
           begin
             rim_tb_event ev;
