@@ -3816,6 +3816,52 @@ lengths of a test's ten seeds differ by less than 3%, except in
 test_reset_atomics, test_random_writes and test_random_mixed, so these runs
 add little to the runs of the lists.
 
+Grants with their RetryAck
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+test_random_stress_short ran with ``+PCT_GRANT_WITH_RETRY=50``, which makes
+the homes send each CreditGrant in its RetryAck's flit or up to two cycles
+after it on half of their refusals.
+
+.. code-block:: sh
+
+   RIM_TOP_JOBS=2 RIM_TOP_PLUSARGS=+PCT_GRANT_WITH_RETRY=50 \
+     dv/run_top.sh small test_random_stress_short:35 ...
+
+Small seeds 35, 135 and 167 failed at first on a testbench fault. The retry
+timeout injection refuses one request of a home and sets a grant delay of
+2,000 cycles for it, so that the refused piece times out. The home model drew
+the short delay of the knob before it looked at that setting, so the grant
+came two cycles after the RetryAck, and the bridge resent the request
+credited and performed it, as the retry rules of :doc:`spec_coherent_port`
+require. The read of Small seed 35 and writes of the stream held for the
+timeout in seeds 135 and 167 then answered OKAY, where the test had predicted
+SLVERR. Small seeds 32 and 106 and Large seeds 32, 35, 106, 135, 167 and 183
+passed before the fix. A grant delay that a test sets for a home now comes before the random delays.
+Without the knob the home model draws the same values as before.
+
+With that fix these runs pass on both builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 50 40
+
+   * - Build
+     - Test
+     - Seeds
+   * - Small
+     - test_random_stress_short
+     - 32, 35, 106, 135, 167
+   * - Small
+     - test_random_writes, test_random_mixed
+     - 10 and 11, 15 and 16
+   * - Large
+     - test_random_stress_short
+     - 32, 35, 106, 167
+   * - Large
+     - test_random_writes, test_random_mixed
+     - 10 and 11, 15 and 16
+
 Mutants
 -------
 
