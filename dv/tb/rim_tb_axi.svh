@@ -46,6 +46,7 @@ class rim_tb_axi;
   int unsigned w_beats;
   int unsigned compared_beats;
   int unsigned compared_bytes;
+  int unsigned revisit_reads;
   cycle_t last_answer;
   cycle_t first_aw_cycle;
   cycle_t last_w_cycle;
@@ -296,6 +297,7 @@ class rim_tb_axi;
     t.burst_bits = 2'b10;
     t.burst = rim_pkg::AXI_BURST_WRAP;
     t.addr = page_addr(t.stream, t.page) + t.offset;
+    revisit_reads++;
   endfunction
 
   function rim_tb_axi_txn random_read();

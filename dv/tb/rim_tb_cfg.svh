@@ -101,6 +101,7 @@ class rim_tb_cfg;
     void'($value$plusargs("OWN_SPREAD=%d", own_spread));
     void'($value$plusargs("PCT_RETRY=%d", pct_retry));
     void'($value$plusargs("PCT_GRANT_WITH_RETRY=%d", pct_grant_with_retry));
+    void'($value$plusargs("PCT_REVISIT_READ=%d", pct_revisit_read));
     void'($value$plusargs("CPU_SNOOP_PCT=%d", cpu_snoop_pct));
     void'($value$plusargs("PCT_BREADY=%d", pct_bready));
     void'($value$plusargs("PCT_RREADY=%d", pct_rready));
@@ -113,7 +114,8 @@ class rim_tb_cfg;
     return $sformatf(
         {
           "%s seed %0d, %s build, own latency %0d+%0d, wb %0d, retry %0d%%, ",
-          "snooped %0d%%, bready %0d%%, rready %0d%%"
+          "snooped %0d%%, bready %0d%%, rready %0d%%, grant with retry %0d%%, ",
+          "revisit reads %0d%%"
         },
         test_name,
         seed,
@@ -124,7 +126,9 @@ class rim_tb_cfg;
         pct_retry,
         cpu_snoop_pct,
         pct_bready,
-        pct_rready
+        pct_rready,
+        pct_grant_with_retry,
+        pct_revisit_read
     );
   endfunction
 endclass

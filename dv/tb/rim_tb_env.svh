@@ -325,18 +325,20 @@ class rim_tb_env;
     rim_tb_log::info($sformatf(
                      {
                        "summary: %0d writes and %0d reads accepted, %0d B and %0d R ",
-                       "answered (%0d with SLVERR)"
+                       "answered (%0d with SLVERR), %0d WRAP reads back to their start line"
                      },
                      axi.writes_accepted,
                      axi.reads_accepted,
                      axi.writes_answered,
                      axi.reads_answered,
-                     axi.errors_answered
+                     axi.errors_answered,
+                     axi.revisit_reads
                      ));
     rim_tb_log::info($sformatf(
                      {
                        "summary: homes gave %0d grants, %0d ReadOnce, %0d write-backs, ",
-                       "%0d WritePtl, %0d Evict, %0d RetryAck, %0d CreditGrant"
+                       "%0d WritePtl, %0d Evict, %0d RetryAck, %0d CreditGrant, ",
+                       "%0d of them with their RetryAck"
                      },
                      home.grants,
                      home.read_onces,
@@ -344,7 +346,8 @@ class rim_tb_env;
                      home.write_ptls,
                      home.evicts,
                      home.retries_sent,
-                     home.credit_grants_sent
+                     home.credit_grants_sent,
+                     home.grants_with_retry
                      ));
     rim_tb_log::info($sformatf(
                      {

@@ -230,6 +230,7 @@ class rim_tb_home;
   int unsigned cpu_requests;
   int unsigned retries_sent;
   int unsigned credit_grants_sent;
+  int unsigned grants_with_retry;
   int unsigned link_resets;
   cycle_t last_activity;
   int unsigned probes_answered;
@@ -1348,6 +1349,7 @@ class rim_tb_home;
                   cfg.pct_grant_with_retry
               ))) begin
             grant_delay = rng.below(3);
+            grants_with_retry++;
           end else begin
             grant_delay = rng.range(cfg.grant_delay_min, cfg.grant_delay_max);
           end
