@@ -970,6 +970,7 @@ class test_random_mixed extends test_random_writes;
 
   virtual function void start();
     rim_tb_axi_txn read;
+    int unsigned   extra;
     for (int unsigned i = 0; i < count; i++) begin
       env.axi.push_write(env.axi.random_write());
       if (i % 2 == 0) begin
@@ -980,10 +981,28 @@ class test_random_mixed extends test_random_writes;
         env.axi.push_read(read);
       end
     end
+
+    // Reshape one more read when the draws gave none
+    // The checks at the end need a WRAP read back to its start line, and the
+    // reads of a seed at a share of 10% give none about once in a hundred.
+    extra = 0;
+    for (int unsigned tries = 0; revisits.size() == 0 && tries < 8; tries++) begin
+      read = env.axi.random_read();
+      if (read.expect_error) begin
+        continue;
+      end
+      env.axi.make_revisit(read);
+      read.build_pieces();
+      if (read.revisits_line()) begin
+        revisits.push_back(read);
+        env.axi.push_read(read);
+        extra++;
+      end
+    end
     rim_tb_log::info($sformatf(
                      "queued %0d random writes and %0d reads, %0d of them WRAP reads back to their start line",
                      count,
-                     (count + 1) / 2,
+                     (count + 1) / 2 + extra,
                      revisits.size()
                      ));
   endfunction
