@@ -454,9 +454,9 @@ Testbench weaknesses
   WRAP reads that return to their start line, are sent by
   test_grant_with_retry_flit, test_wrap_revisit_write_deadlock and
   test_random_mixed only. test_random_stress and the other random tests
-  leave both off, so that their listed seeds keep their traffic. No sweep
-  has run with them on, only the few seeds given under grants with their
-  RetryAck in :doc:`verification`.
+  leave both off, so that their listed seeds keep their traffic. Only the
+  seeds given under grants with their RetryAck in :doc:`verification` have
+  run with them on.
 * test_response_wrong_home covers a wrong ``home`` on CompData, Comp,
   CompDBIDResp and RetryAck. No top-level test sends a wrong ``home`` on
   the Comp of a WritePtl or of an Evict.

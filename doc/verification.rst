@@ -3862,6 +3862,46 @@ With that fix these runs pass on both builds.
      - test_random_writes, test_random_mixed
      - 10 and 11, 15 and 16
 
+A sweep then ran test_random_stress_short and test_random_mixed with both
+knobs on. ``+PCT_GRANT_WITH_RETRY=30`` sends the grant with its RetryAck on
+30% of refusals, and ``+PCT_REVISIT_READ=10`` reshapes 10% of random reads
+into WRAP reads that come back to their start line.
+
+.. code-block:: sh
+
+   RIM_TOP_PLUSARGS="+PCT_GRANT_WITH_RETRY=30 +PCT_REVISIT_READ=10" \
+     dv/run_top.sh small test_random_stress_short:2001 test_random_mixed:2001 ...
+
+The start line of a test names both shares, and its summary counts the
+grants sent with their RetryAck and the reshaped reads. Every run had grants
+with their RetryAck, 567 in the Small runs and 286 in the Large runs. The
+Small runs sent 151 reshaped reads and the Large runs 75, and each of the 180
+such reads of test_random_mixed returned OKAY with a ReadOnce per visit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 25 20
+
+   * - Build
+     - Tests
+     - Seeds
+     - Passed
+   * - Small
+     - test_random_stress_short, test_random_mixed
+     - 2001 to 2030
+     - 60 of 60
+   * - Large
+     - test_random_stress_short, test_random_mixed
+     - 2001 to 2012
+     - 24 of 24
+
+Small seed 2006 of test_random_mixed failed at first on a testbench fault,
+also with both knobs off. Its 45 random reads drew no WRAP read back to its
+start line, so the test's set-up check failed. When the draws give none, the
+test now reshapes further reads until one comes back, and seeds that drew one
+keep their traffic. Seed 2006 passes with that fix. The sweep found no design
+fault.
+
 Mutants
 -------
 
