@@ -1659,14 +1659,14 @@ The script fails on a missing report, an unparsed line or a miss.
      - ``make pnr PNR_UNITS=snp``
    * - rim_req
      - Small
-     - c04b639
-     - 29,268
-     - 3,310
+     - ee1e438
+     - 29,626
+     - 3,339
      - 41%
-     - 360.9
-     - 54.2
-     - 1,107.6
-     - 38.8
+     - 231.7
+     - 72.1
+     - 1,003.6
+     - 39.1
      - 0
      - 0
      - ``make pnr PNR_UNITS=req``
@@ -1749,9 +1749,9 @@ after each pass of the detailed router.
      - 11.4 GB
      - 13,273, 2,781, 2,463, 45, 5, 1, 1, 0
    * - rim_req
-     - 1 h 51 min, beside a second layout run and three synthesis runs
-     - 9.0 GB
-     - 16,055, 3,548, 3,046, 117, 4, 0
+     - 50 min
+     - 9.7 GB
+     - 13,996, 3,245, 2,980, 117, 8, 0
    * - rim_order, reduced
      - 1 h 7 min of detailed routing and the final steps, after a first
        part that was stopped in detailed routing to leave memory to the
@@ -1806,12 +1806,12 @@ on the synthesized netlist alone. The routed rows ran with
      - passes on each netlist
    * - rim_link
      - synthesized and routed
-     - 6a6ec9e
-     - 12 of 12 pass on each netlist
+     - cf84b40
+     - 13 of 13 pass on each netlist
      - passes on each netlist
    * - rim_axi_in
      - synthesized and routed
-     - 6a6ec9e
+     - 9370c32
      - 1 of 1 passes on each netlist
      - passes on each netlist
    * - rim_req
