@@ -250,10 +250,11 @@ Small build
 
 Each unit row comes from ``make synth SYNTH_BUILDS=small
 SYNTH_UNITS=<unit>``, and the rim_trk row adds ``SYNTH_HIERARCHICAL=1``,
-which maps each group of eight trackers on its own. Every unit row of both
-builds reads a3c7595, the first commit with the grant register of rim_order
-and the ready promise of rim_trk, so each build has all ten units
-synthesized on one commit. The ``rim_top`` row comes from ``make synth SYNTH_BUILDS=small
+which maps each group of eight trackers on its own. Each unit row names the
+commit that was checked out for it. A unit's own folder, the common modules
+and packages that it uses and the configuration packages are the same at
+that commit as in the landed RTL, which ``make sta-bottom-up`` checks, so
+every unit row of both builds holds for the landed RTL. The ``rim_top`` row comes from ``make synth SYNTH_BUILDS=small
 SYNTH_UNITS=top SYNTH_HIERARCHICAL=1`` on 924e87f, and the whole bridge has
 not been synthesized in one run since. `Paths between units`_ times
 ``rim_top`` of both builds from the unit netlists instead.
@@ -277,70 +278,70 @@ not been synthesized in one run since. `Paths between units`_ times
      - 2.6
      - 2.6, 0 buffers
    * - rim_order
-     - a3c7595
+     - c411285
      - 75,059
      - 9,306
      - 942.6
      - 32.6
      - 32.6, 0 buffers
    * - rim_trk, hierarchical
-     - a3c7595
-     - 101,353
-     - 11,626
-     - 757.6
-     - 9.6
-     - 9.6, 0 buffers
+     - ee1e438
+     - 104,958
+     - 12,112
+     - 720.3
+     - 8.1
+     - 8.1, 0 buffers
    * - rim_req
-     - a3c7595
-     - 28,323
-     - 3,252
-     - 706.7
-     - 38.4
-     - 38.4, 0 buffers
+     - ee1e438
+     - 28,683
+     - 3,280
+     - 763.8
+     - 38.2
+     - 38.2, 0 buffers
    * - rim_rd
-     - a3c7595
-     - 86,091
-     - 11,885
-     - 1,199.6
+     - b5b9e34
+     - 81,272
+     - 11,274
+     - 1,194.5
      - 4.5
      - 4.5, 0 buffers
    * - rim_snp
-     - a3c7595
-     - 32,307
-     - 4,174
-     - 1,041.0
+     - c411285
+     - 33,138
+     - 4,240
+     - 1,083.7
      - 40.4
      - 40.4, 0 buffers
    * - rim_lbuf
-     - a3c7595
-     - 66,712
-     - 12,279
-     - 1,005.6
-     - 26.6
-     - 26.6, 0 buffers
+     - c411285
+     - 68,158
+     - 12,388
+     - 1,038.0
+     - 15.2
+     - 15.2, 0 buffers
    * - rim_atom
-     - a3c7595
+     - c411285
      - 30,985
      - 5,436
      - 1,566.0
      - 5.6
      - 5.6, 0 buffers
    * - rim_axi_in
-     - a3c7595
-     - 22,511
-     - 3,282
-     - 874.4
+     - b5b9e34
+     - 23,143
+     - 3,329
+     - 839.6
      - 35.2
      - 35.2, 0 buffers
    * - rim_link
-     - a3c7595
-     - 11,862
-     - 1,696
-     - 1,201.1
-     - 35.3
-     - 35.3, 0 buffers
+     - b5b9e34
+     - 11,310
+     - 1,698
+     - 914.7
+     - 34.9
+     - 34.9, 0 buffers
    * - rim_ras
-     - a3c7595
+     - c411285
      - 2,013
      - 274
      - 1,228.1
@@ -350,14 +351,10 @@ not been synthesized in one run since. `Paths between units`_ times
 ``python3 syn/report.py build/synth small -- order trk req rd snp lbuf atom
 axi_in link ras`` prints the table from the reports.
 
-The landed RTL differs from a3c7595 in rim_snp, whose three queues moved
-onto ``rim_fifo`` with its new synchronous clear, and in the instances of
-``rim_fifo`` in rim_rd, rim_axi_in and rim_lbuf, which tie that clear off.
-The Small rim_snp of 726548f, with its queues on ``rim_fifo``, has 33,138
-cells and 1,083.7 ps of setup slack. On 03889ba the Small rim_order met
-with 70.4 ps and rim_trk, whose tracker entries then loaded only in cycles
-with an event, had 108,249 cells (see :doc:`known_issues`).
-`Paths between units`_ gives both builds of a3c7595.
+On 03889ba the Small rim_order met with 70.4 ps and rim_trk, whose tracker
+entries then loaded only in cycles with an event, had 108,249 cells (see
+:doc:`known_issues`). `Paths between units`_ times both builds from these
+netlists.
 
 The snoop lock of the ready bits (see ready bits in :doc:`spec_trackers`)
 adds a path from the CAM compare of rim_snp through ``snp_trk_snoop_lock`` to
@@ -423,7 +420,7 @@ Large build
 Each unit row comes from ``make synth SYNTH_BUILDS=large
 SYNTH_UNITS=<unit>``, and the rim_trk, rim_order, rim_req and rim_rd rows add
 ``SYNTH_HIERARCHICAL=1``, which maps each kept module of the unit on its
-own. Every row reads a3c7595, as the Small rows do.
+own. Every row reads the same commit as the unit's Small row.
 
 .. list-table::
    :header-rows: 1
@@ -437,70 +434,70 @@ own. Every row reads a3c7595, as the Small rows do.
      - Worst hold slack at BC (ps)
      - Hold slack after hold repair (ps)
    * - rim_trk, hierarchical
-     - a3c7595
-     - 409,304
-     - 46,166
-     - 515.7
+     - ee1e438
+     - 424,994
+     - 48,623
+     - 459.8
      - 21.1
      - 21.1, 0 buffers
    * - rim_order, hierarchical
-     - a3c7595
+     - c411285
      - 400,802
      - 48,148
      - 170.4
      - 32.6
      - 32.6, 0 buffers
    * - rim_rd, hierarchical
-     - a3c7595
-     - 313,629
-     - 41,795
-     - 573.9
-     - 13.9
-     - 13.9, 0 buffers
+     - b5b9e34
+     - 286,678
+     - 38,687
+     - 643.3
+     - 13.7
+     - 13.7, 0 buffers
    * - rim_snp
-     - a3c7595
-     - 123,780
-     - 15,873
-     - 877.7
+     - c411285
+     - 124,735
+     - 15,942
+     - 910.9
      - 40.4
      - 40.4, 0 buffers
    * - rim_req, hierarchical
-     - a3c7595
-     - 116,448
-     - 13,353
-     - 434.2
+     - ee1e438
+     - 113,096
+     - 13,125
+     - 484.3
      - 36.9
      - 36.9, 0 buffers
    * - rim_lbuf
-     - a3c7595
-     - 110,251
-     - 21,819
-     - 917.0
+     - c411285
+     - 110,241
+     - 21,812
+     - 840.3
      - 22.5
      - 22.5, 0 buffers
    * - rim_atom
-     - a3c7595
+     - c411285
      - 36,219
      - 7,648
      - 1,274.9
      - 5.6
      - 5.6, 0 buffers
    * - rim_axi_in
-     - a3c7595
-     - 27,959
-     - 3,991
-     - 762.8
+     - b5b9e34
+     - 29,047
+     - 4,074
+     - 840.5
      - 35.2
      - 35.2, 0 buffers
    * - rim_link
-     - a3c7595
-     - 13,821
-     - 2,164
-     - 1,341.6
+     - b5b9e34
+     - 14,317
+     - 2,208
+     - 846.1
      - 35.0
      - 35.0, 0 buffers
    * - rim_ras
-     - a3c7595
+     - c411285
      - 2,468
      - 338
      - 1,168.5
