@@ -920,8 +920,10 @@ Paths between units
 ``make sta-bottom-up`` times ``rim_top`` of a build from the ten unit
 netlists of one commit and the glue netlist of the same commit. Up to
 c411285 the glue held 5 cells (the two flip-flops of the reset synchronizer,
-two inverters and a tie cell). With the reset stages it holds 35. Add ``BOTTOM_UP_BUILD=large`` for the Large build. The runs of
-a3c7595 read the first commit with the grant register of rim_order.
+two inverters and a tie cell). With the reset stages it holds 35. Add
+``BOTTOM_UP_BUILD=large`` for the Large build. The runs of a3c7595 read the
+first commit with the grant register of rim_order. The runs of 0de9d55 read
+the landed RTL, with the unit netlists of the synthesis tables above.
 
 .. list-table::
    :header-rows: 1
@@ -984,10 +986,21 @@ a3c7595 read the first commit with the grant register of rim_order.
      - 13.9
      - ``u_link/link_reset`` to ``u_trk/u_rsp/trk_req_retry[8]``
      - fails
+   * - Small
+     - 0de9d55
+     - 471.7
+     - 4.5
+     - ``u_link/link_ras_state[2]`` to ``u_trk/u_rsp/trk_req_retry[6]``
+     - fails on the reset release budget alone
+   * - Large
+     - 0de9d55
+     - -140.8
+     - 13.7
+     - ``u_link/link_reset`` to ``u_trk/u_rsp/trk_req_retry[17]``
+     - fails
 
-The release of the reset, from the glue netlists of ``make
-synth-top-blackbox`` on eb0f2d1 with ``syn/sta_reset_release.tcl`` run on
-them alone, gives the same figures in both builds. These are without wires,
+The release of the reset, timed by ``make sta-bottom-up`` on the glue
+netlists of 0de9d55, gives the same figures in both builds. These are without wires,
 since the glue is not laid out.
 
 .. list-table::
@@ -1033,9 +1046,12 @@ path between rim_trk and rim_order, from a tracker entry into a mask
 register of the vector pick of rim_order, has 590.9 ps of slack in the
 Large build. The Small build passes with 504.8 ps.
 
-The Large build of a3c7595 still misses by 51.9 ps, on a path from the
-``link_reset`` register of rim_link through the link reset flush of every
-rim_trk tracker entry into the RetryAck answer register. The answer asks
+The Large build misses by 140.8 ps on the landed RTL, and missed by 51.9 ps
+on a3c7595, on paths from the ``link_reset`` register of rim_link into the
+RetryAck answer register of rim_trk. On a3c7595 the path ran through the
+link reset flush of every rim_trk tracker entry. On the landed RTL it runs
+through the allocation of rim_trk, the CAM compare of rim_snp and the next
+state of a tracker entry. The answer asks
 whether the tracker's next state is the retry wait, and in the link reset
 cycle the flush decides that state, although the answer is then always
 empty. Taking the answer from the state before the flush and clearing the

@@ -229,12 +229,14 @@ Missed or unmeasured targets
   grant register makes a snoop take a waiting line more often was not
   measured.
 * The Large build misses 360 MHz across its units after synthesis by
-  51.9 ps. Timed bottom-up (``make sta-bottom-up``) on a3c7595, its worst
-  path runs from the ``link_reset`` register of rim_link through the link
-  reset flush of the rim_trk tracker entries into the RetryAck answer
-  register ``u_trk/u_rsp/trk_req_retry``. The Small build passes with
-  504.8 ps of setup slack. :doc:`implementation` gives the change that would
-  end the path in one gate, which was not made or measured. Both builds
+  140.8 ps on the landed RTL (``make sta-bottom-up`` on 0de9d55), and its
+  best figure was a miss of 51.9 ps on a3c7595. Its worst path runs from
+  the ``link_reset`` register of rim_link through the allocation of rim_trk,
+  the CAM compare of rim_snp and the next state of a rim_trk tracker entry
+  into the RetryAck answer register ``u_trk/u_rsp/trk_req_retry``. The
+  Small build meets setup across its units with 471.7 ps. :doc:`implementation`
+  gives the change that would end such paths in one gate, which was not made
+  or measured. Both builds
   missed before a3c7595 on the loop between rim_trk and rim_order, by
   154.8 ps (Small) and 1,597.1 ps (Large of 03889ba). That loop is cut:
   rim_order registers ``order_trk_grant``, and rim_trk and rim_snp keep the
@@ -248,7 +250,8 @@ Missed or unmeasured targets
   check removal against 55.6 ps, so ``make sta-bottom-up`` fails on
   ``reset_budget_min_bc``. Recovery and removal from the synchronizer to the
   stages meet (see :doc:`implementation`). The figures are from the glue
-  netlist without wires.
+  netlist without wires. No second attempt was made, and the glue has no
+  hold repair that would delay the stage outputs.
 * One line of rim_order still grows with trackers times streams, each
   tracker's selection of its stream's fence clear bit (16,384 of the
   426,311 weighted bits of the Large rim_order in ``make synth-stat``). A

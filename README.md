@@ -81,14 +81,19 @@ simulation models of the ASAP7 register-file macros.
   and hold slack at both corners. Their routed netlists pass their unit
   tests (`make test-netlist`), except rim_order's, whose testbench reads
   internal registers, and their reset test (`make test-netlist-reset`).
-- Every unit of both builds is synthesized on one commit, and both builds
-  are timed across their units from the unit netlists
-  (`make sta-bottom-up`).
+  The rim_link, rim_axi_in and rim_req layouts read the landed RTL of
+  their units (cf84b40, 9370c32 and ee1e438). The rim_ras, rim_atom,
+  rim_snp and rim_order layouts read earlier RTL of their units.
+- Every unit of both builds is synthesized from its landed RTL, and both
+  builds are timed across their units from the unit netlists
+  (`make sta-bottom-up`), which also times the release of the reset from
+  the synchronizer through the reset stage of each unit.
 
 The bridge is not yet at release. The Large build misses 360 MHz across its
-units by 51.9 ps on one path from the link reset into rim_trk, the reduced
-rim_trk and rim_rd are not laid out, and every failing test and missed
-target is in the known-issues list (`doc/known_issues.rst`).
+units by 140.8 ps on one path from the link reset into rim_trk, the release
+of each unit's reset misses its budget by 10.9 ps at the fast corner, the
+reduced rim_trk and rim_rd are not laid out, and every failing test and
+missed target is in the known-issues list (`doc/known_issues.rst`).
 
 ## Measured results
 
@@ -119,13 +124,18 @@ ten unit runs (`make sta-bottom-up`):
 
 | build | RTL commit | `rim_top` cells | area (µm²) | worst setup slack (ps) | worst hold slack (ps) | worst unit run, setup slack (ps) |
 |---|---|---|---|---|---|---|
-| Small | a3c7595 | 457,221 | 63,211 | 504.8 | 4.5 | rim_req, 706.7 |
-| Large | a3c7595 | 1,554,686 | 201,297 | -51.9, missed | 13.9 | rim_order, 170.4 |
+| Small | 0de9d55 | 458,754 | 63,343 | 471.7 | 4.5 | rim_trk, 720.3 |
+| Large | 0de9d55 | 1,542,632 | 200,611 | -140.8, missed | 13.7 | rim_order, 170.4 |
 
 The Large miss runs from the link reset register of rim_link into the
-RetryAck answer register of rim_trk. The cells and area
-are the sums of the unit runs (`make synth`) and the glue, and
-`doc/implementation.rst` gives every synthesis and layout run.
+RetryAck answer register of rim_trk. The cells and area are the sums of the
+unit runs (`make synth`) and the glue, and each unit run read a commit whose
+RTL of that unit equals the landed one. The release of the reset from the
+synchronizer to the ten unit reset stages meets recovery with 2,677.4 ps
+and removal with 39.5 ps in both builds, but each stage releases its unit
+10.9 ps earlier at the fast corner than the unit constraints assume, a miss
+of the reset budget. `doc/implementation.rst` gives every synthesis and
+layout run.
 
 ## Documents
 
