@@ -72,6 +72,11 @@ data files that they leave.
    * - Run
      - Time
      - Conditions
+   * - ``.ci/run`` from a clean clone of 98bc4b4
+     - 1,357 s
+     - eight cores shared with bottom-up timing runs and netlist tests,
+       three make jobs. The Large top-level list of 184 tests took 959 s
+       with its build.
    * - ``.ci/run`` from a clean clone of 0924b75
      - 1,535 s
      - eight cores shared with a layout run, a synthesis run and other
