@@ -233,6 +233,7 @@ module rim_trk
   rim_trk_rsp u_rsp (
       .clk                    (clk),
       .rst_n                  (rst_n),
+      .link_reset             (link_reset),
       .link_trk_rsp           (link_trk_rsp),
       .link_rx_dat_valid      (link_rx_dat_valid),
       .link_rx_dat_opcode     (link_rx_dat_line.header.opcode),

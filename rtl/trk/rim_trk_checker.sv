@@ -34,6 +34,7 @@ module rim_trk_checker
     input trk_vec_t                   trk_req_retry_wait,
     input gen_t     [NumTrackers-1:0] trk_req_gen,
     input trk_ref_t [            1:0] req_trk_sent,
+    input trk_ref_t [            1:0] trk_req_retry,
 
     // Responses from the mesh
     input rsp_msg_t  [1:0] link_trk_rsp,
@@ -439,6 +440,66 @@ module rim_trk_checker
       req_trk_sent[0].idx != req_trk_sent[1].idx)
   else $error("rim_trk: one tracker sent twice in a cycle");
 
+  // RetryAck reports against the credit waits
+  // Only a kept RetryAck moves a tracker into TRK_RETRY_WAIT, from a state
+  // without the wait, so each report names a tracker whose wait bit rises in
+  // the report's cycle and each rise has its report.
+  trk_vec_t retry_report_vec;
+  trk_vec_t retry_wait_last_q;
+  trk_vec_t retry_wait_rise;
+  logic     retry_at_link_reset;
+
+  always_comb begin
+    retry_report_vec = '0;
+    for (int unsigned slot = 0; slot < 2; slot++) begin
+      if (trk_req_retry[slot].valid) begin
+        retry_report_vec[trk_req_retry[slot].idx] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retry_wait_last_q <= '0;
+    end else begin
+      retry_wait_last_q <= trk_req_retry_wait;
+    end
+  end
+
+  assign retry_wait_rise = trk_req_retry_wait & ~retry_wait_last_q;
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (retry_report_vec & ~trk_req_retry_wait) == '0)
+  else $error("rim_trk: RetryAck reported for a tracker that waits for no credit grant");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (retry_wait_rise & ~retry_report_vec) == '0)
+  else $error("rim_trk: tracker waits for a credit grant without a RetryAck report");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_req_retry[0].valid && trk_req_retry[1].valid |->
+      trk_req_retry[0].idx != trk_req_retry[1].idx)
+  else $error("rim_trk: one tracker refused twice in a cycle");
+
+  // Find a RetryAck for a waiting tracker in the link-reset cycle
+  always_comb begin
+    retry_at_link_reset = 1'b0;
+    for (int unsigned slot = 0; slot < 2; slot++) begin
+      trk_state_e state;
+      logic       retry_ack;
+      logic       current;
+      logic       waiting;
+      state = entry[response_tag[slot].idx].state;
+      retry_ack = link_trk_rsp[slot].valid && (link_trk_rsp[slot].opcode == RSP_RETRY_ACK);
+      current = tag_in_range(link_trk_rsp[slot].txn_id) &&
+          (response_tag[slot].gen == entry[response_tag[slot].idx].gen);
+      waiting = (state == TRK_WAIT_GRANT) ||
+          ((state == TRK_WRITE_PTL) && (entry[response_tag[slot].idx].phase == PTL_WAIT_DBID));
+      if (retry_ack && current && waiting) begin
+        retry_at_link_reset = link_reset;
+      end
+    end
+  end
+
   // Chained trackers stay off the mesh
   assert property (@(posedge clk) disable iff (!rst_n) (trk_req_want & chained_vec) == '0)
   else $error("rim_trk: chained tracker wants to send a request");
@@ -696,6 +757,8 @@ module rim_trk_checker
 
   cover property (@(posedge clk) disable iff (!rst_n) (held_vec != '0) && link_reset);
 
+  cover property (@(posedge clk) disable iff (!rst_n) retry_at_link_reset);
+
   // Allocator service as its ports show it
   // These mirror the formal harness of rim_trk_alloc, so the same port
   // properties run in every test.
@@ -810,6 +873,7 @@ bind rim_trk rim_trk_checker u_rim_trk_checker (
     .trk_req_retry_wait     (trk_req_retry_wait),
     .trk_req_gen            (trk_req_gen),
     .req_trk_sent           (req_trk_sent),
+    .trk_req_retry          (trk_req_retry),
     .link_trk_rsp           (link_trk_rsp),
     .link_rx_dat_valid      (link_rx_dat_valid),
     .link_rx_dat_line       (link_rx_dat_line),

@@ -46,6 +46,7 @@ module rim_trk_group
     logic          act_supply;
     logic          act_fail_report;
     logic          act_retry;
+    logic          retry_kept;
     logic          act_grant;
     logic          act_done_report;
     logic          done_error_new;
@@ -107,6 +108,7 @@ module rim_trk_group
     // request instead of letting it wait for a CreditGrant. Only ownership,
     // read and WritePtl requests get here, because a RetryAck to a
     // WriteBackFull or an Evict is left unused and reported as unexpected.
+    retry_kept = act_retry && !(v.failed_now && (q.state == TRK_WAIT_GRANT)) && !sh.drain;
     if (act_retry) begin
       if (v.failed_now && (q.state == TRK_WAIT_GRANT)) begin
         d.state = TRK_DONE;
@@ -117,9 +119,10 @@ module rim_trk_group
           act_write_fail  = 1'b1;
           act_fail_report = 1'b1;
         end
-      end else begin
-        d.state = TRK_RETRY_WAIT;
       end
+    end
+    if (retry_kept) begin
+      d.state = TRK_RETRY_WAIT;
     end
 
     // Take a grant
@@ -329,7 +332,10 @@ module rim_trk_group
     for (int unsigned slot = 0; slot < 2; slot++) begin
       logic slot_used;
       slot_used = rsp_used && (v.rsp_slot == slot[0]);
-      result.answer.rsp[slot].retry = slot_used && act_retry && (d.state == TRK_RETRY_WAIT);
+      // Report a kept refusal from the retry step rather than from the final
+      // state, which keeps the link-reset flush off the path to the report
+      // register. rim_trk_rsp drops the report of a link-reset cycle.
+      result.answer.rsp[slot].retry = slot_used && retry_kept;
       result.answer.rsp[slot].late = mark_step.rsp_late[slot];
       result.answer.rsp[slot].unexpected = v.rsp_stray[slot] || mark_step.rsp_unexpected[slot] ||
           (v.rsp_current[slot] && !slot_used) || (slot_used && rsp_error);

@@ -7,6 +7,9 @@ module rim_trk_rsp
     input logic clk,
     input logic rst_n,
 
+    // Link reset
+    input logic link_reset,
+
     // Responses from the mesh
     input rsp_msg_t    [1:0] link_trk_rsp,
     input logic              link_rx_dat_valid,
@@ -156,12 +159,15 @@ module rim_trk_rsp
   end
 
   // RetryAck reports
+  // A link reset flushes the trackers that a RetryAck of its cycle would
+  // leave waiting, so the report is dropped here instead. The reset leaves a
+  // flop in rim_link and is the last gate in front of this one.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trk_req_retry <= '0;
     end else begin
       for (int unsigned slot = 0; slot < 2; slot++) begin
-        trk_req_retry[slot].valid <= rsp_valid[slot] && rsp_answer[slot].retry;
+        trk_req_retry[slot].valid <= !link_reset && (rsp_valid[slot] && rsp_answer[slot].retry);
         if (rsp_valid[slot]) begin
           trk_req_retry[slot].idx <= rsp_tag[slot].idx;
         end

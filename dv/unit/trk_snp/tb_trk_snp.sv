@@ -59,6 +59,7 @@ module tb_trk_snp;
   int                                percent_stray_snoop;
   int                                fill_delay_max;
   bit                                drain_test;
+  bit                                retry_reset_test;
   bit                                drain_on_error;
   bit                                drain_on_supply;
   bit                                drain_on_ready;
@@ -846,6 +847,9 @@ module tb_trk_snp;
   // Serve the requests whose latency has passed, in order per line
   function automatic void home_serve();
     bit blocked[int];
+    if (home_hold) begin
+      return;
+    end
     for (int position = 0; position < home_requests.size(); position++) begin
       home_request_t request;
       int            line;
@@ -1262,11 +1266,30 @@ module tb_trk_snp;
     link_lbuf_snp_ready <= !snoop_data_hold && !chance(percent_stall);
   end
 
+  // RetryAcks around a link reset
+  // The case sends two RetryAcks in each of three cycles, the one before the
+  // link reset, the reset cycle and the one after, to trackers whose requests
+  // the home holds. They reach the slots whatever the link state, because
+  // the link-reset cycle is the one under test.
+  localparam int unsigned RetryResetSteps = 3;
+  localparam int unsigned RetryResetAt = 1;
+
+  bit                  home_hold = 1'b0;
+  home_request_t       retry_reset_held             [              $];
+  longint              retry_reset_base = -1;
+  int                  retry_reset_target           [RetryResetSteps] [2];
+  rsp_msg_t      [1:0] retry_reset_rsp              [RetryResetSteps];
+  bit                  retry_reset_open             [    NumTrackers];
+  bit                  retry_reset_error_now = 1'b0;
+  int                  retry_reset_reported = 0;
+  int                  retry_reset_errors = 0;
+  int                  retry_reset_freed = 0;
+
   // Messages chosen at the clock edge for the next cycle
-  rsp_msg_t  [1:0] next_rsp;
-  bit              next_dat_valid;
-  dat_line_t       next_dat;
-  snp_msg_t        next_snoop;
+  rsp_msg_t      [1:0] next_rsp;
+  bit                  next_dat_valid;
+  dat_line_t           next_dat;
+  snp_msg_t            next_snoop;
 
   function automatic void present_messages();
     bit decoy_now;
@@ -1313,6 +1336,12 @@ module tb_trk_snp;
       link_trk_rsp <= '0;
       link_rx_dat_valid <= 1'b0;
       link_snp_snoop <= '0;
+    end
+
+    // Put the RetryAcks of the link-reset case on the slots
+    if ((retry_reset_base >= 0) && (cycle >= retry_reset_base) &&
+        (cycle < retry_reset_base + RetryResetSteps)) begin
+      link_trk_rsp <= retry_reset_rsp[cycle-retry_reset_base];
     end
     link_trk_comp_ack_ready <= !chance(percent_stall);
     lbuf_trk_wb_ready <= !chance(percent_stall);
@@ -1660,6 +1689,7 @@ module tb_trk_snp;
     trace_events();
     stray_observe();
     drain_observe();
+    retry_reset_observe();
     // Snoop decision of the previous cycle
     if (trk_snp_decision.valid) begin
       int idx;
@@ -2281,7 +2311,7 @@ module tb_trk_snp;
         fail("response with another home's field taken without a report");
       end
     end
-    if (trk_link_protocol_error && !decoy_chosen[1]) begin
+    if (trk_link_protocol_error && !decoy_chosen[1] && !retry_reset_error_now) begin
       protocol_errors++;
       if ((refused_idx >= 0) && (protocol_error_cycle < 0)) begin
         protocol_error_cycle = cycle;
@@ -2428,6 +2458,7 @@ module tb_trk_snp;
     percent_stray_snoop = 0;
     fill_delay_max = 3;
     drain_test = 1'b0;
+    retry_reset_test = 1'b0;
     drain_on_error = 1'b0;
     drain_on_supply = 1'b0;
     drain_on_ready = 1'b0;
@@ -2585,6 +2616,15 @@ module tb_trk_snp;
         percent_retry = 10;
         num_lines = 32;
         drain_test = 1'b1;
+        decision_check = 1'b0;
+      end
+      "test_retry_at_link_reset": begin
+        num_pieces = 1000;
+        percent_read = 30;
+        percent_partial = 30;
+        percent_retry = 10;
+        num_lines = 32;
+        retry_reset_test = 1'b1;
         decision_check = 1'b0;
       end
       "test_chain_data": begin
@@ -3044,6 +3084,17 @@ module tb_trk_snp;
                ));
         end
       end
+      "test_retry_at_link_reset": begin
+        $display("[%0d] RetryAcks around the link reset: reported %0d, unexpected %0d, freed %0d",
+                 cycle, retry_reset_reported, retry_reset_errors, retry_reset_freed);
+        if (retry_reset_base < 0) begin
+          fail("no RetryAcks sent around a link reset");
+        end
+        if ((retry_reset_reported != 2) || (retry_reset_errors != 1) ||
+            (retry_reset_freed != 2 * RetryResetSteps)) begin
+          fail("RetryAcks around the link reset not all reported, flagged or freed as expected");
+        end
+      end
       "test_chain_data": begin
         if (chain_data_waits == 0) begin
           fail("no chained piece waited for write-back data in the line buffer");
@@ -3282,6 +3333,230 @@ module tb_trk_snp;
     end
   end
 
+  // Requests that the home holds and could refuse
+  // They are taken from each opcode in turn, so the RetryAcks of each step
+  // meet different requests where the home holds several kinds.
+  localparam int unsigned NumRefusable = 3;
+  localparam req_opcode_e Refusable[NumRefusable] = '{
+      REQ_MAKE_UNIQUE,
+      REQ_READ_UNIQUE,
+      REQ_READ_ONCE
+  };
+
+  int retry_reset_kinds;
+
+  function automatic void find_held();
+    home_request_t by_kind[NumRefusable][$];
+    retry_reset_held.delete();
+    retry_reset_kinds = 0;
+    foreach (home_requests[position]) begin
+      home_request_t request;
+      request = home_requests[position];
+      if ((trk_seq[request.idx] == request.seq) && (trk_req_gen[request.idx] == request.gen)) begin
+        for (int kind = 0; kind < NumRefusable; kind++) begin
+          if (request.opcode == Refusable[kind]) begin
+            by_kind[kind].push_back(request);
+          end
+        end
+      end
+    end
+    for (int kind = 0; kind < NumRefusable; kind++) begin
+      if (by_kind[kind].size() != 0) begin
+        retry_reset_kinds++;
+      end
+    end
+    while (retry_reset_held.size() < home_requests.size()) begin
+      int taken;
+      taken = 0;
+      for (int kind = 0; kind < NumRefusable; kind++) begin
+        if (by_kind[kind].size() != 0) begin
+          retry_reset_held.push_back(by_kind[kind].pop_front());
+          taken++;
+        end
+      end
+      if (taken == 0) begin
+        break;
+      end
+    end
+  endfunction
+
+  // Send RetryAcks before, in and after a link reset
+  // The home holds every request from the start, so no tracker owns a line
+  // or waits for anything but its grant when the link is reset.
+  task automatic retry_at_link_reset();
+    longint deadline;
+    int     position;
+    $display("[%0d] home holds every request", cycle);
+    home_hold = 1'b1;
+    deadline  = cycle + 4000;
+    find_held();
+    while (((retry_reset_held.size() < 2 * RetryResetSteps) ||
+            (retry_reset_kinds < NumRefusable)) && (cycle < deadline)) begin
+      @(negedge clk);
+      find_held();
+    end
+    if (retry_reset_held.size() < 2 * RetryResetSteps) begin
+      fail($sformatf("only %0d requests held for the RetryAcks", retry_reset_held.size()));
+      home_hold = 1'b0;
+      return;
+    end
+
+    // Stop new requests and plan the RetryAcks two cycles ahead
+    // The response driver reads the plan from the next falling edge on, so
+    // no edge sees half of it.
+    intake_enable = 1'b0;
+    link_closed = 1'b1;
+    position = 0;
+    for (int step = 0; step < RetryResetSteps; step++) begin
+      for (int slot = 0; slot < 2; slot++) begin
+        home_request_t request;
+        request = retry_reset_held[position];
+        position++;
+        retry_reset_target[step][slot] = request.idx;
+        retry_reset_rsp[step][slot] = '0;
+        retry_reset_rsp[step][slot].valid = 1'b1;
+        retry_reset_rsp[step][slot].opcode = RSP_RETRY_ACK;
+        retry_reset_rsp[step][slot].err = RESP_OK;
+        retry_reset_rsp[step][slot].home = home_of(line_addr_of(request.line));
+        retry_reset_rsp[step][slot].txn_id = txn_id_t'(tag_value(request.gen, request.idx));
+        $display("[%0d] RetryAck %0d of step %0d for tracker %0d, %s of line %0d", cycle, slot,
+                 step, request.idx, request.opcode.name(), request.line);
+      end
+    end
+    retry_reset_base = cycle + 2;
+
+    // Reset the link in the middle cycle
+    while (cycle != retry_reset_base + RetryResetAt) begin
+      @(negedge clk);
+    end
+    $display("[%0d] link reset with RetryAcks on both slots", cycle);
+    link_reset = 1'b1;
+    mesh_reset();
+    @(negedge clk);
+    link_reset = 1'b0;
+    home_hold = 1'b0;
+
+    // Go on with new lines, as after a drain
+    epoch = 1;
+    line_low = num_lines;
+    foreach (history[line]) begin
+      if (line < num_lines) begin
+        history[line].delete();
+      end
+    end
+    repeat (10) @(negedge clk);
+    link_closed   = 1'b0;
+    intake_enable = 1'b1;
+  endtask
+
+  // Check the RetryAck reports around the link reset
+  // A RetryAck is reported in the cycle after it. The one before the reset
+  // leaves its tracker waiting for a credit grant until the reset flushes
+  // it, the one in the reset cycle is never reported, and the one after
+  // finds no waiting tracker and is reported as unexpected. A flushed
+  // tracker sends nothing again before it is freed.
+  function automatic void retry_reset_observe();
+    longint step;
+    retry_reset_error_now = 1'b0;
+    if (retry_reset_base < 0) begin
+      return;
+    end
+    step = cycle - retry_reset_base;
+
+    // Messages on the slots
+    if ((step >= 0) && (step < RetryResetSteps)) begin
+      if (link_trk_rsp != retry_reset_rsp[step]) begin
+        fail($sformatf("RetryAcks of step %0d not on the response slots", step));
+      end
+      if (step <= RetryResetAt) begin
+        for (int slot = 0; slot < 2; slot++) begin
+          if (trk_req_retry_wait[retry_reset_target[step][slot]]) begin
+            fail($sformatf(
+                 "tracker %0d waits for a credit grant before its RetryAck",
+                 retry_reset_target[step][slot]
+                 ));
+          end
+        end
+      end
+    end
+
+    // Reports of the cycle before the reset
+    if (step == RetryResetAt) begin
+      for (int slot = 0; slot < 2; slot++) begin
+        int idx;
+        idx = retry_reset_target[0][slot];
+        if (!trk_req_retry[slot].valid || (int'(trk_req_retry[slot].idx) != idx)) begin
+          fail($sformatf("RetryAck to tracker %0d before the link reset not reported", idx));
+        end else if (!trk_req_retry_wait[idx]) begin
+          fail($sformatf("tracker %0d reported refused without waiting for a credit grant", idx));
+        end else begin
+          retry_reset_reported++;
+        end
+      end
+    end
+
+    // No report and no wait after the reset
+    if ((step == RetryResetAt + 1) || (step == RetryResetAt + 2)) begin
+      string sent_in;
+      sent_in = "cycle after the link reset";
+      if (step == RetryResetAt + 1) begin
+        sent_in = "link-reset cycle";
+      end
+      for (int slot = 0; slot < 2; slot++) begin
+        if (trk_req_retry[slot].valid) begin
+          fail($sformatf(
+               "RetryAck to tracker %0d reported for the %s", trk_req_retry[slot].idx, sent_in));
+        end
+      end
+      if (trk_req_retry_wait != '0) begin
+        fail($sformatf(
+             "trackers %h wait for a credit grant after the link reset", trk_req_retry_wait));
+      end
+    end
+    if (step == RetryResetAt + 1) begin
+      for (int target = 0; target < RetryResetSteps; target++) begin
+        for (int slot = 0; slot < 2; slot++) begin
+          retry_reset_open[retry_reset_target[target][slot]] = 1'b1;
+        end
+      end
+    end
+
+    // The RetryAcks after the reset meet no waiting tracker
+    if (step == RetryResetAt + 2) begin
+      retry_reset_error_now = 1'b1;
+      if (trk_link_protocol_error) begin
+        retry_reset_errors++;
+      end else begin
+        fail("RetryAcks after the link reset not reported as unexpected");
+      end
+    end
+
+    // Flushed trackers stay quiet until they are freed
+    for (int slot = 0; slot < 2; slot++) begin
+      if (req_trk_sent[slot].valid && retry_reset_open[req_trk_sent[slot].idx]) begin
+        fail($sformatf(
+             "tracker %0d sent %s again after the link reset flushed it",
+             req_trk_sent[slot].idx,
+             trk_req_opcode[req_trk_sent[slot].idx].name()
+             ));
+      end
+    end
+    for (int idx = 0; idx < NumTrackers; idx++) begin
+      if (retry_reset_open[idx] && trk_req_retry_wait[idx]) begin
+        fail($sformatf("flushed tracker %0d waits for a credit grant", idx));
+      end
+      if (retry_reset_open[idx] && trk_free_pulse[idx]) begin
+        piece_t piece;
+        piece = pieces[trk_seq[idx]];
+        retry_reset_open[idx] = 1'b0;
+        retry_reset_freed++;
+        if (piece.performed || (piece.is_read && !(piece.read_returned && piece.read_error))) begin
+          fail($sformatf("flushed tracker %0d freed with its piece not failed", idx));
+        end
+      end
+    end
+  endfunction
+
   // Clear the mesh side at link reset, as the drain and reset of the link do
   function automatic void mesh_reset();
     home_requests.delete();
@@ -3387,6 +3662,11 @@ module tb_trk_snp;
     next_snoop = '0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
+
+    // RetryAcks around a link reset
+    if (retry_reset_test) begin
+      retry_at_link_reset();
+    end
 
     // Drain and reset the link in mid-traffic
     if (drain_test) begin
