@@ -201,6 +201,28 @@ module rim_trk_group
       d.opcode = REQ_WRITE_BACK_FULL;
     end
 
+    // Levels for the next cycle
+    // Take the levels from the state before the flush and clear them with the
+    // link reset. The flush leaves no tracker with a level set, and this keeps
+    // its decision, which waits for the allocation and the line CAM, off the
+    // level registers.
+    d.want = !sh.reset && (d.ack == ACK_NONE) &&
+        (((d.state == TRK_REQUEST) && (d.hold == '0) && !d.fill_pending &&
+          ((d.opcode == REQ_EVICT) || !sh.drain)) ||
+         (d.state == TRK_COMMITTED));
+    // Ready bits that a grant of the next cycle can still find
+    // A drain evicts an owned line without a grant, so it lowers the bits of
+    // owned trackers first. A write waiting for its start leaves only on a
+    // grant, so the drain leaves its bit alone. The snoop lock is applied
+    // at the register, outside this function.
+    d.commit_ready = !sh.reset && (d.state == TRK_OWNED) && !sh.drain &&
+        ((d.kind == KIND_WRITE_FULL) || (d.kind == KIND_WRITE_PARTIAL));
+    d.start_ready = !sh.reset &&
+        (((d.state == TRK_OWNED) && (d.kind == KIND_ATOMIC) && !d.perm && !sh.drain) ||
+         ((d.state == TRK_WAIT_ORDER) && (d.kind != KIND_READ)));
+    d.chained = !sh.reset && (d.state == TRK_CHAINED);
+    d.retry_wait = !sh.reset && (d.state == TRK_RETRY_WAIT);
+
     // Flush every piece at link reset
     // Reads still owe their R answer and a running ALU owes its row write,
     // so those two wait. Everything else is done at once, except that a
@@ -276,23 +298,6 @@ module rim_trk_group
       d.done_pending = 1'b0;
       d.fail_pending = 1'b0;
     end
-
-    // Levels for the next cycle
-    d.want = !sh.reset && (d.ack == ACK_NONE) &&
-        (((d.state == TRK_REQUEST) && (d.hold == '0) && !d.fill_pending &&
-          ((d.opcode == REQ_EVICT) || !sh.drain)) ||
-         (d.state == TRK_COMMITTED));
-    // Ready bits that a grant of the next cycle can still find
-    // A drain evicts an owned line without a grant, so it lowers the bits of
-    // owned trackers first. A write waiting for its start leaves only on a
-    // grant, so the drain leaves its bit alone. The snoop lock is applied
-    // at the register, outside this function.
-    d.commit_ready = (d.state == TRK_OWNED) && !sh.drain &&
-        ((d.kind == KIND_WRITE_FULL) || (d.kind == KIND_WRITE_PARTIAL));
-    d.start_ready = ((d.state == TRK_OWNED) && (d.kind == KIND_ATOMIC) && !d.perm && !sh.drain) ||
-        ((d.state == TRK_WAIT_ORDER) && (d.kind != KIND_READ));
-    d.chained = (d.state == TRK_CHAINED);
-    d.retry_wait = (d.state == TRK_RETRY_WAIT);
 
     // Restart the timer with every new wait
     if ((d.state != q.state) || (d.phase != q.phase)) begin
