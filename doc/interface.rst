@@ -525,11 +525,11 @@ and its address registers) if the log is not valid, and otherwise sets
 ``RegErrorOverflow``. Fields that do not apply to an event, such as the
 tracker of an AXI protocol violation, the stream and address of a line buffer
 error or every field of ``ERR_PARKED``, are logged as zero. An AXI protocol
-violation logs the stream of AxUSER and the line of AxADDR, or for a WLAST
-violation the line of the piece that holds the offending beat. When several
-events arrive in one cycle, the log takes the first of them in the order
-rim_link parity, rim_link protocol, rim_trk, rim_lbuf, rim_axi_in, the parked
-count, and ``RegErrorOverflow`` is set. An event of code ``ERR_NONE`` or of a
+violation logs the stream of AxUSER modulo ``NumStreams`` and the line of
+AxADDR, or for a WLAST violation the line of the piece that holds the
+offending beat. When several events arrive in one cycle, the log takes the
+first of them in the order rim_link parity, rim_link protocol, rim_trk,
+rim_lbuf, rim_axi_in, the parked count, and ``RegErrorOverflow`` is set. An event of code ``ERR_NONE`` or of a
 code that ``err_code_e`` does not define (14 or 15) sets no status bit. No
 unit sends one, but rim_ras still logs an event of code 14 or 15 so that it
 is not lost. A clear of a status bit or of the log in the same cycle as a new
@@ -618,11 +618,14 @@ cycle.
    * - Bursts of one ARID, any streams
      - R bursts in AR acceptance order, the beats of a burst in beat order.
        Beats of different ARIDs may interleave in any order.
-   * - An atomic and a write or read of the same line, any streams
+   * - An atomic and a write of the same line, any streams
      - Performed in arrival order through the collision chain. An
        AtomicCompare sees the bytes of a partial write that arrived before
        it, and a partial write that arrived after it lands on the atomic's
        result.
+   * - An atomic and a read of the same line
+     - As for a write and a read of the same line, with the atomic's B in
+       place of the write's B.
    * - An atomic using an AXI ID that another outstanding transaction uses
      - Each is answered once. The R order of that ID is free.
    * - B and R of one atomic

@@ -387,14 +387,6 @@ Design gaps
 Specification gaps
 ------------------
 
-* The meeting table of :doc:`interface` performs an atomic and a write or
-  read of the same line in arrival order for any streams. An atomic takes
-  its tracker only after its W beat, as a write does, and the trackers
-  chapter performs the pieces of one line in the order in which they take
-  their trackers, so for different streams the bridge can perform such a
-  pair in either order. The row was not changed with the rows for a write
-  and a read of different streams, and no test checks this case.
-
 * The access priority table of the line buffer chapter ranks WriteBack and
   WritePtl data reads above fill reads. rim_lbuf gives a merging fill at
   the head of its bank's queue the read port ahead of them while that
