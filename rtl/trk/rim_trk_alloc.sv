@@ -74,21 +74,27 @@ module rim_trk_alloc
   starve_t                 starve_count_q;
 
   // Choose the piece
+  // Select the piece, slot and line without the link reset, to keep it off the
+  // CAM search. No allocation fires in a link-reset cycle, so only the valids,
+  // readies and state updates carry it.
   logic                    any_slot;
   logic                    read_can;
   logic                    write_can;
   logic                    write_starved;
+  logic                    select_write;
   logic                    pick_write;
   logic                    pick_read;
   logic                    alloc_fire;
 
   assign any_slot = |slot_valid_q;
   assign write_starved = (starve_count_q == StarveLast);
-  assign read_can = axi_trk_rd_valid && read_room_q && any_slot && !link_reset;
-  assign write_can = axi_trk_wr_valid && write_room_q && any_slot && lbuf_trk_wpiece_ready &&
-      !link_reset;
-  assign pick_write = write_can && (!read_can || write_starved);
-  assign pick_read = read_can && !pick_write;
+  assign read_can = axi_trk_rd_valid && read_room_q && any_slot;
+  assign write_can = axi_trk_wr_valid && write_room_q && any_slot && lbuf_trk_wpiece_ready;
+  assign select_write = write_can && (!read_can || write_starved);
+
+  // Gate the picks with the link reset
+  assign pick_write = select_write && !link_reset;
+  assign pick_read = read_can && !select_write && !link_reset;
   assign alloc_fire = pick_write || pick_read;
 
   // Choose the slot
@@ -97,7 +103,7 @@ module rim_trk_alloc
   logic     use_write_slot;
   trk_idx_t alloc_idx;
 
-  assign use_write_slot = pick_write ? slot_valid_q[WriteSlot] : !slot_valid_q[ReadSlot];
+  assign use_write_slot = select_write ? slot_valid_q[WriteSlot] : !slot_valid_q[ReadSlot];
   assign alloc_idx = use_write_slot ? slot_idx_q[WriteSlot] : slot_idx_q[ReadSlot];
 
   // Handshakes
@@ -109,7 +115,7 @@ module rim_trk_alloc
   // Look up the chosen line
   line_addr_t alloc_line;
 
-  assign alloc_line = pick_write ? axi_trk_wr_piece.line_addr : axi_trk_rd_piece.line_addr;
+  assign alloc_line = select_write ? axi_trk_wr_piece.line_addr : axi_trk_rd_piece.line_addr;
   assign trk_snp_lookup_valid = alloc_fire;
   assign trk_snp_lookup_line = alloc_line;
 
@@ -118,7 +124,7 @@ module rim_trk_alloc
     trk_alloc.idx = alloc_idx;
     trk_alloc.line_addr = alloc_line;
     trk_alloc.chained = snp_trk_lookup_hit;
-    if (pick_write) begin
+    if (select_write) begin
       trk_alloc.kind = axi_trk_wr_piece.kind;
       trk_alloc.order_class = axi_trk_wr_piece.order_class;
       trk_alloc.stream = axi_trk_wr_piece.stream;
@@ -151,11 +157,11 @@ module rim_trk_alloc
   always_comb begin
     starve_enable  = 1'b0;
     starve_count_d = starve_count_q;
-    if (pick_write) begin
-      starve_enable  = 1'b1;
+    if (select_write) begin
+      starve_enable  = !link_reset;
       starve_count_d = '0;
     end else if (write_can && !write_starved) begin
-      starve_enable  = 1'b1;
+      starve_enable  = !link_reset;
       starve_count_d = starve_count_q + 1'b1;
     end
   end
