@@ -1088,6 +1088,61 @@ of its initial credits.
        ``RegLinkStatus`` must show ``LINK_UP``, and random writes and reads
        afterwards must complete with OKAY.
 
+Drain end tests
+~~~~~~~~~~~~~~~
+
+The directed test in ``dv/tests/rim_tb_tests_link_drain.svh`` puts RetryAcks
+in the last cycles of a link drain, where a refusal still on its way through
+the bridge meets the link reset. The homes hold the answers of the round's
+requests, so that they are the last thing the drain waits for. A drain that
+these answers end falls a few cycles after the last of them, so only the
+drain timeout of 256 cycles can bring a RetryAck closer to the fall of
+``rim_mesh_link_req``. While the held requests wait, the time of that fall
+is fixed by the drain's start. The first drain started by software and the
+first started by a parity error measure it, and the aimed drains that follow
+send their RetryAcks at it. The mesh model drops the acknowledge 1 to 4
+cycles after the fall, drawn for each round, which moves the link reset
+against the refusals. The test measures where each RetryAck arrived. An
+aimed round in which none arrived in the last 4 cycles before the fall fails
+the test, as does a run in which none arrived in the last cycle or none in
+slot 1 of those cycles, and a round in which the RetryAcks did not end the
+drain.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 12 56
+
+   * - Test
+     - Builds
+     - What it shows
+   * - ``test_retry_ack_at_drain_end``
+     - Large, Small
+     - Eight rounds, each on fresh lines of eight homes. A slow full-line
+       write heads stream 3 while the next write of the stream loses its
+       line to CPU loads four times and escalates. The homes then hold its
+       WritePtl, the MakeUniques of two writes of stream 1, the ReadUnique
+       of a partial write of stream 2 and the ReadOnces of three reads of
+       stream 4. The drain is started by ``drain_request`` or by a
+       CreditGrant with bad parity. After the two measuring rounds come four
+       aimed rounds, two started each way, in which two RetryAcks share one flit at a focus of 0
+       to 3 cycles before the fall, which the seed and the round choose, one
+       arrives at each other cycle of those four, one arrives 4 to 7 cycles
+       earlier or in the cycle after the fall, and the last request is left
+       to the timeout. In the last two rounds, one per way of starting the
+       drain, every held request is refused within 16 cycles, 64 cycles
+       after the start, and the link request must fall within 16 cycles of
+       the last RetryAck. In half of the rounds the CreditGrants come in the
+       flits of the single RetryAcks, otherwise after the fall. Every held
+       burst must answer SLVERR and leave its line untouched, and the bridge
+       must send nothing in the 64 cycles after the link is up again. New
+       writes and reads of streams 5 and 6 to the same homes, the first
+       request to each home refused, must then answer OKAY. After the link
+       reset no request may name a line of the drained round, none may
+       repeat the line, opcode and ``txn_id`` of a held request, and none may
+       be sent with ``credited`` set before its home has sent a CreditGrant
+       since the link came up. The registers are read and the fences
+       cleared after each round.
+
 Meeting tests
 ~~~~~~~~~~~~~
 

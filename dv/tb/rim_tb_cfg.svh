@@ -58,6 +58,9 @@ class rim_tb_cfg;
   int unsigned mesh_dat_depth = 16;
   int unsigned mesh_credit_delay = 0;
   int unsigned link_ack_delay = 3;
+
+  // Cycles of a low link request that the mesh sees before it drops the acknowledge
+  int unsigned link_ack_drop_delay = 2;
   int unsigned pct_single_slot = 0;
   int unsigned pct_empty_flit = 0;
   int unsigned parity_error_flit = 0;

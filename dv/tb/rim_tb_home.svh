@@ -377,6 +377,55 @@ class rim_tb_home;
     wake(ln, rim_tb_log::now + 1);
   endfunction
 
+  // Refuse the held request at the head of a line, with the RetryAck delivered at a given cycle
+  // The request leaves the line as if it had been refused on arrival, and
+  // its CreditGrant follows grant_gap cycles after the RetryAck. A link reset
+  // before either is sent drops it, as it drops every other message.
+  function bit refuse_held(rim_pkg::line_addr_t line_addr, cycle_t delivery,
+                           int unsigned grant_gap);
+    rim_tb_hline ln;
+    rim_tb_op op;
+    rim_tb_retry r;
+    rim_tb_event ev;
+    int unsigned h;
+    ln = get_line(line_addr);
+    if (ln.ops.size() == 0 || !ln.ops[0].from_bridge() || ln.ops[0].stage != STAGE_TIMER ||
+        !tags.exists(
+            ln.ops[0].tag
+        )) begin
+      return 1'b0;
+    end
+    op = ln.ops.pop_front();
+    h = rim_pkg::home_of(line_addr);
+    ln.write_back_held = 1'b0;
+    tags[op.tag].refused = 1'b1;
+    retries_sent++;
+    ports[h].retries++;
+    ports[h].grants_owed++;
+    r = new();
+    r.tag = op.tag;
+    r.piece = op.piece;
+    ports[h].retried.push_back(r);
+    rim_tb_log::info($sformatf(
+                     "home: held %s of tag 0x%0h for %s refused, RetryAck due at %0d",
+                     op.kind.name(),
+                     op.tag,
+                     rim_tb_line_name(
+                         line_addr
+                     ),
+                     delivery
+                     ));
+
+    // The link model sends a queued message one cycle after it is queued
+    send_rsp_at(delivery - 1, make_rsp(rim_pkg::RSP_RETRY_ACK, h, op.tag, OUT_RETRY));
+    ev = new();
+    ev.kind = EV_CREDIT_GRANT;
+    ev.home = h;
+    schedule(delivery - 1 + grant_gap, ev);
+    process_line(ln);
+    return 1'b1;
+  endfunction
+
   // Per-cycle work
   function void step();
     cycle_t k;

@@ -572,7 +572,7 @@ class rim_tb_link;
       give_initial[ChReq] = cfg.mesh_req_depth;
       give_initial[ChRsp] = cfg.mesh_rsp_depth;
       give_initial[ChDat] = cfg.mesh_dat_depth;
-    end else if (ack_d && !link_req && down_count >= 2) begin
+    end else if (ack_d && !link_req && down_count >= cfg.link_ack_drop_delay) begin
       rim_tb_log::info($sformatf(
                        "link: activation %0d from cycle %0d ends, bridge gave RSP %0d SNP %0d DAT %0d credits",
                        activations,

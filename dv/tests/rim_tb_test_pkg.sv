@@ -30,6 +30,7 @@ package rim_tb_test_pkg;
   typedef class rim_tb_shared_factory;
   typedef class rim_tb_link_faults_factory;
   typedef class rim_tb_link_deadlock_factory;
+  typedef class rim_tb_link_drain_factory;
 
   `include "rim_tb_tests.svh"
   `include "rim_tb_tests_errors.svh"
@@ -54,6 +55,7 @@ package rim_tb_test_pkg;
   `include "rim_tb_tests_shared.svh"
   `include "rim_tb_tests_link_faults.svh"
   `include "rim_tb_tests_link_deadlock.svh"
+  `include "rim_tb_tests_link_drain.svh"
 
   /* verilator lint_on WIDTHTRUNC */
   /* verilator lint_on WIDTHEXPAND */

@@ -1591,6 +1591,9 @@ class rim_tb_test_factory;
         if (t == null) begin
           t = rim_tb_link_faults_factory::create(env);
         end
+        if (t == null) begin
+          t = rim_tb_link_drain_factory::create(env);
+        end
         return t;
       end
     endcase
