@@ -387,6 +387,15 @@ Design gaps
 Specification gaps
 ------------------
 
+* The errors chapter, under link drain and reset, has reads whose ReadOnce
+  was sent complete normally during a drain, and sends no ReadOnce that was
+  not sent before the drain. It does not say what happens to such a read
+  when the home refuses its ReadOnce with a RetryAck during the drain. The
+  bridge fails the read, answers it with SLVERR and does not send the
+  ReadOnce again, also when the home's CreditGrant arrives, and the refused
+  read no longer holds the drain. test_retry_ack_at_drain_end holds the
+  bridge to that behaviour.
+
 * The access priority table of the line buffer chapter ranks WriteBack and
   WritePtl data reads above fill reads. rim_lbuf gives a merging fill at
   the head of its bank's queue the read port ahead of them while that
