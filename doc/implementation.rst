@@ -285,12 +285,12 @@ not been synthesized in one run since. `Paths between units`_ times
      - 32.6
      - 32.6, 0 buffers
    * - rim_trk, hierarchical
-     - ee1e438
-     - 104,958
-     - 12,112
-     - 720.3
-     - 8.1
-     - 8.1, 0 buffers
+     - 4fd984d
+     - 105,100
+     - 12,123
+     - 840.9
+     - 11.6
+     - 11.6, 0 buffers
    * - rim_req
      - ee1e438
      - 28,683
@@ -434,10 +434,10 @@ own. Every row reads the same commit as the unit's Small row.
      - Worst hold slack at BC (ps)
      - Hold slack after hold repair (ps)
    * - rim_trk, hierarchical
-     - ee1e438
-     - 424,994
-     - 48,623
-     - 459.8
+     - 4fd984d
+     - 426,564
+     - 48,589
+     - 515.7
      - 21.1
      - 21.1, 0 buffers
    * - rim_order, hierarchical
@@ -514,7 +514,7 @@ event, and 412,026 on c04b639 without.
 
 The worst setup path of rim_trk runs from the snoop input ``snp_trk_snoop``
 to the atomic start output ``trk_atom_start``, and its worst path from
-register to register has 733.4 ps of slack. The worst path of rim_req still
+register to register has 896.4 ps of slack. The worst path of rim_req still
 runs from a tracker request input (``trk_req_want``) into a previous-node
 link register of ``rim_req_retry_list``, and its worst path from register to
 register has 501.1 ps of slack. rim_atom picks its next row read from
@@ -922,7 +922,7 @@ netlists of one commit and the glue netlist of the same commit. Up to
 c411285 the glue held 5 cells (the two flip-flops of the reset synchronizer,
 two inverters and a tie cell). With the reset stages it holds 35. Add
 ``BOTTOM_UP_BUILD=large`` for the Large build. The runs of a3c7595 read the
-first commit with the grant register of rim_order. The runs of 0de9d55 read
+first commit with the grant register of rim_order. The runs of 4fd984d read
 the landed RTL, with the unit netlists of the synthesis tables above.
 
 .. list-table::
@@ -998,9 +998,24 @@ the landed RTL, with the unit netlists of the synthesis tables above.
      - 13.7
      - ``u_link/link_reset`` to ``u_trk/u_rsp/trk_req_retry[17]``
      - fails
+   * - Small
+     - 4fd984d
+     - 642.0
+     - 4.5
+     - ``u_link/link_ras_state[2]`` to
+       ``u_trk/u_array.g_group[7].u_group/entry_out[423]``
+     - fails on the reset release budget alone
+   * - Large
+     - 4fd984d
+     - 272.9
+     - 13.7
+     - ``u_order/u_streams/lead_one_q[44]`` to
+       ``u_order/u_trackers/u_vector_pick/upper_mask_q[200]``, inside
+       rim_order
+     - fails on the reset release budget alone
 
 The release of the reset, timed by ``make sta-bottom-up`` on the glue
-netlists of 0de9d55, gives the same figures in both builds. These are without wires,
+netlists of 4fd984d, gives the same figures in both builds. These are without wires,
 since the glue is not laid out.
 
 .. list-table::
@@ -1046,17 +1061,17 @@ path between rim_trk and rim_order, from a tracker entry into a mask
 register of the vector pick of rim_order, has 590.9 ps of slack in the
 Large build. The Small build passes with 504.8 ps.
 
-The Large build misses by 140.8 ps on the landed RTL, and missed by 51.9 ps
-on a3c7595, on paths from the ``link_reset`` register of rim_link into the
-RetryAck answer register of rim_trk. On a3c7595 the path ran through the
-link reset flush of every rim_trk tracker entry. On the landed RTL it runs
-through the allocation of rim_trk, the CAM compare of rim_snp and the next
-state of a tracker entry. The answer asks
-whether the tracker's next state is the retry wait, and in the link reset
-cycle the flush decides that state, although the answer is then always
-empty. Taking the answer from the state before the flush and clearing the
-register with the link reset would end the path in one gate, but that change
-was not made or measured. :doc:`known_issues` lists the miss.
+Both builds meet setup across their units on 4fd984d. The link reset
+reaches rim_trk only through gates that it drives last. The allocation
+chooses its piece, slot and line without it and gates only its valids,
+readies and state updates with it, so the line CAM compare of rim_snp no
+longer waits for it. Each tracker takes its RetryAck answer and its want,
+ready, chained and retry-wait levels from its state before the link-reset
+flush and clears them with the link reset, and rim_trk_rsp clears the
+answer register with the link reset in front of the flop. The rows of
+a3c7595 and 0de9d55 missed on paths from the ``link_reset`` register of
+rim_link through the allocation, the CAM compare and a tracker's next state
+into that register.
 
 The Small rim_order of fc2543c and that of 03889ba differ in names and types
 only, and a Yosys equivalence check proved them the same logic, yet their
@@ -1540,11 +1555,42 @@ the largest process.
      - 48 min for ``make synth-unit``
      - not recorded
      - finished
+   * - Large rim_order, rim_rd and rim_req, hierarchical
+     - cfac5ce
+     - 34, 10 and 11 min for ``make synth-unit``
+     - not recorded
+     - finished
+   * - Large rim_snp, rim_lbuf, rim_axi_in, rim_atom, rim_link and rim_ras
+     - cfac5ce
+     - 5, 3, 1, 1, 1 and 1 min for ``make synth-unit``
+     - not recorded
+     - finished
+   * - Small rim_snp, rim_order, rim_req, rim_lbuf, rim_rd, rim_atom,
+       rim_axi_in, rim_link and rim_ras
+     - cfac5ce
+     - 1 to 4 min each for ``make synth-unit``
+     - not recorded
+     - finished
+   * - Large rim_trk, hierarchical
+     - 4fd984d
+     - 31 min for ``make synth-unit``
+     - not recorded
+     - finished
+   * - Small rim_trk, hierarchical
+     - 4fd984d
+     - 7 min for ``make synth-unit``
+     - not recorded
+     - finished
+   * - Large and Small ``make sta-bottom-up``
+     - 4fd984d
+     - 13 and 4 min
+     - not recorded
+     - finished, fails on the reset release budget alone
 
-The Large runs of 6a6ec9e, 184eeec, c04b639 and 03889ba and the Small runs
-of c04b639 and 03889ba ran with ``YOSYS_MAX_THREADS=3`` in the environment, which lets
-Yosys run up to three ABC processes at once, on a machine at a load of
-about 10 to 25. Earlier runs did not set it. No run was
+The Large runs of 6a6ec9e, 184eeec, c04b639, 03889ba, cfac5ce and 4fd984d
+and the Small runs of c04b639, 03889ba, cfac5ce and 4fd984d ran with
+``YOSYS_MAX_THREADS=3`` in the environment, which lets Yosys run up to
+three ABC processes at once, on a machine at a load of about 5 to 25. Earlier runs did not set it. No run was
 repeated with and without it, so how much of the shorter times it explains
 is not known.
 

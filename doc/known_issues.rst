@@ -228,27 +228,11 @@ Missed or unmeasured targets
   0.947 to 0.959 in the eight seeds that lost no line to a snoop. Whether the
   grant register makes a snoop take a waiting line more often was not
   measured.
-* The Large build misses 360 MHz across its units after synthesis by
-  140.8 ps on the landed RTL (``make sta-bottom-up`` on 0de9d55), and its
-  best figure was a miss of 51.9 ps on a3c7595. Its worst path runs from
-  the ``link_reset`` register of rim_link through the allocation of rim_trk,
-  the CAM compare of rim_snp and the next state of a rim_trk tracker entry
-  into the RetryAck answer register ``u_trk/u_rsp/trk_req_retry``. The
-  Small build meets setup across its units with 471.7 ps. :doc:`implementation`
-  gives the change that would end such paths in one gate, which was not made
-  or measured. Both builds
-  missed before a3c7595 on the loop between rim_trk and rim_order, by
-  154.8 ps (Small) and 1,597.1 ps (Large of 03889ba). That loop is cut:
-  rim_order registers ``order_trk_grant``, and rim_trk and rim_snp keep the
-  ready promise that such a grant needs (see ready bits in
-  :doc:`spec_trackers`). The worst path between rim_trk and rim_order now has
-  590.9 ps of slack in the Large build, and every unit run of both builds
-  meets on its own.
 * The release of each unit's reset misses the earliest arrival that the unit
   constraint assumes by 10.9 ps at BC in both builds. A reset stage at the
   unit boundary releases the unit 44.7 ps after the clock, and the unit runs
   check removal against 55.6 ps, so ``make sta-bottom-up`` fails on
-  ``reset_budget_min_bc``. Recovery and removal from the synchronizer to the
+  ``reset_budget_min_bc``, the only check that it fails in either build. Recovery and removal from the synchronizer to the
   stages meet (see :doc:`implementation`). The figures are from the glue
   netlist without wires. No second attempt was made, and the glue has no
   hold repair that would delay the stage outputs.

@@ -89,11 +89,10 @@ simulation models of the ASAP7 register-file macros.
   (`make sta-bottom-up`), which also times the release of the reset from
   the synchronizer through the reset stage of each unit.
 
-The bridge is not yet at release. The Large build misses 360 MHz across its
-units by 140.8 ps on one path from the link reset into rim_trk, the release
-of each unit's reset misses its budget by 10.9 ps at the fast corner, the
-reduced rim_trk and rim_rd are not laid out, and every failing test and
-missed target is in the known-issues list (`doc/known_issues.rst`).
+The bridge is not yet at release. The release of each unit's reset misses
+its budget by 10.9 ps at the fast corner, the reduced rim_trk and rim_rd are
+not laid out, and every failing test and missed target is in the
+known-issues list (`doc/known_issues.rst`).
 
 ## Measured results
 
@@ -124,18 +123,17 @@ ten unit runs (`make sta-bottom-up`):
 
 | build | RTL commit | `rim_top` cells | area (µm²) | worst setup slack (ps) | worst hold slack (ps) | worst unit run, setup slack (ps) |
 |---|---|---|---|---|---|---|
-| Small | 0de9d55 | 458,754 | 63,343 | 471.7 | 4.5 | rim_trk, 720.3 |
-| Large | 0de9d55 | 1,542,632 | 200,611 | -140.8, missed | 13.7 | rim_order, 170.4 |
+| Small | 4fd984d | 458,896 | 63,355 | 642.0 | 4.5 | rim_req, 763.8 |
+| Large | 4fd984d | 1,544,202 | 200,577 | 272.9 | 13.7 | rim_order, 170.4 |
 
-The Large miss runs from the link reset register of rim_link into the
-RetryAck answer register of rim_trk. The cells and area are the sums of the
-unit runs (`make synth`) and the glue, and each unit run read a commit whose
-RTL of that unit equals the landed one. The release of the reset from the
-synchronizer to the ten unit reset stages meets recovery with 2,677.4 ps
-and removal with 39.5 ps in both builds, but each stage releases its unit
-10.9 ps earlier at the fast corner than the unit constraints assume, a miss
-of the reset budget. `doc/implementation.rst` gives every synthesis and
-layout run.
+The cells and area are the sums of the unit runs (`make synth`) and the
+glue, and each unit run read a commit whose RTL of that unit equals the
+landed one. The release of the reset from the synchronizer to the ten unit
+reset stages meets recovery with 2,677.4 ps and removal with 39.5 ps in both
+builds, but each stage releases its unit 10.9 ps earlier at the fast corner
+than the unit constraints assume, a miss of the reset budget and the only
+check of `make sta-bottom-up` that fails. `doc/implementation.rst` gives
+every synthesis and layout run.
 
 ## Documents
 
