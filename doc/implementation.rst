@@ -998,6 +998,12 @@ the landed RTL, with the unit netlists of the synthesis tables above.
      - 13.7
      - ``u_link/link_reset`` to ``u_trk/u_rsp/trk_req_retry[17]``
      - fails
+   * - Large
+     - cfac5ce
+     - -140.8
+     - 13.7
+     - the same
+     - fails
    * - Small
      - 4fd984d
      - 642.0
@@ -1061,17 +1067,19 @@ path between rim_trk and rim_order, from a tracker entry into a mask
 register of the vector pick of rim_order, has 590.9 ps of slack in the
 Large build. The Small build passes with 504.8 ps.
 
-Both builds meet setup across their units on 4fd984d. The link reset
-reaches rim_trk only through gates that it drives last. The allocation
+Both builds meet setup across their units on 4fd984d. In rim_trk the link
+reset acts only through the last gates in front of registers. The allocation
 chooses its piece, slot and line without it and gates only its valids,
 readies and state updates with it, so the line CAM compare of rim_snp no
 longer waits for it. Each tracker takes its RetryAck answer and its want,
 ready, chained and retry-wait levels from its state before the link-reset
 flush and clears them with the link reset, and rim_trk_rsp clears the
 answer register with the link reset in front of the flop. The rows of
-a3c7595 and 0de9d55 missed on paths from the ``link_reset`` register of
-rim_link through the allocation, the CAM compare and a tracker's next state
-into that register.
+a3c7595, 0de9d55 and cfac5ce missed on paths from the ``link_reset``
+register of rim_link through the allocation, the CAM compare and a
+tracker's next state into that register. The cfac5ce run read a Large
+rim_trk synthesized on cfac5ce and the same nine other unit netlists as the
+4fd984d run, all synthesized on cfac5ce.
 
 The Small rim_order of fc2543c and that of 03889ba differ in names and types
 only, and a Yosys equivalence check proved them the same logic, yet their
@@ -1586,6 +1594,16 @@ the largest process.
      - 13 and 4 min
      - not recorded
      - finished, fails on the reset release budget alone
+   * - Large rim_trk, hierarchical
+     - cfac5ce
+     - 32 min for ``make synth-unit``
+     - not recorded
+     - finished
+   * - Large ``make sta-bottom-up``
+     - cfac5ce
+     - 15 min
+     - not recorded
+     - finished, fails on setup and on the reset release budget
 
 The Large runs of 6a6ec9e, 184eeec, c04b639, 03889ba, cfac5ce and 4fd984d
 and the Small runs of c04b639, 03889ba, cfac5ce and 4fd984d ran with

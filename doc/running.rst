@@ -72,6 +72,11 @@ data files that they leave.
    * - Run
      - Time
      - Conditions
+   * - ``.ci/run`` from a clean clone of 02947c7
+     - 1,464 s
+     - eight cores shared with a synthesis run and bottom-up timing runs,
+       three make jobs. The Large top-level list of 185 tests took 1,009 s
+       with its build.
    * - ``.ci/run`` from a clean clone of 98bc4b4
      - 1,357 s
      - eight cores shared with bottom-up timing runs and netlist tests,

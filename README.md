@@ -113,8 +113,8 @@ known-issues list (`doc/known_issues.rst`).
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| lines of the design | 90% | 99.9% (3,756 of 3,758) | `make coverage` |
-| branches of the design | 90% | 99.7% (1,324 of 1,328) | `make coverage` |
+| lines of the design | 90% | 99.9% (3,758 of 3,760) | `make coverage` |
+| branches of the design | 90% | 99.7% (1,326 of 1,330) | `make coverage` |
 | cover points of the test plan | all | 168 of 168 | `make coverage` |
 
 Synthesis on ASAP7 at 360 MHz, before placement, setup at the slow corner
