@@ -98,7 +98,10 @@ Unit testbenches
        commit grants aimed at the snoop lock so that a snoop meets the
        commit of its tracker in one cycle (test_snoop_commit), a drain that
        begins in the cycle of a stream head's commit grant
-       (test_drain_ready),
+       (test_drain_ready), RetryAcks to waiting trackers in the cycle
+       before a link reset, in its cycle and in the cycle after, of which
+       only the first may be reported and no refused request may be sent
+       again (test_retry_at_link_reset),
        snoops from a home that breaks the protocol, sent to trackers in
        ``TRK_FILL``, ``TRK_READ_DATA``, ``TRK_WRITE_PTL`` and
        ``TRK_RETRY_WAIT`` (test_stray_snoops), escalated WritePtls whose
