@@ -283,8 +283,11 @@ module rim_link_rx
   // register, without a register after its check, so that the first half
   // reaches R within the read latency. Its parity then only marks poison: a
   // parity error poisons the words of that half, and the drain still starts.
-  assign dat_line_out_s1 = (BeatsPerLine > 1) ? (dat_valid_s1 && dat_header_ok_s1 &&
-                                                 dat_last_flit_s1) : dat_line_done_s1;
+  // Its header is checked only with good parity, because a flit with bad
+  // parity may carry any header, and the line keeps the header of its first.
+  assign dat_line_out_s1 = (BeatsPerLine > 1) ?
+      (dat_valid_s1 && dat_last_flit_s1 && (dat_header_ok_s1 || !dat_parity_ok)) :
+      dat_line_done_s1;
   assign dat_dropped_s1 = dat_valid_s1 && !dat_good_s1 && !dat_line_out_s1;
 
   // Start a new line after a whole line or a dropped flit
@@ -317,11 +320,12 @@ module rim_link_rx
 
   if (BeatsPerLine > 1) begin : gen_dat_rx_flits
     // Join the earlier halves with the last flit
-    // An error on the last flit applies to the whole line.
+    // An error on the last flit applies to the whole line, but only when the
+    // flit's parity is good.
     always_comb begin
       link_rx_dat_valid = dat_line_out_s1;
       link_rx_dat_line  = dat_rx_line_q;
-      if (dat_header_s1.err != RESP_OK) begin
+      if (dat_parity_ok && (dat_header_s1.err != RESP_OK)) begin
         link_rx_dat_line.header.err = dat_header_s1.err;
       end
       link_rx_dat_line.byte_mask = '0;
