@@ -1025,21 +1025,28 @@ module tb_rim_link;
         (rx_beat == 0 || (header.txn_id == rx_line.header.txn_id &&
                           header.home == rx_line.header.home));
     // The Small build's last flit goes on with a parity error, its half poisoned
-    last_poisoned = Beats > 1 && rx_beat == int'(Beats) - 1 && header_ok && !parity_ok;
+    last_poisoned = Beats > 1 && rx_beat == int'(Beats) - 1 && !parity_ok;
     // A dropped flit ends its unfinished line
     if (!parity_ok && !last_poisoned) begin
       note_error(ERR_LINK_PARITY);
       rx_beat = 0;
       return;
     end
+
+    // Keep the first flit's header, err included, since this header is not checked
+    if (last_poisoned) begin
+      note_error(ERR_LINK_PARITY);
+      for (int w = 0; w < BeatWords; w++) rx_line.poison[BeatWords*rx_beat+w] = 1'b1;
+      rx_line.data[DataWidth*rx_beat+:DataWidth] = flit.payload.data;
+      expect_line.push_back('{due: cycle + RxLatencyLimit, line: rx_line});
+      rx_beat = 0;
+      return;
+    end
+
     if (!header_ok) begin
       note_error(ERR_LINK_PROTOCOL);
       rx_beat = 0;
       return;
-    end
-    if (last_poisoned) begin
-      note_error(ERR_LINK_PARITY);
-      header.poison = '1;
     end
     if (rx_beat == 0) begin
       rx_line = '0;
