@@ -2055,6 +2055,11 @@ module tb_rim_link;
     parity_percent = 0;
     violation_percent = 0;
     trk_link_idle = 1'b1;
+
+    // End a drain at its timeout
+    // The traffic goes on, and a drain without a timeout waits for a cycle
+    // with no snoop and no line in flight, which it need not find.
+    ras_link_control.drain_timeout = 16'd1;
     wait_state(LINK_UP, 2000, "random end");
     trk_link_idle = 1'b0;
     quiesce("random");
