@@ -303,8 +303,13 @@ module tb_rim_link;
   int        count_grants_early;
   int        count_grants_delivered;
 
-  // Directed RSP flits, sent ahead of random traffic
+  // Directed RSP and DAT flits, sent ahead of random traffic
   rsp_flit_t forced_rsp             [       $];
+  dat_flit_t forced_dat             [       $];
+
+  // The last fabric line delivered, and the count of lines
+  dat_line_t last_rx_line;
+  int        count_rx_lines;
 
   // Stimulus flags set by directed tests
   bit        snoop_hold;
@@ -803,6 +808,8 @@ module tb_rim_link;
     end
 
     if (link_rx_dat_valid) begin
+      last_rx_line = link_rx_dat_line;
+      count_rx_lines++;
       // The line buffer drops a fill that arrives with the link reset
       if (!link_reset) lines_to_free++;
       if (expect_line.size() == 0) begin
@@ -1129,6 +1136,7 @@ module tb_rim_link;
     dat_beats_left = 0;
     foreach (mesh_owed_grants[h]) mesh_owed_grants[h] = 0;
     forced_rsp.delete();
+    forced_dat.delete();
     expect_req.delete();
     expect_rsp.delete();
     expect_dat.delete();
@@ -1331,6 +1339,10 @@ module tb_rim_link;
     if (up && forced_rsp.size() != 0 && !mesh_rim_rsp_valid && mesh_rx_credits[ChannelRsp] > 0) begin
       mesh_rim_rsp_valid = 1'b1;
       mesh_rim_rsp_flit  = forced_rsp.pop_front();
+    end
+    if (up && forced_dat.size() != 0 && !mesh_rim_dat_valid && mesh_rx_credits[ChannelDat] > 0) begin
+      mesh_rim_dat_valid = 1'b1;
+      mesh_rim_dat_flit  = forced_dat.pop_front();
     end
 
     // Send one snoop in the cycle in which the trackers report idle
@@ -1703,6 +1715,150 @@ module tb_rim_link;
       end
     end
     quiesce("dat_header");
+  endtask
+
+  // Send one DAT flit and wait until the mesh has sent it
+  task automatic send_dat(dat_flit_t flit);
+    forced_dat.push_back(flit);
+    while (forced_dat.size() != 0) run_cycles(1);
+  endtask
+
+  // One payload bit to flip, or -1 for a parity bit
+  typedef struct {
+    string name;
+    int    position;
+  } flip_t;
+
+  // A second Small flit with bad parity changes nothing but its own poison
+  task automatic test_dat_parity();
+    flip_t                        flips           [$];
+    dat_line_t                    line;
+    dat_line_t                    seen;
+    dat_flit_t                    second;
+    logic      [DatFlitWidth-1:0] payload;
+    int                           parity_before;
+    int                           protocol_before;
+    int                           lines_before;
+    int                           errors_before;
+    int                           parity_bit;
+    int                           waited;
+
+    if (Beats == 1) begin
+      rim_check::check(1'b0, "dat_parity: the case needs two DAT flits per line");
+      return;
+    end
+    bring_up("dat_parity");
+    ras_link_control.drain_timeout = 16'd0;
+
+    // Name one payload bit in each header field and outside the header
+    flips.push_back('{"poison", 2});
+    flips.push_back('{"unused poison", 6});
+    flips.push_back('{"beat", 8});
+    flips.push_back('{"txn_id tag", 10});
+    flips.push_back('{"txn_id high", 9 + TagWidth});
+    flips.push_back('{"home", 20});
+    flips.push_back('{"err low", 22});
+    flips.push_back('{"err high", 23});
+    flips.push_back('{"opcode", 25});
+    flips.push_back('{"reserved", 40});
+    flips.push_back('{"byte_mask", 64 + 5});
+    flips.push_back('{"data", 128 + 3});
+    flips.push_back('{"top data", 128 + DataWidth - 1});
+    flips.push_back('{"parity", -1});
+
+    // Run every flip on a line whose first flit is OKAY, then with a response error
+    for (int round = 0; round < 2 * flips.size(); round++) begin
+      flip_t flip;
+      flip = flips[round%flips.size()];
+      line = '0;
+      line.header.opcode = DAT_COMP_DATA;
+      line.header.err = (round < flips.size()) ? RESP_OK : resp_err_e'(1 + random.below(2));
+      line.header.home = home_t'(random.below(NumHomes));
+      line.header.txn_id = random_tag();
+      line.poison = line_poison_t'(random.below(1 << (2 * BeatWords)));
+      line.byte_mask = '1;
+      line.data = random_line_data();
+      $display("[%0d] dat_parity: second flit with bad parity, %s bit flipped, first err %s",
+               cycle, flip.name, line.header.err.name());
+
+      // Flip the bit after the parity is computed
+      second = model_dat_flit(line, 1);
+      // Draw the parity bit once, since a compound assignment may read its index twice
+      if (flip.position < 0) begin
+        parity_bit = random.below(DatParityWidth);
+        second.parity[parity_bit] ^= 1'b1;
+      end else begin
+        payload = second.payload;
+        payload[flip.position] ^= 1'b1;
+        second.payload = payload;
+      end
+
+      parity_before = count_parity_events;
+      protocol_before = count_protocol_events;
+      lines_before = count_rx_lines;
+      errors_before = rim_check::error_count;
+      send_dat(model_dat_flit(line, 0));
+      run_cycles(random.below(3));
+      send_dat(second);
+      run_cycles(RxLatencyLimit + FlitErrorLatency);
+
+      // The line carries its first flit's header and the second half poisoned
+      rim_check::check(count_rx_lines == lines_before + 1, $sformatf(
+                       "dat_parity: %s, %0d lines delivered, expected one",
+                       flip.name,
+                       count_rx_lines - lines_before
+                       ));
+      if (count_rx_lines != lines_before) begin
+        seen = last_rx_line;
+        rim_check::check(
+            seen.header.opcode == line.header.opcode && seen.header.err == line.header.err &&
+                seen.header.home == line.header.home && seen.header.txn_id == line.header.txn_id,
+            $sformatf(
+            "dat_parity: %s, line header %p, expected %p", flip.name, seen.header, line.header));
+        rim_check::check(
+            seen.poison[BeatWords-1:0] == line.poison[BeatWords-1:0] &&
+                seen.poison[BeatWords+:BeatWords] == '1,
+            $sformatf(
+            "dat_parity: %s, line poison %h, expected %h in the first half and all ones above",
+            flip.name,
+            seen.poison,
+            line.poison[BeatWords-1:0]
+            ));
+        rim_check::check(seen.data[DataWidth-1:0] == line.data[DataWidth-1:0], $sformatf(
+                         "dat_parity: %s, first half data differs", flip.name));
+      end
+
+      // Only the parity error is reported, and the drain starts
+      rim_check::check(
+          count_parity_events == parity_before + 1 && count_protocol_events == protocol_before,
+          $sformatf(
+          "dat_parity: %s gave %0d parity and %0d protocol events, expected 1 and 0",
+          flip.name,
+          count_parity_events - parity_before,
+          count_protocol_events - protocol_before
+          ));
+      rim_check::check(
+          link_ras_state == LINK_DRAIN, $sformatf(
+          "dat_parity: %s, link in %s, expected LINK_DRAIN", flip.name, link_ras_state.name()));
+
+      // Wait for the line buffer to free the line and its credits to come back
+      waited = 0;
+      while ((lines_to_free != 0 || mesh_rx_credits[ChannelDat] != int'(BridgeDatDepth)) &&
+             waited < 40) begin
+        run_cycles(1);
+        waited++;
+      end
+      rim_check::check(mesh_rx_credits[ChannelDat] == int'(BridgeDatDepth), $sformatf(
+                       "dat_parity: %s, mesh holds %0d DAT credits, expected %0d",
+                       flip.name,
+                       mesh_rx_credits[ChannelDat],
+                       BridgeDatDepth
+                       ));
+      $display("[%0d] dat_parity: %s, %0d checks failed", cycle, flip.name,
+               rim_check::error_count - errors_before);
+      drain_and_restart("dat_parity", 0, 1'b1);
+    end
+    quiesce("dat_parity");
   endtask
 
   // A parity error and a protocol violation found in one cycle are both reported
@@ -2106,6 +2262,7 @@ module tb_rim_link;
     count_grants_early = 0;
     count_grants_delivered = 0;
     count_activations = 0;
+    count_rx_lines = 0;
     rst_n = 1'b0;
     clear_drivers();
     run_cycles(4);
@@ -2122,6 +2279,7 @@ module tb_rim_link;
       "test_link_drain_snoops": test_drain_snoops();
       "test_link_grant_order": test_grant_order();
       "test_link_dat_header": test_dat_header();
+      "test_link_dat_parity": test_dat_parity();
       "test_link_drain_credits": test_drain_credits();
       default: rim_check::check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
