@@ -64,7 +64,20 @@ module rim_link_checker
     input logic                              protocol_error_s1,
     input logic                              parity_event_valid,
     input logic                              protocol_event_valid,
-    input logic                              snp_link_idle
+    input logic                              snp_link_idle,
+    input logic                              rsp_parity_error_s1,
+    input logic                              rsp_bad_message_s1,
+    input logic                              dat_parity_error_s1,
+    input logic                              dat_bad_message_s1,
+    // Only the Small build reads these, and only some fields of the line
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                              dat_good_s1,
+    input logic                              dat_first_flit_s1,
+    input logic                              dat_last_flit_s1,
+    input dat_header_t                       dat_header_s1,
+    input logic                              link_rx_dat_valid,
+    input dat_line_t                         link_rx_dat_line
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   default clocking cb @(posedge clk);
@@ -190,6 +203,39 @@ module rim_link_checker
     cover property (rsp_grant_early_s1[i]);
   end
 
+  // Flits with bad parity
+  // A flit with bad parity is checked for nothing else, so none of its
+  // fields can raise the protocol error.
+  a_rsp_parity_not_protocol :
+  assert property (rsp_parity_error_s1 |-> !rsp_bad_message_s1);
+  a_dat_parity_not_protocol :
+  assert property (dat_parity_error_s1 |-> !dat_bad_message_s1);
+
+  // Pass on a Small line from a last flit with bad parity
+  // The line keeps its first flit's header, err included, and the last half
+  // is poisoned in every word, whatever the header of the last flit holds.
+  if (BeatsPerLine > 1) begin : gen_dat_last_flit
+    dat_header_t dat_first_header_q;
+
+    // Keep the header of each line's first flit
+    always_ff @(posedge clk) begin
+      if (dat_good_s1 && dat_first_flit_s1) begin
+        dat_first_header_q <= dat_header_s1;
+      end
+    end
+
+    a_dat_last_poisoned_out :
+    assert property (dat_parity_error_s1 && dat_last_flit_s1 |-> link_rx_dat_valid);
+    a_dat_last_poisoned_header :
+    assert property (dat_parity_error_s1 && dat_last_flit_s1 && link_rx_dat_valid |->
+                     link_rx_dat_line.header == dat_first_header_q);
+    a_dat_last_poisoned_words :
+    assert property (dat_parity_error_s1 && dat_last_flit_s1 && link_rx_dat_valid |->
+                     &link_rx_dat_line.poison[BeatWords*(BeatsPerLine-1)+:BeatWords]);
+    c_dat_last_poisoned :
+    cover property (dat_parity_error_s1 && dat_last_flit_s1);
+  end
+
   // Snoop credits
   // While the link is open, every SNP credit is with the mesh, in a flit on
   // its way, in a rim_snp entry or owed to the mesh, so no credit is lost
@@ -302,5 +348,15 @@ bind rim_link rim_link_checker u_rim_link_checker (
     .protocol_error_s1(u_rx.protocol_error_s1),
     .parity_event_valid(link_ras_parity_error.valid),
     .protocol_event_valid(link_ras_protocol_error.valid),
-    .snp_link_idle(snp_link_idle)
+    .snp_link_idle(snp_link_idle),
+    .rsp_parity_error_s1(u_rx.rsp_parity_error_s1),
+    .rsp_bad_message_s1(u_rx.rsp_bad_message_s1),
+    .dat_parity_error_s1(u_rx.dat_parity_error_s1),
+    .dat_bad_message_s1(u_rx.dat_bad_message_s1),
+    .dat_good_s1(u_rx.dat_good_s1),
+    .dat_first_flit_s1(u_rx.dat_rx_beat_q == '0),
+    .dat_last_flit_s1(u_rx.dat_last_flit_s1),
+    .dat_header_s1(u_rx.dat_header_s1),
+    .link_rx_dat_valid(link_rx_dat_valid),
+    .link_rx_dat_line(link_rx_dat_line)
 );
