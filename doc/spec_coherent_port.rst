@@ -252,7 +252,10 @@ code ``ERR_LINK_PARITY`` is logged, and the link drain starts (see
 :doc:`spec_errors`). The second DAT flit of a Small-build line is the one
 exception to the drop. Its half line is passed on in the cycle its parity is
 checked, so with a parity error that half arrives with every word poisoned,
-while the error is logged and the drain starts as for any other flit.
+while the error is logged and the drain starts as for any other flit. No
+header field of such a flit is checked, and none of them changes the line.
+The line keeps the header of its first flit, the first half keeps its own
+poison, and the flit raises no error other than ``ERR_LINK_PARITY``.
 
 Messages
 --------
@@ -399,8 +402,9 @@ Message flows
 
 A Comp or CompData with ``RESP_NDERR`` or, for Comp, ``RESP_DERR`` grants no
 ownership, and the bridge sends no CompAck for it. In the Small build an error
-on either flit of a CompData applies to the whole line. When the two flits
-carry different errors, the error of the second flit applies.
+on either flit of a CompData applies to the whole line, provided that the flit
+has good parity (see `Parity`_). When both flits have good parity and carry
+different errors, the error of the second flit applies.
 
 Home selection
 --------------

@@ -73,7 +73,9 @@ Error cases
      - poison
      - ``ERR_ECC_UNCORRECTED``, counted in ``RegEccUncorrected`` and logged
    * - Parity error on a received flit
-     - The flit is dropped and the link drain starts.
+     - The flit is dropped, apart from the second DAT flit of a Small-build
+       line (see parity in :doc:`spec_coherent_port`), and the link drain
+       starts.
      - SLVERR for what cannot finish
      - ``ERR_LINK_PARITY``
    * - Link protocol violation (see `Incoming-message checks`_)
@@ -258,7 +260,7 @@ software requests one through ``drain_request`` or ``hold_down`` in
 While the link is in ``LINK_DRAIN`` the bridge behaves as follows.
 
 * AW and AR are not accepted. W beats of accepted bursts are still taken.
-* Flits with bad parity are dropped and logged.
+* Flits with bad parity are handled and logged as in ``LINK_UP``.
 * No ReadOnce, ReadUnique, MakeUnique or WritePtl is sent that was not sent
   before the drain began. WriteBackFull and Evict are still sent.
 * Every write and atomic that has not committed fails, and so does every read
@@ -330,8 +332,8 @@ accepted and answered with SLVERR at once, without reaching the mesh.
 Stranded lines
 ~~~~~~~~~~~~~~
 
-A link error can take away the only response that a tracker waits for. A
-flit with bad parity is dropped whole, a CompDBIDResp with a response error
+A link error can take away the only response that a tracker waits for. An
+RSP flit with bad parity is dropped whole, a CompDBIDResp with a response error
 is dropped as a protocol violation, and a RetryAck to a WriteBackFull ends
 the wait without the CompDBIDResp. A tracker in ``TRK_WRITE_BACK`` or
 ``TRK_EVICT`` then strands its line instead of holding the drain.
