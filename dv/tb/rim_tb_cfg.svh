@@ -65,6 +65,15 @@ class rim_tb_cfg;
   int unsigned pct_empty_flit = 0;
   int unsigned parity_error_flit = 0;
 
+  // Flip payload bit dat_flip_bit of DAT flit dat_flip_flit to the bridge, counted from 1
+  // The bit is flipped after the parity is computed, so that the parity bit
+  // over it is wrong. Zero leaves every DAT flit intact.
+  int unsigned dat_flip_flit = 0;
+  int unsigned dat_flip_bit = 0;
+
+  // Break the parity of a corrupted flit with a random payload bit instead of parity bit 0
+  bit parity_flip_payload = 1'b0;
+
   // CPU agents
   int unsigned cpu_snoop_pct = 0;
   int unsigned cpu_snoop_delay_max = 40;
@@ -110,6 +119,9 @@ class rim_tb_cfg;
     void'($value$plusargs("PCT_RREADY=%d", pct_rready));
     void'($value$plusargs("MESH_CREDIT_DELAY=%d", mesh_credit_delay));
     void'($value$plusargs("PARITY_ERROR_FLIT=%d", parity_error_flit));
+    void'($value$plusargs("DAT_FLIP_FLIT=%d", dat_flip_flit));
+    void'($value$plusargs("DAT_FLIP_BIT=%d", dat_flip_bit));
+    void'($value$plusargs("PARITY_FLIP_PAYLOAD=%d", parity_flip_payload));
     void'($value$plusargs("CHECK_SNOOPS_AT_LINK_RESET=%d", check_snoops_at_link_reset));
   endfunction
 

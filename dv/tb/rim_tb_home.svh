@@ -2010,6 +2010,35 @@ class rim_tb_home;
     end
   endfunction
 
+  // Follow a payload bit flipped in the second flit of a CompData
+  // The bridge takes the line with the header of the first flit, so only a
+  // data bit of the bad flit reaches the line, in a word that is poisoned.
+  function void dat_bit_flipped(rim_tb_dat_out o, int unsigned payload_bit);
+    int unsigned data_low;
+    int unsigned line_bit;
+    rim_tb_piece p;
+    rim_tb_hline ln;
+    data_low = rim_pkg::DatHeaderWidth + rim_pkg::DatMaskWidth;
+    if (payload_bit < data_low || !tags.exists(o.tag) || tags[o.tag].piece == null) begin
+      return;
+    end
+    line_bit = rim_pkg::DataWidth * (rim_pkg::BeatsPerLine - 1) + payload_bit - data_low;
+    p = tags[o.tag].piece;
+    rim_tb_log::info(
+        $sformatf(
+        "mesh: bit %0d of the line in the CompData of %s flipped on the wire", line_bit, p.name()));
+    if (o.kind == OUT_READ_DATA) begin
+      p.read_data[line_bit] = ~p.read_data[line_bit];
+    end else if (o.kind == OUT_GRANT) begin
+      ln = get_line(tags[o.tag].line_addr);
+      ln.grant_data[line_bit] = ~ln.grant_data[line_bit];
+      if (p.kind == rim_pkg::KIND_ATOMIC) begin
+        p.read_data[line_bit] = ~p.read_data[line_bit];
+      end
+      refm.fill_bytes_changed(p, rim_pkg::line_mask_t'(1) << (line_bit / 8));
+    end
+  endfunction
+
   function void dat_delivered(rim_tb_dat_out o);
     case (o.kind)
       OUT_GRANT: grant_delivered(o.tag);

@@ -111,6 +111,9 @@ class rim_tb_link;
   int unsigned flits_in[NumOutChannels];
   int unsigned flits_to_bridge;
   bit parity_injected;
+  int unsigned dat_flits_to_bridge;
+  int unsigned payload_flips;
+  int last_flip_bit;
   int unsigned req_falls;
   cycle_t req_fall_cycle;
   int unsigned req_msgs;
@@ -639,10 +642,45 @@ class rim_tb_link;
     return 1'b0;
   endfunction
 
+  // Payload bit that breaks a corrupted flit's parity, or -1 for parity bit 0
+  local function int payload_flip(int unsigned width, string channel);
+    if (!cfg.parity_flip_payload) begin
+      return -1;
+    end
+    last_flip_bit = int'(rng.below(width));
+    payload_flips++;
+    rim_tb_log::info($sformatf(
+                     "breaking the parity of %s flit %0d with payload bit %0d",
+                     channel,
+                     flits_to_bridge,
+                     last_flip_bit
+                     ));
+    return last_flip_bit;
+  endfunction
+
+  // Payload bit of the directed DAT flip
+  local function int directed_flip(int unsigned width);
+    if (cfg.dat_flip_bit >= width) begin
+      rim_tb_log::error(
+          "link", $sformatf(
+          "DAT flip of payload bit %0d asked, the payload has %0d bits", cfg.dat_flip_bit, width));
+      return -1;
+    end
+    last_flip_bit = int'(cfg.dat_flip_bit);
+    payload_flips++;
+    rim_tb_log::info($sformatf(
+                     "flipping payload bit %0d of DAT flit %0d to the bridge after its parity",
+                     last_flip_bit,
+                     dat_flits_to_bridge
+                     ));
+    return last_flip_bit;
+  endfunction
+
   local function void drive_rsp();
     rim_pkg::rsp_flit_t flit;
     int unsigned count;
     int unsigned first;
+    int flip;
     rsp_sent.delete();
     if (held_rsp == 0) begin
       return;
@@ -670,7 +708,12 @@ class rim_tb_link;
     end
     flit.parity = rim_tb_rsp_parity(flit.payload);
     if (corrupt_next() || (count == 1 && rsp_sent[0].corrupt)) begin
-      flit.parity[0]  = ~flit.parity[0];
+      flip = payload_flip($bits(flit.payload), "RSP");
+      if (flip < 0) begin
+        flit.parity[0] = ~flit.parity[0];
+      end else begin
+        flit.payload[flip] = ~flit.payload[flip];
+      end
       parity_injected = 1'b1;
     end
     held_rsp--;
@@ -680,6 +723,7 @@ class rim_tb_link;
 
   local function void drive_snp();
     rim_pkg::snp_flit_t flit;
+    int flip;
     if (snp_hold || held_snp == 0 || snp_q.size() == 0) begin
       return;
     end
@@ -689,7 +733,12 @@ class rim_tb_link;
     flit.payload.msg = snp_sent.msg;
     flit.parity = rim_tb_snp_parity(flit.payload);
     if (corrupt_next() || snp_sent.corrupt) begin
-      flit.parity[0]   = ~flit.parity[0];
+      flip = payload_flip($bits(flit.payload), "SNP");
+      if (flip < 0) begin
+        flit.parity[0] = ~flit.parity[0];
+      end else begin
+        flit.payload[flip] = ~flit.payload[flip];
+      end
       snp_sent.corrupt = 1'b1;
     end
     held_snp--;
@@ -700,6 +749,9 @@ class rim_tb_link;
   local function void drive_dat();
     rim_pkg::dat_flit_t flit;
     int unsigned bytes;
+    bit corrupt;
+    bit directed;
+    int flip;
     if (dat_cur == null) begin
       if (dat_q.size() == 0 || held_dat < rim_pkg::BeatsPerLine) begin
         return;
@@ -723,12 +775,29 @@ class rim_tb_link;
     flit.payload.byte_mask[rim_pkg::DataWidth/8-1:0] = '1;
     flit.payload.data = dat_cur.data[8*bytes*dat_cur_beat+:rim_pkg::DataWidth];
     flit.parity = rim_tb_dat_parity(flit.payload);
-    if (corrupt_next()) begin
-      flit.parity[0] = ~flit.parity[0];
+    corrupt = corrupt_next();
+    dat_flits_to_bridge++;
+    directed = cfg.dat_flip_flit != 0 && dat_flits_to_bridge == cfg.dat_flip_flit;
+    if (corrupt || directed) begin
+      if (directed) begin
+        flip = directed_flip($bits(flit.payload));
+      end else begin
+        flip = payload_flip($bits(flit.payload), "DAT");
+      end
+      if (flip < 0) begin
+        flit.parity[0] = ~flit.parity[0];
+      end else begin
+        flit.payload[flip] = ~flit.payload[flip];
+      end
+      parity_injected = 1'b1;
 
       // The bridge passes on a bad second flit with every word poisoned
+      // Any other flit with bad parity is dropped, whatever bit was flipped.
       if (rim_pkg::BeatsPerLine > 1 && dat_cur_beat == 1) begin
         home.dat_half_poisoned(dat_cur);
+        if (flip >= 0) begin
+          home.dat_bit_flipped(dat_cur, flip);
+        end
       end
     end
     held_dat--;

@@ -1191,6 +1191,28 @@ class rim_tb_ref;
     end
   endfunction
 
+  // Bytes of a fill that reached the bridge changed
+  // Bytes that the piece does not write keep the changed value in its
+  // version and in later ones until a write gives them again, so they are
+  // no longer compared.
+  function void fill_bytes_changed(rim_tb_piece p, rim_pkg::line_mask_t bytes);
+    rim_tb_line ln;
+    if (p == null || !lines.exists(p.line_addr)) begin
+      return;
+    end
+    ln = lines[p.line_addr];
+    if (p.version < 1 || p.version > ln.last_version() || ln.ver_piece[p.version] != p) begin
+      return;
+    end
+    for (int v = p.version; v <= ln.last_version(); v++) begin
+      bytes = next_unknown(ln.ver_piece[v], bytes);
+      if (bytes == '0) begin
+        break;
+      end
+      ln.ver_unknown[v] = ln.ver_unknown[v] | bytes;
+    end
+  endfunction
+
   // Compare the homes' memory with the reference at the end
   function void final_check(rim_pkg::line_addr_t line_addr, rim_pkg::line_data_t data,
                             rim_pkg::line_poison_t poison);
