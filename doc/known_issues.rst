@@ -402,6 +402,14 @@ Specification gaps
   test_ecc_atomic_load2_other_half_uncorrectable hold the bridge to that
   reading, and both builds pass them. Whether the ALU read and decodes the other half line in the
   Small build is not stated either.
+* The errors chapter fails every atomic that has not committed when a link
+  drain starts, and the trackers chapter has an escalated atomic fill its
+  row, run the ALU and commit once its CompData arrives. Neither says which
+  rule holds for an escalated atomic whose CompData arrives just before the
+  drain, as it does when the line's second DAT flit has bad parity in the
+  Small build. A reading of rim_trk finds that such an atomic goes on to the
+  ALU with the poisoned half in its row, answers OKAY and writes the line
+  back with the poison. No test makes this case.
 
 Formal proofs
 -------------
@@ -445,6 +453,14 @@ Testbench weaknesses
   leave both off, so that their listed seeds keep their traffic. Only the
   seeds given under grants with their RetryAck in :doc:`verification` have
   run with them on.
+* The random flit faults of the rim_link unit testbench invert one bit of a
+  flit at an index drawn inside the index expression of ``^=``, and
+  Verilator 5.052 draws that index twice, once for the read and once for
+  the write. Such a fault writes the inverse of one bit into another, which
+  leaves the flit unchanged about half of the time, so test_link_random
+  makes fewer parity errors than it aims at. A probe showed the double
+  draw, and the testbench is left as it is so that its seeds keep their
+  traffic.
 * test_response_wrong_home covers a wrong ``home`` on CompData, Comp,
   CompDBIDResp and RetryAck. No top-level test sends a wrong ``home`` on
   the Comp of a WritePtl or of an Evict.

@@ -155,8 +155,11 @@ Unit testbenches
        reserve, link activation, drain and reset with the wait for every
        snoop that arrived, and the incoming-message checks with both error
        events of a cycle reported, a CreditGrant that overtakes its RetryAck
-       and a second DAT flit that names another transaction, against a mesh
-       model written from the coherent port chapter
+       and a second DAT flit that names another transaction, a second DAT
+       flit with bad parity and a flipped bit in each header field, its
+       byte mask or data, which must pass on with the first flit's header
+       and its own half poisoned (test_link_dat_parity, Small build), against
+       a mesh model written from the coherent port chapter
    * - ``test-ras``
      - the reset value, access type, byte strobes and side effects of every
        register, the first-error log, overflow, counters, fence clears, the
@@ -421,7 +424,8 @@ timing with the home and mesh knobs of the testbench: a response error on the
 next grant of a line (``RESP_NDERR``, or ``RESP_DERR`` on CompData), a response
 error on the next CompDBIDResp of a line, the line poison a home holds after
 it loses the line, a per-line ownership latency, a CreditGrant sent with
-bad parity, and a response of a line sent with the next home's number in its
+bad parity, a payload bit of a chosen DAT flit flipped after its parity was
+computed, and a response of a line sent with the next home's number in its
 ``home`` field. Each test declares the error events and fences that its stimulus
 causes in the register reference (``dv/tb/rim_tb_ras_ref.svh``), which gives
 the values of ``RegIrqStatus``, the first-error log, ``RegErrorOverflow``, the
@@ -510,6 +514,22 @@ them, and every other transaction must be answered with OKAY.
        logged as lost, a write of another stream waiting for its grant fails,
        and the registers are read and cleared after each case.
        ``+WRONG_HOME_CASE=n`` runs case n alone.
+   * - ``test_small_second_flit_parity``
+     - Small build only. In twelve cases one after another, a lone full-line
+       read is answered with CompData whose first flit is good and whose
+       second flit has one payload bit flipped after its parity was
+       computed. The flipped bit is each bit of ``err``, a bit of ``beat``,
+       ``txn_id``, ``home`` and ``opcode``, a ``poison`` bit, a reserved bit,
+       a ``byte_mask`` bit or a data bit, and in two more cases the first
+       half carries poison of its own. The line must be taken with the
+       header of the first flit. Both R beats are OKAY with the data as the
+       home sent it, RUSER of beat 0 is the first half's own poison, and
+       every word of beat 1 is poisoned. Each R beat must leave within 4
+       cycles of the flit of its half. ``RegIrqStatus`` must show
+       ``ERR_LINK_PARITY`` alone, no stream may be fenced, and the link
+       request must fall within 256 cycles of the second flit, after which
+       the link comes up again for the next case. ``+FLIP_CASE=n`` runs
+       case n alone.
 
 The test list and seeds are in ``dv/cases/top_tests.txt``. A test that fails
 and is named in ``dv/cases/known_failures.txt`` is reported as a known failure
