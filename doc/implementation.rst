@@ -1710,14 +1710,14 @@ The script fails on a missing report, an unparsed line or a miss.
      - ``make pnr PNR_UNITS=axi_in``
    * - rim_link
      - Small
-     - cf84b40
-     - 14,789
-     - 1,955
+     - 08f5dcb
+     - 14,806
+     - 1,956
      - 25%
-     - 595.9
-     - 55.6
-     - 1,230.9
-     - 28.6
+     - 543.3
+     - 46.0
+     - 1,284.9
+     - 29.9
      - 0
      - 0
      - ``make pnr PNR_UNITS=link``
@@ -1769,8 +1769,10 @@ other unit at 40%. The utilization in the table is what the flow reports
 after placement. rim_snp was unchanged from 6a6ec9e until it gained the
 snoop lock output, one gate per tracker behind the CAM compare. Its three
 queues later moved onto ``rim_fifo`` with the same behaviour cycle for
-cycle, and it has not been laid out since. The rim_link, rim_axi_in and
-rim_req rows read the landed RTL of their units. Later commits gave named
+cycle, and it has not been laid out since. The rim_axi_in and rim_req rows
+read the landed RTL of their units. The rim_link row reads 08f5dcb, whose
+rim_link differs from the landed one only in its bound checker, which
+synthesis leaves out. Later commits gave named
 widths and codes to rim_ras without a change of logic and changed the row
 read pick of rim_atom, and neither unit has been laid out again. The
 rim_order row reads RTL from before the grant register. The rim_lbuf_bank layout
@@ -1810,9 +1812,9 @@ after each pass of the detailed router.
      - Peak memory
      - Violations after each detailed routing pass
    * - rim_link
-     - 29 min
-     - 6.8 GB
-     - 3,405, 643, 408, 43, 1, 1, 0
+     - 1 h 12 min, of which 46 min in detailed routing
+     - 6.9 GB
+     - 3,982, 710, 468, 8, 0
    * - rim_atom
      - 1 h 30 min
      - 10.9 GB
@@ -1883,8 +1885,8 @@ on the synthesized netlist alone. The routed rows ran with
      - passes on each netlist
    * - rim_link
      - synthesized and routed
-     - cf84b40
-     - 13 of 13 pass on each netlist
+     - 08f5dcb
+     - 14 of 14 pass on each netlist
      - passes on each netlist
    * - rim_axi_in
      - synthesized and routed

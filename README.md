@@ -81,8 +81,8 @@ simulation models of the ASAP7 register-file macros.
   and hold slack at both corners. Their routed netlists pass their unit
   tests (`make test-netlist`), except rim_order's, whose testbench reads
   internal registers, and their reset test (`make test-netlist-reset`).
-  The rim_link, rim_axi_in and rim_req layouts read the landed RTL of
-  their units (cf84b40, 9370c32 and ee1e438). The rim_ras, rim_atom,
+  The rim_link, rim_axi_in and rim_req layouts read the landed logic of
+  their units (08f5dcb, 9370c32 and ee1e438). The rim_ras, rim_atom,
   rim_snp and rim_order layouts read earlier RTL of their units.
 - Every unit of both builds is synthesized from its landed RTL, and both
   builds are timed across their units from the unit netlists
