@@ -334,7 +334,9 @@ and poison bit, and each R beat must carry that line exactly. Two reads of
 different ARIDs that may both send the ReadOnce get the same line from the
 home, and the first R beat shows which of them took it. The model then moves
 the served line to that read, provided the read was accepted before the
-request and the served version lies within its range.
+request and the served version lies within its range. This also holds for a
+read that a link reset failed, because an OKAY beat shows that its ReadOnce
+was answered before the reset, and the failure then moves to the other read.
 
 Each version also holds the poison of every 64-bit word. A write's version
 follows the fill rule of the line buffer chapter: a word takes the W poison

@@ -867,7 +867,10 @@ class rim_tb_ref;
         ln.served.delete(k);
       end
     end
-    if (p.read_claimed || p.failed) begin
+    // Let a read that the link reset failed take a line served before the reset
+    // The reset fails the read to which the model gave no finished ReadOnce,
+    // but an OKAY beat shows that the bridge sent that ReadOnce for this read.
+    if (p.read_claimed || (p.failed && !p.reset_failed)) begin
       return;
     end
     low  = read_floor(ln, p);
@@ -945,6 +948,10 @@ class rim_tb_ref;
     to.read_version = from.read_version;
     to.data_cycle = from.data_cycle;
     to.data_flit_cycle = from.data_flit_cycle;
+
+    // Move a failure of the link reset with the request it follows from
+    to.failed = from.failed;
+    to.reset_failed = from.reset_failed;
   endfunction
 
   // The piece's work on the mesh ended
@@ -1012,8 +1019,9 @@ class rim_tb_ref;
           if (!lines[a].pieces[k].data_seen) begin
             mark_unknown(lines[a].pieces[k], "abandoned");
           end
-          lines[a].pieces[k].failed = 1'b1;
-          lines[a].pieces[k].done   = 1'b1;
+          lines[a].pieces[k].failed       = 1'b1;
+          lines[a].pieces[k].reset_failed = 1'b1;
+          lines[a].pieces[k].done         = 1'b1;
         end
         lines[a].pieces.delete();
       end

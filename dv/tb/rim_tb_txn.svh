@@ -45,6 +45,9 @@ class rim_tb_piece;
   // An R beat of this read's line came back with SLVERR
   bit error_beat;
 
+  // The link reset failed the piece while it was unfinished on the mesh
+  bit reset_failed;
+
   // Response the reference predicts for the piece
   bit must_fail;
   bit may_fail;
