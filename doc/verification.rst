@@ -3982,6 +3982,71 @@ test now reshapes further reads until one comes back, and seeds that drew one
 keep their traffic. Seed 2006 passes with that fix. The sweep found no design
 fault.
 
+Sweeps of the second DAT flit
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+These sweeps ran after the header of a Small-build second DAT flit with bad
+parity stopped counting (08f5dcb). The runs on 08f5dcb used the testbench
+of the commit before it, whose mesh model breaks parity by inverting parity
+bit 0, so they leave every header intact and show only that nothing else
+moved. The runs on 68597bc use the later testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 34 26 28
+
+   * - RTL
+     - Tests
+     - Seeds and plusargs
+     - Result
+   * - 08f5dcb
+     - the link, parity, drain, reset, fill, poison and stress tests of both
+       lists, 40 tests in all
+     - the listed seed and seeds 1 to 6
+     - Small 281 of 281, Large 284 of 284, and the same logs line for line
+       as on 70a4960
+   * - 08f5dcb
+     - test_random_stress, test_random_stress_short
+     - seeds 1 to 6, ``+PCT_PARITY=100``
+     - 12 of 12 in each build
+   * - 08f5dcb
+     - test_link_parity, Small
+     - 22001 to 22250
+     - 249 of 250, seed 22174 failed on the reference fault below
+   * - 08f5dcb
+     - test_link_parity, Small
+     - 23001 to 23060, ``+PARITY_ERROR_FLIT=151``
+     - 60 of 60
+   * - 08f5dcb
+     - test_random_stress, Small
+     - 20001 to 20100 with ``+PCT_PARITY=100``, and 21001 to 21100 with
+       ``+STRESS_TXNS=60`` as well
+     - 200 of 200
+   * - 68597bc
+     - test_link_parity, Small
+     - 2001 to 2060, ``+PARITY_FLIP_PAYLOAD=1``
+     - 60 of 60
+   * - 68597bc
+     - test_random_stress, Small
+     - 24001 to 24040, ``+PARITY_FLIP_PAYLOAD=1 +PCT_PARITY=100
+       +STRESS_TXNS=60``
+     - 40 of 40
+
+In the runs on 08f5dcb, 181 broke a second DAT flit, 108 of a read and 84
+of a partial write's fill. In the last row, 11 runs broke a second DAT flit
+with a payload bit.
+
+Small test_link_parity seed 2042 with ``+PARITY_FLIP_PAYLOAD=1`` and seed
+22174 without it failed at first on a fault of the reference model. The
+link reset marks every piece still unfinished on the mesh as failed, and
+the model then refused to give a failed read the line served for another
+read of its stream. A read whose ReadOnce finished before the drain answers
+OKAY after the reset, as the errors chapter gives, so its beats were
+reported as data that the home had not sent. The bridge, which now ends
+the drain at once instead of at its timeout, reached that case in seed
+2042. Both seeds pass on the fixed model, and so do 15 Small and 14 Large
+tests of the held-read, parity and stress lists at their seeds.
+
 Mutants
 -------
 
