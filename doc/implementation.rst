@@ -334,12 +334,12 @@ not been synthesized in one run since. `Paths between units`_ times
      - 35.2
      - 35.2, 0 buffers
    * - rim_link
-     - b5b9e34
-     - 11,310
-     - 1,698
-     - 914.7
-     - 34.9
-     - 34.9, 0 buffers
+     - d962c10
+     - 11,373
+     - 1,705
+     - 930.9
+     - 35.5
+     - 35.5, 0 buffers
    * - rim_ras
      - c411285
      - 2,013
@@ -490,7 +490,7 @@ own. Every row reads the same commit as the unit's Small row.
      - 35.2
      - 35.2, 0 buffers
    * - rim_link
-     - b5b9e34
+     - d962c10
      - 14,317
      - 2,208
      - 846.1
@@ -922,8 +922,10 @@ netlists of one commit and the glue netlist of the same commit. Up to
 c411285 the glue held 5 cells (the two flip-flops of the reset synchronizer,
 two inverters and a tie cell). With the reset stages it holds 35. Add
 ``BOTTOM_UP_BUILD=large`` for the Large build. The runs of a3c7595 read the
-first commit with the grant register of rim_order. The runs of 4fd984d read
-the landed RTL, with the unit netlists of the synthesis tables above.
+first commit with the grant register of rim_order. The runs of d962c10 read
+the landed RTL, with the unit netlists of the synthesis tables above. For
+them every unit but rim_link was synthesized again on 70a4960 and gave the
+figures of its row in both builds.
 
 .. list-table::
    :header-rows: 1
@@ -1019,9 +1021,22 @@ the landed RTL, with the unit netlists of the synthesis tables above.
        ``u_order/u_trackers/u_vector_pick/upper_mask_q[200]``, inside
        rim_order
      - fails on the reset release budget alone
+   * - Small
+     - d962c10
+     - 630.3
+     - 4.5
+     - ``u_link/link_ras_state[2]`` to
+       ``u_trk/u_array.g_group[7].u_group/entry_out[423]``
+     - fails on the reset release budget alone
+   * - Large
+     - d962c10
+     - 272.9
+     - 13.7
+     - the same as on 4fd984d, inside rim_order
+     - fails on the reset release budget alone
 
 The release of the reset, timed by ``make sta-bottom-up`` on the glue
-netlists of 4fd984d, gives the same figures in both builds. These are without wires,
+netlists of d962c10, gives the same figures in both builds. These are without wires,
 since the glue is not laid out.
 
 .. list-table::
@@ -1066,6 +1081,14 @@ keeps its ready promise for that. On a3c7595 the loop is gone. The worst
 path between rim_trk and rim_order, from a tracker entry into a mask
 register of the vector pick of rim_order, has 590.9 ps of slack in the
 Large build. The Small build passes with 504.8 ps.
+
+On d962c10 the Small rim_link passes the second DAT flit of a line on when
+its parity fails, whatever its header holds, so the flit's parity check now
+reaches ``link_rx_dat_valid`` and through it the tracker entries of rim_trk
+in the same cycle. The Small build still meets with 630.3 ps, on the path
+of 4fd984d, and the worst path from a rim_link register to another unit is
+that path. The Large rim_link registers its line after the check and is
+unchanged.
 
 Both builds meet setup across their units on 4fd984d. In rim_trk the link
 reset acts only through the last gates in front of registers. The allocation
@@ -1523,6 +1546,14 @@ the largest process.
      - 13 min for ``make synth``
      - 1.9 GB
      - finished
+   * - Large units one after another, then the Small ones, then rim_link
+       of both builds
+     - 70a4960, rim_link d962c10
+     - Large rim_order 92 min, rim_trk 52, rim_req 24, rim_rd 19, rim_snp 8,
+       rim_lbuf 5, the rest 1 to 2 min each, Small rim_trk 9 min and the
+       rest 1 to 6 min each, beside a layout run and simulation
+     - not recorded
+     - finished, with the figures of the tables
    * - Large rim_order, hierarchical, sixth run
      - 03889ba
      - 51 min for ``make synth``

@@ -123,8 +123,8 @@ ten unit runs (`make sta-bottom-up`):
 
 | build | RTL commit | `rim_top` cells | area (µm²) | worst setup slack (ps) | worst hold slack (ps) | worst unit run, setup slack (ps) |
 |---|---|---|---|---|---|---|
-| Small | 4fd984d | 458,896 | 63,355 | 642.0 | 4.5 | rim_req, 763.8 |
-| Large | 4fd984d | 1,544,202 | 200,577 | 272.9 | 13.7 | rim_order, 170.4 |
+| Small | d962c10 | 458,959 | 63,362 | 630.3 | 4.5 | rim_req, 763.8 |
+| Large | d962c10 | 1,544,202 | 200,577 | 272.9 | 13.7 | rim_order, 170.4 |
 
 The cells and area are the sums of the unit runs (`make synth`) and the
 glue, and each unit run read a commit whose RTL of that unit equals the
